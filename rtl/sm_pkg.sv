@@ -77,7 +77,7 @@ package sm_pkg;
   localparam int WINDOWS_PER_PU   = 4;
   localparam int RING_ENTRIES     = 48;
   localparam int UNIT_W           = 9;                      // completion units, 4 per entry
-  localparam int RETRY_W          = 3;                      // up to eight read offsets
+  localparam int RETRY_W          = 4;                      // read offset level 0 to 8
 
   // HOST PORTS
   localparam int HOST_ADDR_W      = 64;
@@ -132,7 +132,6 @@ package sm_pkg;
   localparam logic [STATUS_W-1:0] ST_WRITE_NEXT_UNIT    = 11'h2F0;  // write not at RP or not whole word lines
   localparam logic [STATUS_W-1:0] ST_TOO_MANY_OPEN      = 11'h2F1;
   localparam logic [STATUS_W-1:0] ST_UNWRITTEN          = 11'h2F2;  // read at or past WP, or reset pending
-  localparam logic [STATUS_W-1:0] ST_ERASED_SECTOR      = 11'h2F3;  // read below WP found erased
 
   // OPCODES
   localparam logic [7:0] OPC_ADM_DELETE_SQ    = 8'h00;
@@ -177,6 +176,8 @@ package sm_pkg;
   } sm_ctrl_t;
 
   typedef struct packed {
+    logic [3:0]  iosqes;  // CC.IOSQES
+    logic [3:0]  iocqes;  // CC.IOCQES
     logic [2:0]  ams;     // CC.AMS
     logic [3:0]  mps;     // CC.MPS
     logic [11:0] asqs;    // AQA.ASQS, zero based
@@ -195,7 +196,7 @@ package sm_pkg;
     logic [23:0]      timeout_prog;
     logic [23:0]      timeout_erase;
     logic [7:0]       erased_zero_limit; // raw zero bits at or below which a codeword reads erased
-    logic [RETRY_W:0] retry_levels;      // offsets tried after the first read, 0 to 8
+    logic [RETRY_W-1:0] retry_levels;    // offsets tried after the first read, 0 to 8
     logic [7:0][7:0]  retry_offset;      // read-offset feature value per level
   } sm_vendor_cfg_t;
 
@@ -333,7 +334,8 @@ package sm_pkg;
     CEV_ERASE_PASS,
     CEV_ERASE_FAIL,
     CEV_RP_RETURN,                    // RP back to wl * 12 after a failed reservation
-    CEV_SCAN_RESULT
+    CEV_SCAN_RESULT,
+    CEV_RESET_CANCEL                  // erase dropped before it started, clear reset_pending
   } sm_chunk_event_e;
 
   typedef enum logic [2:0] {
@@ -497,7 +499,7 @@ package sm_pkg;
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
     logic [ENTRY_W-1:0] entry;
-    logic [2:0]         units;        // 1 for a codeword, 4 for a whole sector
+    logic [2:0]         unit_count;   // 1 for a codeword, 4 for a whole sector
     logic               error;        // host transfer failed
   } sm_xfer_done_t;
 

@@ -36,12 +36,19 @@ module sm_rr_arb #(
   end
 
   // PRIORITY MASK
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mask_q <= '1;
-    end else if (advance && grant_valid) begin
-      // every requester strictly above the winner goes first next time
-      mask_q <= ~((grant << 1) - 1'b1) & ~grant;
+  if (N == 1) begin : g_single
+    // one requester needs no rotation
+    logic unused_single;
+    assign unused_single = clk ^ rst_n ^ advance;
+    assign mask_q = '1;
+  end else begin : g_mask
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        mask_q <= '1;
+      end else if (advance && grant_valid) begin
+        // every requester strictly above the winner goes first next time
+        mask_q <= ~((grant << 1) - 1'b1);
+      end
     end
   end
 
