@@ -1,0 +1,182 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had only the
+requirements and the plan. Each finding below is a case that fails on the
+plan as first written, with the fix now in the design and the test or run
+that covers it. A second review of the amended plan added S1 to S6.
+
+Where the covering column says *none yet*, no test exercises the case in the
+current build. That is stated plainly here and in the README's known-issues
+list.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - high
+     - WP moved when a program started. A read of a sector in that word line
+       was then served from the buffer, and the program failed, so the read
+       returned data the write reported as failed.
+     - WP moves only when a word line's program passes. Reads at or above WP
+       report Unwritten.
+     - none yet (program failure is not built)
+   * - R2
+     - high
+     - A failure path dropped a slot's residency while host data was still
+       landing in it. The slot was reused and the late beats corrupted the
+       next write.
+     - Each slot holds a fill reference until its last DRAM write is
+       acknowledged or its cancelled transfer has drained. Failure paths drop
+       only residency.
+     - none yet
+   * - R3
+     - high
+     - A copy whose source stayed uncorrectable left its destination word
+       line unfilled, and the program blocked its die forever.
+     - A copy source failure fails the destination word line and every later
+       reserved one in the chunk. A program whose word line failed is dropped
+       from the queue.
+     - none yet (copy is not built)
+   * - R4
+     - high
+     - Reference counts were updated by a multi-cycle path racing safety
+       releases on the same slot, so a read could reference a freed slot.
+     - One read-modify-write pipeline with forwarding owns the counts in a
+       1R1W register file. Lookups and drops pass through it in order.
+     - none yet
+   * - R5
+     - high
+     - A closed chunk never released its buffer window, so after four full
+       chunks every write to the unit failed with Too Many Open Chunks.
+     - A window is released once its chunk is closed and its last word line
+       is safe.
+     - none yet
+   * - R6
+     - high
+     - With a low read guard, an ineligible erase or copy program at the head
+       of a die's queue stopped its reads and hung the die.
+     - Only eligible programs and erases count against the guard, whose
+       minimum is one.
+     - none yet
+   * - R7
+     - medium-high
+     - The in-order check stalled on a full die queue, a full ring or a short
+       free list, so one stuck die starved all 32 units.
+     - Admission holds op credits and slots before the check. Die queues are
+       linked lists in one table, and the check never stalls on a per-chunk
+       or per-die condition.
+     - none yet
+   * - R8
+     - medium
+     - Berlekamp-Massey ran 2t = 80 iterations, 160 cycles, below the decoder
+       throughput target.
+     - The simplified inversionless form for binary codes, 40 iterations of at
+       most two cycles.
+     - none yet
+   * - R9
+     - medium
+     - The Chien search corrected data as it streamed out, before the decoder
+       knew the codeword was uncorrectable.
+     - A fourth stage streams the codeword out after the verdict. An
+       uncorrectable codeword's data never leaves the decoder.
+     - none yet
+   * - R10
+     - medium
+     - Two decoders and one encoder did not scale past 13 channels.
+     - Decoders scale as ceil(NUM_CHANNELS / 4), encoders as one per eight
+       channels.
+     - none yet
+   * - R11
+     - medium
+     - CC.EN cleared with a full CQ and a host that stopped consuming left
+       CSTS.RDY high forever.
+     - Completions with no room after DRAIN_LIMIT are dropped and counted,
+       and RDY falls once the dies are idle.
+     - none yet
+   * - R12
+     - medium
+     - Tags returned after the MSI-X write, so a masked vector held every tag
+       and stopped fetch.
+     - Tags return when the CQE write is acknowledged. Interrupt state is
+       kept per vector.
+     - none yet
+   * - R13
+     - medium
+     - After ``rst_n`` the chunk table was rebuilt from factory markers only,
+       so written chunks came back free.
+     - The rebuild reads the media: marker, first word line, then a binary
+       search for WP (amended by S2).
+     - none yet
+   * - R14
+     - low
+     - A reset of an offline chunk releases its window, so its acknowledged
+       unsafe sectors are read from NAND afterwards and may come back flagged.
+     - Kept. The host asked for the release and a flagged read is a defined
+       outcome.
+     - none yet
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - S1
+     - high
+     - 85 copies of 12 entries are admitted on 1,020 credits but create 1,105
+       die ops, overflowing the op table.
+     - A copy takes one credit per entry plus one per destination word line,
+       and returns unused credits after the check. Specified, not built.
+     - none yet (copy is not built)
+   * - S2
+     - high
+     - The rebuild took an undecodable word line for a torn program, cut the
+       chunk there and took it offline, hiding acknowledged data behind it
+       and losing the block.
+     - The search uses the programmed mark, so an undecodable word line
+       counts as programmed. When the last programmed word line does not
+       decode the chunk is closed, so it can be reset.
+     - none yet
+   * - S3
+     - high
+     - A normal shutdown reported complete while acknowledged unsafe word
+       lines existed only in DRAM.
+     - Shutdown pads each open chunk until its data is safe. Specified, not
+       built.
+     - none yet
+   * - S4
+     - high
+     - One full CQ with many commands in flight took every tag and stopped
+       every other queue.
+     - An I/O SQE is fetched only after reserving an entry in its CQ,
+       counting commands in flight from every SQ sharing that CQ.
+     - none yet
+   * - S5
+     - medium
+     - Chunks taken offline at run time came back after ``rst_n``, because
+       the controller never writes the factory marker.
+     - Run-time offline chunks are recorded in a reserved block per die and
+       applied at the rebuild. Specified, not built.
+     - none yet
+   * - S6
+     - medium
+     - With a full CQ, CSTS.RDY fell only after CAP.TO had expired.
+     - DRAIN_LIMIT (233 ms) plus the longest timeout fits well inside CAP.TO
+       (1 s).
+     - none yet

@@ -1,0 +1,667 @@
+Saltmarsh-OCSSD interface specification
+=======================================
+
+Saltmarsh-OCSSD is an NVMe controller for open-channel NAND flash. The host
+sees groups (NAND channels), parallel units (dies) and chunks (one erase block
+of one plane), and places every sector itself. The controller keeps no mapping
+table. It carries vector commands to the dies, keeps each chunk's state and
+write pointer, and reports every sector that fails.
+
+This document gives everything that is seen at the ports of ``sm_top``: the
+signals, the registers, the commands and their completions, the NAND cycles
+and what a die must answer. It is written so that a reference model and tests
+can be built from it without the RTL.
+
+Build parameters
+----------------
+
+Three parameters are set per build by the defines ``SM_NUM_CHANNELS``,
+``SM_DIES_PER_CHANNEL`` and ``SM_NUM_IO_QUEUES``.
+
+=====================  ==========  =======  =====================================
+Parameter              Range       Default  Meaning
+=====================  ==========  =======  =====================================
+NUM_CHANNELS           2 to 16     8        NAND channels, one group each
+DIES_PER_CHANNEL       1, 2, 4, 8  4        dies per channel, one parallel unit each
+NUM_IO_QUEUES          2 to 64     16       I/O submission and completion queue pairs
+=====================  ==========  =======  =====================================
+
+The shipped builds are ``default`` (8, 4, 16), ``min`` (2, 1, 2) and ``max``
+(16, 8, 64).
+
+Media geometry
+--------------
+
+The geometry is the same in every build.
+
+========================  ========================================================
+Item                      Value
+========================  ========================================================
+Sector                    4,096 bytes, four BCH codewords
+Codeword                  1,024 data bytes and 70 parity bytes (1,094 bytes)
+Page                      18,432 bytes, four sectors (17,504 bytes of codewords)
+Word line                 TLC, three pages programmed together, 12 sectors
+Block                     64 word lines, 192 pages, 768 sectors
+Die                       2 planes of 512 blocks
+Chunk                     one block of one plane, chunk ``c`` is block ``c/2`` of plane ``c%2``
+Chunks per parallel unit  1,024
+ws_min, ws_opt            12 sectors (one word line), 24 sectors
+========================  ========================================================
+
+A word line is unsafe until three later word lines of its chunk have been
+programmed, or until its chunk is full. Unsafe sectors are kept in the DRAM
+buffer and reads of them are served from there.
+
+Addresses
+~~~~~~~~~
+
+An LBA packs four fields, the sector in the low bits:
+
+=======  =============================================  ============
+Field    Width                                          Offset
+=======  =============================================  ============
+sector   10                                             0
+chunk    10                                             10
+pu       max(1, log2 DIES_PER_CHANNEL)                  20
+group    max(1, log2 NUM_CHANNELS)                      20 + pu width
+=======  =============================================  ============
+
+Bits above the group field must be zero. An LBA whose group is not below
+NUM_CHANNELS, whose pu is not below DIES_PER_CHANNEL, whose sector is not
+below 768, or that has upper bits set, is out of range.
+
+Clock and reset
+---------------
+
+Everything runs on ``clk`` at 575 MHz. ``rst_n`` is asynchronous and active
+low. It is synchronized inside ``sm_top`` by two flops, so the logic leaves
+reset on the second rising edge after ``rst_n`` rises. While the logic is in
+reset no port accepts or starts a transfer: every ready and valid output is
+low, every ``nand_ce_n`` is high, ``nand_we_n`` and ``nand_re_n`` are high and
+``nand_dq_oe`` is low. An access presented in the first cycle after reset ends
+is accepted normally, possibly with a few cycles of ``ready`` low.
+
+``rst_n`` clears all state, the chunk table included. The next enable rebuilds
+the chunk table from the media before CSTS.RDY rises (see `Chunk table
+rebuild`_).
+
+Ports
+-----
+
+Register port
+~~~~~~~~~~~~~
+
+An AXI4-Lite slave with a 16-bit byte address and 32-bit data.
+
+==================  =====  =====  =========================================
+Signal              Dir    Width  Notes
+==================  =====  =====  =========================================
+s_axil_awaddr       in     16
+s_axil_awvalid      in     1
+s_axil_awready      out    1
+s_axil_wdata        in     32
+s_axil_wstrb        in     4      only 4'hF writes take effect
+s_axil_wvalid       in     1
+s_axil_wready       out    1
+s_axil_bresp        out    2      always OKAY
+s_axil_bvalid       out    1
+s_axil_bready       in     1
+s_axil_araddr       in     16
+s_axil_arvalid      in     1
+s_axil_arready      out    1
+s_axil_rdata        out    32
+s_axil_rresp        out    2      always OKAY
+s_axil_rvalid       out    1
+s_axil_rready       in     1
+==================  =====  =====  =========================================
+
+Accesses are 32-bit aligned and 64-bit registers are two halves, low half at
+the lower address. Unmapped addresses read zero and ignore writes.
+
+Host memory port
+~~~~~~~~~~~~~~~~
+
+An AXI4 master with a 64-bit address, 128-bit data and a 6-bit ID
+(``m_host_aw*``, ``m_host_w*``, ``m_host_b*``, ``m_host_ar*``, ``m_host_r*``
+with the usual AXI4 signals ``id``, ``addr``, ``len``, ``size``, ``burst``,
+``data``, ``strb``, ``last``, ``resp``, ``valid`` and ``ready``).
+
+- Bursts are INCR with 16-byte beats (``size`` 4), at most 256 bytes, and
+  never cross a 4 KiB address boundary.
+- At most 32 reads are outstanding, each with its own ARID. Read data of
+  different IDs may return in any order.
+- Write strobes mark the bytes written. A CQE write has 16 strobes set, an
+  MSI-X message 4.
+- Host byte address ``a`` is carried in bits ``[8*(a%16)+7 : 8*(a%16)]`` of a
+  beat.
+- SLVERR or DECERR on any beat fails the transfer it belongs to (see `Host
+  transfer errors`_).
+
+DRAM port
+~~~~~~~~~
+
+An AXI4 master with a 32-bit address, 128-bit data and a 5-bit ID
+(``m_dram_*``), with the same burst rules. The 32 MiB buffer holds 8,192 slots
+of 4 KiB, slot ``s`` at bytes ``4096*s`` to ``4096*s + 4095``. The memory may
+add latency and backpressure. Its responses must be OKAY.
+
+NAND channels
+~~~~~~~~~~~~~
+
+One bus per channel ``c``, all synchronous to ``clk`` and driven from flops.
+
+=================  =====  ======================  ====================================
+Signal             Dir    Width                   Notes
+=================  =====  ======================  ====================================
+nand_ce_n[c]       out    DIES_PER_CHANNEL        chip enable per die, active low
+nand_cle[c]        out    1                       command latch
+nand_ale[c]        out    1                       address latch
+nand_we_n[c]       out    1                       latch cycle when low
+nand_re_n[c]       out    1                       read cycle when low
+nand_dq_o[c]       out    16                      data to the die
+nand_dq_oe[c]      out    1                       high in latch cycles
+nand_dq_i[c]       in     16                      data from the die
+nand_dqs_i[c]      in     1                       word valid from the die
+=================  =====  ======================  ====================================
+
+The cycles are given in `NAND cycles`_.
+
+Registers
+---------
+
+NVMe controller registers
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=======  ======  ==============================================================
+Offset   Name    Fields
+=======  ======  ==============================================================
+0x0000   CAP     64 bits, read only. MQES [15:0] = 1023, CQR [16] = 1,
+                 AMS [18:17] = 01 (weighted round robin with urgent),
+                 TO [31:24] = 2 (1 s), DSTRD [35:32] = 0, NSSRS [36] = 0,
+                 CSS [44:37] = 0x01, MPSMIN [51:48] = 0, MPSMAX [55:52] = 0
+0x0008   VS      0x0001_0400 (1.4)
+0x000C   INTMS   reads 0, writes ignored (the device uses MSI-X only)
+0x0010   INTMC   reads 0, writes ignored
+0x0014   CC      EN [0], CSS [6:4], MPS [10:7], AMS [13:11], SHN [15:14],
+                 IOSQES [19:16], IOCQES [23:20]; reset 0
+0x001C   CSTS    RDY [0], CFS [1], SHST [3:2]; read only
+0x0024   AQA     ASQS [11:0], ACQS [27:16]
+0x0028   ASQ     64 bits, bits [11:0] read 0
+0x0030   ACQ     64 bits, bits [11:0] read 0
+=======  ======  ==============================================================
+
+Doorbells
+~~~~~~~~~
+
+Doorbells start at 0x1000 with a stride of 4 bytes. The tail doorbell of
+submission queue ``y`` is at ``0x1000 + 8*y`` and the head doorbell of
+completion queue ``y`` at ``0x1004 + 8*y``. They are write only and read zero.
+A doorbell write to a queue that does not exist, or with a value not below the
+queue's size, is ignored and raises an error event, which is reported through
+an asynchronous event once AER is built. A completion queue head doorbell must
+also stay within the entries already posted, so the new head lies between the
+old head and the tail; otherwise it is ignored with an error event. Doorbell
+addresses of queue IDs above NUM_IO_QUEUES are unmapped. Doorbells written
+while CSTS.RDY is 0 are ignored.
+
+MSI-X table and PBA
+~~~~~~~~~~~~~~~~~~~
+
+There are NUM_IO_QUEUES + 1 vectors. Entry ``v`` of the table is at
+``0x2000 + 16*v``: message address low (bits [1:0] read 0), address high,
+message data, and vector control with the mask in bit 0. After ``rst_n`` every
+entry reads zero with the mask set. The pending bit array starts at 0x3000,
+one bit per vector, and is read only. Pending bits survive CC.EN and are
+cleared by ``rst_n`` or by the message sent on unmask.
+
+Every completion entry posted to a queue with interrupts enabled is followed by
+one message to its vector, written only after that entry's write is
+acknowledged on the host port. While the vector is masked its pending bit is
+set instead, and one message is written when the vector is unmasked, which
+clears the bit. The admin completion queue uses vector 0.
+
+Vendor registers
+~~~~~~~~~~~~~~~~
+
+The vendor registers can be written at any time. A new value takes effect
+from the next operation that uses it.
+
+=============  =================  ==========  =========================================
+Offset         Name               Reset       Meaning
+=============  =================  ==========  =========================================
+0x4000         READ_GUARD         4           [3:0] reads a die may issue ahead of an
+                                              eligible program or erase; 0 acts as 1
+0x4004         POLL_DELAY_READ    1600        [15:0] cycles from the read confirm to the
+                                              first status poll
+0x4008         POLL_DELAY_PROG    8000        [15:0] same for programs
+0x400C         POLL_DELAY_ERASE   16000       [15:0] same for erases
+0x4010         POLL_INTERVAL      64          [15:0] cycles between later polls
+0x4014         TIMEOUT_READ       0xFFFFFF    [23:0] busy cycles after which a die is
+                                              timed out
+0x4018         TIMEOUT_PROG       0xFFFFFF    [23:0]
+0x401C         TIMEOUT_ERASE      0xFFFFFF    [23:0]
+0x4020         ERASED_LIMIT       16          [7:0] a raw codeword with at most this
+                                              many zero bits reads as erased
+0x4024         RETRY_LEVELS       0           [3:0] read offsets tried after the
+                                              first read, 0 to 8
+0x4028         DRAIN_LIMIT        0x0800_0000 [31:0] cycles after CC.EN is cleared
+                                              before completions with no room are
+                                              dropped
+0x4040 + 4k    RETRY_OFFSET k     0           [7:0] read-offset value of retry level
+                                              k + 1, k from 0 to 7
+0x4100 + 4c    CHAN_BUSY c        0           [31:0] read only, data-bus busy cycles of
+                                              channel c since reset, wrapping
+=============  =================  ==========  =========================================
+
+Enable, disable and shutdown
+----------------------------
+
+Enable
+  Setting CC.EN takes AQA, ASQ and ACQ. ASQS and ACQS must be 1 to 1023;
+  otherwise CSTS.CFS is set and RDY stays 0 until CC.EN is written 0, which
+  clears CFS. At the first enable after ``rst_n`` the chunk table is rebuilt
+  from the media, and CSTS.RDY rises when the rebuild is done. At later
+  enables RDY rises within 1,000 cycles. CC.CSS, CC.MPS and CC.AMS take a
+  write only while CC.EN reads 0 (one write may set them together with EN).
+
+Disable
+  Clearing CC.EN stops submission queue fetch. Programs and erases already on
+  a die finish and update the chunk table. Every other outstanding operation
+  is cancelled. Every fetched command still gets exactly one completion, with
+  status Command Aborted due to SQ Deletion (0x008) on each entry that did not
+  finish, as long as the host keeps consuming completions. A completion is
+  never posted into a full completion queue, but every fetched command holds
+  a reserved entry of its completion queue, so a completion never waits for
+  the host to consume. Completions that still had no room DRAIN_LIMIT cycles
+  after CC.EN was cleared would be dropped; with the reservation none can be.
+  Reserved word lines that never started fail, and each chunk's reservation
+  pointer returns to the first of them, since a program already on the die
+  still moves WP up to it. Erases that never started leave their chunks as
+  they were, with the reset-pending mark cleared. CSTS.RDY then falls once
+  every unit has drained and the dies are idle, and every I/O queue is
+  deleted. The chunk table, wear indexes and offline state survive.
+
+Normal shutdown
+  CC.SHN = 01 stops fetch and lets every fetched command finish. CSTS.SHST
+  reads 01 while it drains and 10 when the dies are idle. RDY stays 1 and the
+  queues stay until CC.EN is cleared, after which SHST reads 00 again. Unsafe word lines of
+  open chunks are then still only in DRAM, which a later build closes by
+  padding (see `Known gaps`_).
+
+Abrupt shutdown
+  CC.SHN = 10 (or 11) drains as a disable does and then reports SHST = 10.
+  Clearing CC.EN during a shutdown turns it into a disable.
+
+CAP.TO is 1 s. It covers DRAIN_LIMIT at its reset value (233 ms), the longest
+program or erase timeout (29 ms at the reset values) and the drain, so
+CSTS.RDY always falls before CAP.TO expires.
+
+Queues and admin commands
+-------------------------
+
+Queues follow the NVMe 1.4 base specification. I/O queues must be physically
+contiguous (PC = 1), hold 2 to 1,024 entries and use IDs 1 to NUM_IO_QUEUES.
+Submission entries are 64 bytes and completion entries 16 bytes, so CC.IOSQES
+must be 6 and CC.IOCQES 4 before an I/O queue is created. Each completion
+queue has one MSI-X vector, and a queue created with IEN = 0 raises no
+interrupt.
+
+Arbitration is round robin over all submission queues, the admin queue
+included, with CC.AMS = 000. With CC.AMS = 001 it is weighted round robin: the
+admin queue first, then the urgent class, then the high, medium and low
+classes by weight (weight + 1 commands a round), round robin within a class.
+Each grant fetches up to min(4, 2^AB) entries, AB being the Arbitration Burst,
+and a fetch also ends at the queue's wrap and at a 4 KiB page. I/O queue base
+addresses are taken as 4 KiB aligned. An I/O command is fetched only when a command tag is free and its
+completion queue has an entry that no other fetched command has been promised.
+Commands in flight from every submission queue sharing that completion queue
+count against it. A full completion queue therefore never stops the fetch of
+queues bound to other completion queues.
+
+Admin commands run one at a time.
+
+==============  ======  ======================================================
+Command         Opcode  Notes
+==============  ======  ======================================================
+Delete I/O SQ   0x00    completes the queue's commands that have not passed
+                        admission with status 0x008, waits for the others,
+                        then deletes
+Create I/O SQ   0x01    needs an existing CQ
+Get Log Page    0x02    LID 0xCA chunk information
+Delete I/O CQ   0x04    fails while an SQ uses it
+Create I/O CQ   0x05
+Identify        0x06    CNS 00 namespace, 01 controller, 02 active namespace list
+Set Features    0x09    FID 01 Arbitration, FID 07 Number of Queues
+Get Features    0x0A    FID 01, FID 07
+Geometry        0xE2    vendor, returns the 4 KiB geometry page
+==============  ======  ======================================================
+
+Abort (0x08) and Asynchronous Event Request (0x0C) return Invalid Opcode until
+they are built. Other opcodes return Invalid Opcode, and an unsupported FID,
+LID or CNS returns Invalid Field. Queue commands check, in this
+order: PC = 0 or CC.IOSQES/IOCQES not 6/4 (Invalid Field), queue ID 0, above
+NUM_IO_QUEUES, already in use for a create or missing for a delete (Invalid
+Queue Identifier), size 0 or above 1023 zero based (Invalid Queue Size), then
+for a completion queue a vector not below NUM_IO_QUEUES + 1 (Invalid Interrupt
+Vector, checked even with IEN = 0), for a submission queue a missing
+completion queue (Completion Queue Invalid), and for a completion queue
+deletion a submission queue still bound to it (Invalid Queue Deletion). Number of Queues
+returns NUM_IO_QUEUES - 1 in both halves of DW0, whatever was asked.
+
+Identify data
+~~~~~~~~~~~~~
+
+The controller data structure has VID and SSVID 0x1D1D, SN ``SM0001``, MN
+``Saltmarsh-OCSSD`` and FR ``1.0`` (space padded), MDTS 6, CNTLID 0, VER
+0x0001_0400, ACL 3, AERL 3, LPA 0x02, SQES 0x66, CQES 0x44, NN 1, and zero
+elsewhere. Namespace 1 reports NSZE, NCAP and NUSE as the number of LBAs the
+address format can name, ``2^(LBA width)``, with one LBA format of 4 KiB
+(LBADS 12). Any other NSID fails with Invalid Namespace or Format (0x00B).
+
+Geometry page
+~~~~~~~~~~~~~
+
+Little endian, 4,096 bytes, zero where not listed.
+
+======  ====  ===============================================
+Offset  Size  Value
+======  ====  ===============================================
+0x00    1     major version, 1
+0x01    1     minor version, 0
+0x08    2     groups, NUM_CHANNELS
+0x0A    2     parallel units per group, DIES_PER_CHANNEL
+0x0C    4     chunks per parallel unit, 1,024
+0x10    4     sectors per chunk, 768
+0x14    4     ws_min, 12
+0x18    4     ws_opt, 24
+0x1C    4     sector size, 4,096
+0x20    1     group field width
+0x21    1     pu field width
+0x22    1     chunk field width, 10
+0x23    1     sector field width, 10
+0x24    1     group field offset
+0x25    1     pu field offset, 20
+0x26    1     chunk field offset, 10
+0x27    1     sector field offset, 0
+0x28    4     open chunks per parallel unit, 4
+0x2C    4     open chunks in all, 128
+0x30    4     entries per vector command, 64
+======  ====  ===============================================
+
+Chunk information log
+~~~~~~~~~~~~~~~~~~~~~
+
+Log page 0xCA holds one 32-byte descriptor per chunk, NUM_CHANNELS x
+DIES_PER_CHANNEL x 1,024 in all. The descriptor of chunk ``c`` of unit ``pu``
+in group ``g`` has index ``(g * DIES_PER_CHANNEL + pu) * 1024 + c`` and starts
+at byte offset ``32`` times its index. The command's offset (LPOL, LPOU) must be a multiple of 32, and it
+returns up to 4 KiB.
+
+======  ====  =====================================================
+Offset  Size  Value
+======  ====  =====================================================
+0x00    1     state: 0x01 free, 0x02 closed, 0x04 open, 0x08 offline
+0x01    1     type, 0x01 (sequential write required)
+0x02    1     wear index, low 8 bits
+0x08    8     start LBA
+0x10    8     sectors, 768
+0x18    8     write pointer as an LBA: start LBA + WP
+======  ====  =====================================================
+
+Vector I/O commands
+-------------------
+
+The open-channel commands use the vendor I/O opcodes. NSID must be 1.
+
+=====  =============  ============================================================
+Opc    Command        Notes
+=====  =============  ============================================================
+0x90   chunk reset    each entry names a chunk; its sector field must be 0
+0x91   vector write   entry ``i`` takes the 4 KiB at data offset ``4096*i``
+0x92   vector read    entry ``i`` lands at data offset ``4096*i``
+0x93   vector copy    not built yet, returns Invalid Opcode
+=====  =============  ============================================================
+
+Submission entry
+~~~~~~~~~~~~~~~~
+
+========  ========================================================================
+Dword     Content
+========  ========================================================================
+0         opcode [7:0], PSDT [15:14] = 0, CID [31:16]
+1         NSID
+6 to 7    PRP1, may carry a dword-aligned offset
+8 to 9    PRP2, the second page or a PRP list pointer
+10 to 11  LBA list address, or the LBA itself when NLB is 0; a list is 8-byte
+          aligned and must not cross a 4 KiB page
+12        NLB [5:0], entries minus one
+14 to 15  copy only: destination LBA list
+========  ========================================================================
+
+Completion entry
+~~~~~~~~~~~~~~~~
+
+DW0 and DW1 carry the 64-bit completion bitmap, with bit ``i`` set when entry
+``i`` failed (DW0 holds bits 31 to 0). DW2 holds the SQ head in [15:0] and the
+SQ ID in [31:16]. The SQ head is the number of the queue's entries the
+controller has read, modulo the queue size, when the entry is posted. DW3 holds the CID in [15:0], the phase in [16] and the
+status in [31:17] (SC [24:17], SCT [27:25], DNR [31] = 0). The command status
+is Successful when no entry failed. Otherwise it is the status of the
+lowest-numbered failed entry.
+
+A command that fails as a whole fails every entry, so bits 0 to NLB are set:
+an opcode other than 0x90 to 0x92 (Invalid Opcode), an NSID other than 1
+(Invalid Namespace or Format), an LBA list address that is not 8-byte aligned
+or crosses a 4 KiB page (Invalid Field), and an LBA or PRP list that cannot be
+read (Data Transfer Error).
+
+Entry outcomes
+~~~~~~~~~~~~~~
+
+Every entry ends with exactly one outcome.
+
+======  ==========================  =============================================
+Code    Name                        Returned when
+======  ==========================  =============================================
+0x000   Successful                  read data delivered, word line programmed, or
+                                    chunk erased
+0x004   Data Transfer Error         the entry's data could not be moved over the
+                                    host port, or its LBA or PRP list could not
+                                    be read
+0x008   Aborted, SQ Deletion        CC.EN cleared or the SQ deleted before the
+                                    entry finished
+0x080   LBA Out of Range            an address field is out of range
+0x280   Write Fault                 the entry's word line failed to program, or
+                                    the reset's erase failed
+0x281   Unrecovered Read Error      a codeword stayed uncorrectable after the
+                                    last retry, or a sector below WP reads erased
+0x2C0   Offline Chunk               write to an offline chunk
+0x2C1   Invalid Reset               reset of a chunk that is offline or has a
+                                    reset pending
+0x2F0   Write Next Unit             write to a closed chunk or one with a reset
+                                    pending, or a run that does not start at RP
+                                    or is not whole word lines
+0x2F1   Too Many Open Chunks        write to a free chunk when its unit has 4
+                                    open chunks or 128 are open in all
+0x2F2   Unwritten                   read at or above WP, or of a chunk with a
+                                    reset pending
+======  ==========================  =============================================
+
+Reads
+  A sector below the chunk's WP is returned, from the buffer while its word
+  line is unsafe and from NAND after. An offline chunk is still read below
+  its WP. When a codeword of the entry stays uncorrectable, none of that
+  codeword's data reaches the host.
+
+Writes
+  Entries to one chunk must form runs: consecutive entries with consecutive
+  sectors of one chunk. A run must start at the chunk's reservation pointer
+  (RP, the sector after the last accepted write, counting writes still in
+  flight) and its length must be a multiple of 12. Every entry of a run that
+  breaks a rule fails with Write Next Unit. A write entry succeeds when its
+  word line has been programmed with pass status. WP then covers it.
+
+Resets
+  A reset sets the chunk's reset-pending mark and queues an erase. While the
+  mark is set, reads of the chunk report Unwritten and writes fail with Write
+  Next Unit. When the erase passes the chunk is free with WP = 0 and its wear
+  index grows by one. A reset of a free chunk erases it again.
+
+The chunk states move as follows: free to open when its first word line
+passes, open to closed when WP reaches 768, any state to free when an erase
+passes, and to offline on a factory marker, a program or erase failure, or a
+timeout of its die.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+Commands are checked entry by entry in the order they were fetched, across all
+queues, with one exception: a read, a reset or a command that fails as a whole
+may be checked ahead of an older write that is still waiting at admission for
+buffer slots. The order between queues is the arbitration's. Entries of one
+parallel unit reach the die in check order.
+
+- A read and a write of the same sector: the read is checked against WP. A
+  read checked before the word line's program passed reports Unwritten.
+- Two writes to one chunk: the first checked reserves at RP and the second
+  must start at the new RP.
+- A read and a reset of one chunk: reads checked before the reset return the
+  old data, because the erase waits for them. Reads checked after it report
+  Unwritten until the reset completes, and Unwritten after, since the chunk is
+  then free.
+- A program failure with reads of the same chunk in flight: a read checked
+  before the failure returns data when its sector is below the final WP, and
+  Unwritten otherwise.
+- A doorbell write racing the fetch: the fetcher uses the newest tail it has
+  seen. A doorbell naming entries already fetched changes nothing.
+- Completion queue entries of one queue are posted in the order the commands
+  completed, which is free between commands.
+
+Host transfer errors
+~~~~~~~~~~~~~~~~~~~~
+
+SLVERR or DECERR on an LBA list or PRP list read fails every entry of the
+command with Data Transfer Error. On a data read for a write command, the
+entries whose data did not arrive fail with Data Transfer Error, and their
+word lines and every later reserved word line of that chunk are not
+programmed. On a data write for a read command, the entries whose data did
+not fully reach the host fail. Every command still gets exactly one
+completion. An error on a submission entry fetch or a completion entry write
+sets CSTS.CFS.
+
+NAND cycles
+-----------
+
+A latch cycle is a cycle with ``nand_we_n`` low. With ``nand_cle`` high it
+carries a command byte on ``nand_dq_o[7:0]``, with ``nand_ale`` high an address
+byte, and with both low two data bytes, ``nand_dq_o[7:0]`` first. A read cycle
+is a cycle with ``nand_re_n`` low. The die answers each read cycle with at
+most one word in the next cycle, with ``nand_dqs_i`` high and the first byte on
+``nand_dq_i[7:0]``. A die may skip answering to pace its output, and the
+controller then asks again. The controller never asks for more words than it
+wants: with ``r`` words received and a read cycle in the previous cycle, it
+raises ``nand_re_n`` low only while ``r + 1`` is below the words it wants.
+
+Exactly one ``nand_ce_n`` is low during any latch or read cycle. A die ignores
+cycles while its chip enable is high.
+
+Addresses
+  A column takes two cycles (low, high) and a row three (low, middle, high).
+  The row is ``{block[8:0], plane, page[7:0]}`` in bits [17:0]. Page ``p`` of
+  word line ``w`` is page ``3w + p`` (lower, middle, upper).
+
+Page layout
+  Sector ``s`` sits at column ``4376*s`` and its codeword ``k`` at
+  ``4376*s + 1094*k``, 1,024 data bytes then 70 parity bytes. Columns 17,504
+  and 17,505 hold the programmed mark, written 0x00 0x00 with every page the
+  controller programs. The mark reads programmed when its 16 bits hold at
+  least 8 zero bits. Columns 18,430 and 18,431 of page 0 of each block and
+  plane hold the factory bad-block marker: 0xFF 0xFF is good. The controller
+  never writes columns 17,506 and above.
+
+The sequences are as follows.
+
+=================  ==========================================================
+Operation          Cycles
+=================  ==========================================================
+Read page          00h, column (2), row (3), 30h; busy for tR
+Change column      06h, column (2), row (3), E0h, then read cycles from that
+                   column onward
+Program            for each page ``p`` of the word line: 80h, column 0 (2),
+                   row of page ``3w + p`` (3), 8,753 data latch cycles for
+                   columns 0 to 17,505, then 1Ah for the lower and middle
+                   pages (no busy) or 10h for the upper page (busy for tPROG)
+Erase              60h, row of page 0 (3), D0h; busy for tBERS
+Status             78h, row (3), one read cycle; the answer's byte is the
+                   status
+Set Features       EFh, 89h (read offset), two data latch cycles carrying
+                   P1 = offset and P2 = P3 = P4 = 0; busy briefly
+=================  ==========================================================
+
+The status byte has RDY in bit 6, ARDY in bit 5, FAIL of the last program or
+erase in bit 0, and the per-plane fail flags in bits 2 (plane 0) and 3 (plane
+1). Only status commands are sent to a busy die. The controller polls a busy
+die first after the operation's POLL_DELAY and then every POLL_INTERVAL,
+between data bursts. After ``rst_n`` it polls every die until ready before
+giving it work.
+
+A page read transfers only the wanted sectors, 4,376 bytes each, starting at
+the first wanted sector's column. The read offset set by Set Features applies
+to later reads of that die until it is set again; 0 is the nominal level.
+
+A two-plane program, used by multi-plane grouping in a later build, ends
+plane 0's pages with 11h and follows them with plane 1's.
+
+Bus busy count
+  A channel's data bus is busy in every cycle from the first to the last word
+  of a data burst, pacing gaps included. A data burst is the data latch
+  cycles of one page program or the words of one read transfer. Command,
+  address and status cycles do not count. CHAN_BUSY counts these cycles.
+
+BCH code
+--------
+
+Each codeword is protected by a BCH code over GF(2^14) with t = 40, the
+generator being the product of the minimal polynomials of alpha^1 to
+alpha^79, of degree 560. The field polynomial is
+x^14 + x^7 + x^5 + x^3 + 1. The code is systematic: the parity is
+``m(x) * x^560 mod g(x)``. Data byte 0 bit 7 is the coefficient of x^8751 and
+parity byte 69 bit 0 that of x^0. A codeword with more errors than the code
+corrects is reported as uncorrectable, and its data never reaches the host.
+Before decoding, a raw codeword with at most ERASED_LIMIT zero bits is flagged
+as erased.
+
+Chunk table rebuild
+-------------------
+
+At the first enable after ``rst_n`` every chunk of every die is probed.
+
+1. Page 0 of the chunk's block is read, then the marker word and the
+   programmed mark. A set marker makes the chunk offline. Otherwise an erased
+   mark makes it free with WP = 0.
+2. Otherwise a binary search over word lines 1 to 63 reads the programmed
+   mark of each probed word line's lower page and finds the first erased word
+   line ``w``. WP is ``12w``, or 768 when none is erased.
+3. The first codeword of the last programmed word line's lower page is
+   decoded. The chunk is closed when WP is 768 or that codeword does not
+   decode, and open otherwise.
+
+A word line that does not decode counts as programmed, so its sectors read
+back flagged and no data behind it is hidden, and the chunk can still be
+reset. Wear indexes restart at zero, because they are not kept on the media.
+
+Known gaps
+----------
+
+These rules are specified for builds to come and are not implemented yet.
+
+- Vector copy, with one op credit per entry plus one for every 12 entries
+  (its destination word lines), unused credits returned after the check.
+- The read-retry ladder over RETRY_LEVELS offsets.
+- Program and erase failure handling, busy timeouts and die offline.
+- A normal shutdown pads every open chunk with word lines tagged as padding in
+  the spare bytes until its data is safe. The rebuild excludes them from WP
+  and marks the chunk closed.
+- Chunks taken offline at run time are recorded in a reserved block of their
+  die, which the rebuild applies, so they stay offline after ``rst_n``.
+- Abort, asynchronous events, interrupt coalescing and the other log pages.
