@@ -1,0 +1,156 @@
+# SETTINGS
+SIM         ?= poppy
+SIM_SEED    ?= 1
+SIM_TIMEOUT ?= 900
+SIM_JOBS    ?= $(shell nproc)
+PYTHON      ?= python3
+BUILD       ?= build
+RTL_DIR     ?= rtl
+
+SIM_CHECKERS ?= $(RTL_DIR)/sm_checkers.f
+SIM_TIMESCALE := 1ns/1ps
+
+SUITES        :=
+SUITE_RESULTS :=
+
+# COCOTB LOOKUPS
+# Each lookup runs once, and only when a simulation needs it.
+sim_memo = $(or $(sim_memo_$(1)),$(eval sim_memo_$(1) := $(shell $(PYTHON) -m cocotb_tools.config $(2)))$(sim_memo_$(1)))
+
+COCOTB_PYTHON_BIN  = $(call sim_memo,python_bin,--python-bin)
+COCOTB_LIBPYTHON   = $(call sim_memo,libpython,--libpython)
+COCOTB_ENTRY       = $(call sim_memo,entry,--pygpi-entry-point)
+COCOTB_LIB_DIR     = $(call sim_memo,lib_dir,--lib-dir)
+COCOTB_SHARE       = $(call sim_memo,share,--share)
+COCOTB_VPI_ICARUS  = $(call sim_memo,vpi_icarus,--lib-name-path vpi icarus)
+
+COCOTB_ENV = \
+  PYGPI_PYTHON_BIN=$(COCOTB_PYTHON_BIN) \
+  GPI_USERS='$(COCOTB_LIBPYTHON);$(COCOTB_ENTRY)'
+
+# LIST HELPERS
+sim_empty :=
+sim_space := $(sim_empty) $(sim_empty)
+sim_comma := ,
+sim_join = $(subst $(sim_space),$(2),$(strip $(1)))
+
+# Per-suite settings: <suite>_SEED, <suite>_TIMEOUT, <suite>_DUT (the module
+# that starts in random state, the top level by default), <suite>_PLUSARGS and
+# <suite>_FLAGS (more simulator options).
+sim_seed     = $(or $($(1)_SEED),$(SIM_SEED))
+sim_timeout  = $(or $($(1)_TIMEOUT),$(SIM_TIMEOUT))
+sim_dut      = $(or $($(1)_DUT),$(2))
+sim_defines  = $(addprefix +define+,$(1))
+sim_files    = -F $(abspath $(1)) -F $(abspath $(SIM_CHECKERS)) \
+               $(foreach file,$(2),$(if $(filter %.f,$(file)),-F $(abspath $(file)),$(abspath $(file))))
+
+# $(1) suite, $(2) top level, $(3) test modules, $(4) python path
+sim_test_env = \
+  COCOTB_TEST_MODULES=$(call sim_join,$(3),$(sim_comma)) \
+  COCOTB_TOPLEVEL=$(2) \
+  COCOTB_RESULTS_FILE=$(abspath $(BUILD)/$(1))/results.xml \
+  COCOTB_RANDOM_SEED=$(call sim_seed,$(1)) \
+  $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+  PYTHONPATH=$(call sim_join,$(abspath $(4)),:) \
+  $(COCOTB_ENV)
+
+# The simulator exits 0 when a cocotb test fails, so the status goes to
+# sim.rc and the verdict comes from results.xml. A missing results file
+# means the build failed, the run crashed or the time limit was reached.
+define sim_finish
+	@test -s $(BUILD)/$(1)/results.xml || { \
+	  tail -n 40 $(BUILD)/$(1)/sim.log; \
+	  echo "$(1): no results (status $$(cat $(BUILD)/$(1)/sim.rc), log in $(BUILD)/$(1)/sim.log)"; \
+	  exit 1; }
+endef
+
+# POPPY
+# --stop-after-errors 1 ends the run at the first failed assertion or $error,
+# so cocotb marks the test that was running as failed.
+define sim_run_poppy
+	@rm -f $(BUILD)/$(1)/results.xml $(BUILD)/$(1)/sim.rc
+	@mkdir -p $(BUILD)/$(1)
+	@echo "SIM $(1): $(3) on poppy, log in $(BUILD)/$(1)/sim.log"
+	@cd $(BUILD)/$(1) && env $(call sim_test_env,$(1),$(3),$(4),$(5)) \
+	  timeout --kill-after=30 $(call sim_timeout,$(1)) \
+	  poppy sim \
+	    --top $(3) \
+	    --timescale $(SIM_TIMESCALE) \
+	    -vpi $(COCOTB_VPI_ICARUS) \
+	    --seed $(call sim_seed,$(1)) \
+	    --two-state=random:$(call sim_seed,$(1)) \
+	    --two-state-module $(call sim_dut,$(1),$(3)) \
+	    --stop-after-errors 1 \
+	    $(if $(filter 1,$(SIM_WAVES)),-vcd waves.vcd) \
+	    $($(1)_FLAGS) \
+	    $(call sim_defines,$(6)) \
+	    $(call sim_files,$(2),$(7)) \
+	    $($(1)_PLUSARGS) \
+	  >sim.log 2>&1; echo $$? >sim.rc
+	$(call sim_finish,$(1))
+endef
+
+# VERILATOR
+# Warnings do not stop this build, because the lint target owns them.
+# SIM_COVERAGE=1 adds line and branch counting and cover points.
+VERILATOR_SIM_FLAGS ?= -O2
+
+define sim_run_verilator
+	@rm -f $(BUILD)/$(1)/results.xml $(BUILD)/$(1)/sim.rc
+	@mkdir -p $(BUILD)/$(1)
+	@echo "SIM $(1): $(3) on verilator, log in $(BUILD)/$(1)/sim.log"
+	@verilator --cc --exe --build -j $(SIM_JOBS) \
+	  -Mdir $(BUILD)/$(1)/verilator \
+	  --top-module $(3) \
+	  --prefix Vtop -o Vtop \
+	  --vpi --public-flat-rw \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  --timescale $(SIM_TIMESCALE) \
+	  --assert \
+	  --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style \
+	  $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user) \
+	  $(if $(filter 1,$(SIM_WAVES)),--trace-fst --trace-structs) \
+	  $(VERILATOR_SIM_FLAGS) \
+	  $($(1)_VERILATOR_FLAGS) \
+	  $(call sim_defines,$(6)) \
+	  $(call sim_files,$(2),$(7)) \
+	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  >$(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; echo "$(1): verilator build failed"; exit 1; }
+	@cd $(BUILD)/$(1) && env $(call sim_test_env,$(1),$(3),$(4),$(5)) \
+	  timeout --kill-after=30 $(call sim_timeout,$(1)) \
+	  ./verilator/Vtop \
+	    $(if $(filter 1,$(SIM_WAVES)),--trace) \
+	    +verilator+rand+reset+2 \
+	    +verilator+seed+$(call sim_seed,$(1)) \
+	    $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+coverage.dat) \
+	    $($(1)_PLUSARGS) \
+	  >sim.log 2>&1; echo $$? >sim.rc
+	$(call sim_finish,$(1))
+endef
+
+# SUITE MACRO
+# $(eval $(call cocotb_suite,NAME,FILE_LIST,TOPLEVEL,TEST_MODULES,PYTHON_PATH,DEFINES,EXTRA_SOURCES))
+#   NAME           suite name, results in $(BUILD)/NAME/results.xml
+#   FILE_LIST      build file list, for example $(RTL_DIR)/build_default.f
+#   TOPLEVEL       top-level module
+#   TEST_MODULES   Python test modules, space separated
+#   PYTHON_PATH    folders for the test modules and their imports
+#   DEFINES        extra defines, NAME or NAME=VALUE, optional
+#   EXTRA_SOURCES  testbench sources or .f files, optional
+# Defines test-NAME, which runs the suite and fails on any unexpected
+# failure, and adds the results file to SUITE_RESULTS for make test.
+define cocotb_suite
+SUITES += $(1)
+SUITE_RESULTS += $(BUILD)/$(1)/results.xml
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/results.xml
+	$(PYTHON) dv/scripts/check_results.py $(BUILD)/$(1)/results.xml
+
+$(BUILD)/$(1)/results.xml: FORCE
+	$$(call sim_run_$(SIM),$(1),$(2),$(3),$(4),$(5),$(6),$(7))
+endef
+
+.PHONY: FORCE
+FORCE:
