@@ -1,0 +1,82 @@
+BUILD   ?= build
+RTL_DIR ?= rtl
+PYTHON  ?= python3
+TOP     ?= sm_top
+BUILDS  := default min max
+
+.DEFAULT_GOAL := ci
+
+.PHONY: ci lint test model mutants format format-check clean
+
+ci: lint test elab
+
+# TOOL SETUP AND TEST FRAGMENTS
+include tools/sim.mk
+include tools/elab.mk
+include $(wildcard dv/*/*.mk dv/*.mk)
+
+# LINT
+# Waivers for Verilator stand in rtl/sm_lint.vlt, each with its reason.
+# Casts sized by a parameter are needed in some builds and are the same
+# width in others, so slang's useless-cast warning is off.
+VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(RTL_DIR)/sm_lint.vlt
+SLANG_LINT_FLAGS     := -q --error-limit 0 -Wextra -Werror -Wno-useless-cast
+
+lint_files = -F $(RTL_DIR)/build_$(1).f -F $(RTL_DIR)/sm_checkers.f
+
+lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
+
+lint-verilator-%:
+	verilator $(VERILATOR_LINT_FLAGS) --top-module $(TOP) $(call lint_files,$*)
+
+lint-slang-%:
+	slang $(SLANG_LINT_FLAGS) --top $(TOP) $(call lint_files,$*)
+
+# TESTS
+# Every suite comes from a fragment under dv/. The summary fails on any
+# failure that dv/known_failures.txt does not list, and when no test ran.
+.SECONDEXPANSION:
+test: $$(SUITE_RESULTS)
+	$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS)
+
+# MODELS
+# The verifiers need -mcx16 for their atomics. -march=native stays out,
+# because gcc 12 miscompiles under it on some hosts. A model that needs more
+# than five minutes must be cut down, so the run stops there.
+MODELS        := $(wildcard model/*.m)
+MODEL_CC      ?= cc
+MODEL_FLAGS   := -O2 -mcx16
+MODEL_TIMEOUT ?= 300
+
+model: $(patsubst model/%.m,$(BUILD)/model/%.log,$(MODELS))
+	@test -n "$(MODELS)" || { echo "model: no model/*.m"; exit 1; }
+
+$(BUILD)/model/%.log: model/%.m
+	@mkdir -p $(BUILD)/model
+	rumur --output $(BUILD)/model/$*.c $<
+	$(MODEL_CC) $(MODEL_FLAGS) -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* >$(BUILD)/model/$*.tmp 2>&1 || \
+	  { tail -n 40 $(BUILD)/model/$*.tmp; exit 1; }
+	@grep -q "No error found" $(BUILD)/model/$*.tmp || { tail -n 40 $(BUILD)/model/$*.tmp; exit 1; }
+	@mv $(BUILD)/model/$*.tmp $@
+	@echo "$*: $$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $@ | tail -n 1 | xargs)"
+
+# MUTANTS
+MUTANT_TIMEOUT ?= 1800
+MUTANT_JOBS    ?= 1
+
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
+	  --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
+
+# FORMAT
+RTL_SOURCES = $(shell find $(RTL_DIR) -name '*.sv')
+
+format:
+	verible-verilog-format --inplace $(RTL_SOURCES)
+
+format-check:
+	verible-verilog-format --verify $(RTL_SOURCES)
+
+clean:
+	rm -rf $(BUILD)

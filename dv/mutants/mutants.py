@@ -1,0 +1,363 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(os.environ.get("MUTANT_TABLE", ROOT / "dv" / "mutants" / "table.csv"))
+FIELDS = ["id", "unit", "file", "line", "old_text", "new_text", "kind", "test"]
+
+# Failure types that count as a kill: a failed check, an HDL assertion that
+# ended the run, or a watchdog of the testbench.
+KILL_TYPES = re.compile(r"^(AssertionError|SimFailure|SimTimeoutError|.*Watchdog.*)$")
+
+DECLARATION = re.compile(
+    r"^(`|(input|output|inout|logic|wire|reg|bit|int|integer|genvar|parameter|localparam|"
+    r"typedef|import|module|endmodule|package|endpackage|function|endfunction|task|"
+    r"endtask|interface|endinterface|struct|enum|union)(?!\w))"
+)
+SKIPPED = re.compile(
+    r"\$(display|error|fatal|warning|info)|\b(assert|assume|cover)\b|!\s*rst_n\b|\bunused\w*\s*="
+)
+CONTROL_NAME = re.compile(
+    r"(valid|ready|_en\b|enable|state|req|ack|grant|full|empty|busy|done|stall|last|"
+    r"start|flush|abort|cancel|error|fail|push|pop|advance|hit)"
+)
+SIZED = re.compile(r"\b(\d+)'([dh])([0-9a-fA-F_]+)\b")
+BARE = re.compile(r"(?<![\w'.\[:])(\d+)(?![\w'.\]:])")
+CONDITION = re.compile(r"\b(if|while)\s*\(")
+
+
+# TABLE
+def read_table():
+    if not TABLE.exists():
+        return []
+    with TABLE.open(newline="") as handle:
+        return [row for row in csv.DictReader(handle) if row.get("id")]
+
+
+def append_row(row):
+    new_file = not TABLE.exists() or TABLE.stat().st_size == 0
+    with TABLE.open("a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, lineterminator="\n")
+        if new_file:
+            writer.writeheader()
+        writer.writerow(row)
+
+
+# FAULT OPERATORS
+def split_comment(line):
+    code, marker, comment = line.partition("//")
+    return code, marker + comment
+
+
+def balanced_end(text, start):
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return index
+    return -1
+
+
+def replace_at(text, start, end, new):
+    return text[:start] + new + text[end:]
+
+
+def token_faults(code, pattern, replacement, name):
+    for match in re.finditer(pattern, code):
+        yield name, replace_at(code, match.start(), match.end(), replacement)
+
+
+def constant_faults(code):
+    for match in SIZED.finditer(code):
+        width, base, digits = match.groups()
+        value = int(digits.replace("_", ""), 10 if base == "d" else 16)
+        for step in (1, -1):
+            changed = (value + step) % (1 << int(width))
+            text = f"{width}'{base}{changed:x}" if base == "h" else f"{width}'d{changed}"
+            yield f"constant {step:+d}", replace_at(code, match.start(), match.end(), text)
+    for match in BARE.finditer(code):
+        value = int(match.group(1))
+        for step in (1, -1):
+            if value + step >= 0:
+                yield f"constant {step:+d}", replace_at(
+                    code, match.start(), match.end(), str(value + step)
+                )
+
+
+def condition_faults(code):
+    for match in CONDITION.finditer(code):
+        open_index = match.end() - 1
+        close_index = balanced_end(code, open_index)
+        if close_index < 0:
+            continue
+        inner = code[open_index + 1 : close_index]
+        yield "invert condition", replace_at(code, open_index, close_index + 1, f"(!({inner}))")
+        if re.fullmatch(r"\s*[A-Za-z_]\w*(\[[^\]]*\])?\s*", inner) and CONTROL_NAME.search(inner):
+            yield "enable to 1'b1", replace_at(code, open_index, close_index + 1, "(1'b1)")
+
+
+def port_enable_faults(code):
+    pattern = r"(\.(?:\w*_)?(?:en|enable|valid|ready)\s*\()\s*([A-Za-z_][\w\[\]:]*)\s*\)"
+    for match in re.finditer(pattern, code):
+        yield "enable to 1'b1", replace_at(code, match.start(), match.end(), f"{match.group(1)}1'b1)")
+
+
+def faults(line):
+    code, comment = split_comment(line.rstrip("\n"))
+    stripped = code.strip()
+    if not stripped or DECLARATION.match(stripped) or SKIPPED.search(stripped):
+        return []
+    found = []
+    found += token_faults(code, r"==(?!=)", "!=", "swap == to !=")
+    found += token_faults(code, r"!=(?!=)", "==", "swap != to ==")
+    found += token_faults(code, r"&&", "||", "swap && to ||")
+    found += token_faults(code, r"\|\|", "&&", "swap || to &&")
+    found += token_faults(code, r"(?<![<=!>])<(?![<=])", ">=", "swap < to >=")
+    found += token_faults(code, r"(?<![>=\-])>=", "<", "swap >= to <")
+    found += token_faults(code, r"(?<![>=\-])>(?![>=])", "<=", "swap > to <=")
+    found += token_faults(code, r"(?<![&])&(?![&])", "|", "swap & to |")
+    found += token_faults(code, r"(?<![|])\|(?![|])", "&", "swap | to &")
+    found += token_faults(code, r"(?<![~])\^(?![~])", "|", "swap ^ to |")
+    found += token_faults(code, r"(?<=\S) \+ (?=[\w(])", " - ", "swap + to -")
+    found += token_faults(code, r"(?<=\S) - (?=[\w(])", " + ", "swap - to +")
+    found += token_faults(code, r"~(?![&|^])", "", "drop ~")
+    found += token_faults(code, r"!(?!=)", "", "drop !")
+    found += token_faults(code, r"1'b0", "1'b1", "constant 1'b0 to 1'b1")
+    found += token_faults(code, r"1'b1", "1'b0", "constant 1'b1 to 1'b0")
+    found += constant_faults(code)
+    found += condition_faults(code)
+    found += port_enable_faults(code)
+    indent = code[: len(code) - len(code.lstrip())]
+    control = bool(CONDITION.search(code) or "?" in code or CONTROL_NAME.search(code))
+    result = []
+    for name, new_code in found:
+        if new_code.strip() == stripped:
+            continue
+        new_line = (indent + new_code.strip() + (" " + comment if comment else "")).rstrip()
+        kind = "control" if control or name.startswith(("swap &&", "swap ||", "invert", "enable")) else "data"
+        result.append((kind, name, new_line.strip()))
+    return result
+
+
+def rtl_lines(path):
+    in_block = False
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        text = line.strip()
+        if in_block:
+            if "*/" in text:
+                in_block = False
+            continue
+        if text.startswith("/*"):
+            in_block = "*/" not in text
+            continue
+        yield number, line
+
+
+def command_candidates(args):
+    taken = {(row["file"], int(row["line"])) for row in read_table()}
+    for name in args.files:
+        path = ROOT / name
+        first = path.read_text().splitlines()[:1]
+        if first and "generated" in first[0].lower():
+            continue
+        relative = path.resolve().relative_to(ROOT).as_posix()
+        for number, line in rtl_lines(path):
+            if (relative, number) not in taken and faults(line):
+                print(f"{relative}:{number}")
+    return 0
+
+
+def command_faults(args):
+    line = (ROOT / args.file).read_text().splitlines()[args.line - 1]
+    for kind, name, new_text in faults(line):
+        print(f"{kind}\t{name}\t{new_text}")
+    return 0
+
+
+def command_add(args):
+    rows = read_table()
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    old_text = (ROOT / args.file).read_text().splitlines()[args.line - 1].strip()
+    row = {
+        "id": str(next_id),
+        "unit": args.unit,
+        "file": args.file,
+        "line": str(args.line),
+        "old_text": old_text,
+        "new_text": args.new_text,
+        "kind": args.kind,
+        "test": args.test,
+    }
+    append_row(row)
+    print(f"{next_id}: {args.file}:{args.line} ({args.kind}) {old_text}  ->  {args.new_text}")
+    return 0
+
+
+# RUNS
+def apply_row(row, work):
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    wanted = row["old_text"].strip()
+    index = int(row["line"]) - 1
+    if not (0 <= index < len(lines) and lines[index].strip() == wanted):
+        matches = [number for number, line in enumerate(lines) if line.strip() == wanted]
+        if len(matches) != 1:
+            return f"old text not found in {row['file']}"
+        index = matches[0]
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new_text"].strip() + "\n"
+    target.write_text("".join(lines))
+    return None
+
+
+def run_test(test, build, rtl, timeout):
+    suite, _, name = test.partition("::")
+    results = build / suite / "results.xml"
+    command = [
+        "make",
+        "--no-print-directory",
+        "-C",
+        str(ROOT),
+        f"BUILD={build}",
+        f"RTL_DIR={rtl}",
+        f"SIM_TIMEOUT={timeout}",
+        str(results),
+    ]
+    if name:
+        command.insert(-1, f"TEST_FILTER=\\.{re.escape(name)}\\Z")
+    build.mkdir(parents=True, exist_ok=True)
+    with (build / "make.log").open("w") as log:
+        try:
+            subprocess.run(
+                command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                timeout=timeout + 120, check=False,
+            )
+        except subprocess.TimeoutExpired:
+            return "timeout", "wall-clock limit"
+    if not results.exists():
+        status = (build / suite / "sim.rc").read_text().strip() if (build / suite / "sim.rc").exists() else ""
+        if status in ("124", "137"):
+            return "timeout", "wall-clock limit"
+        return "no build", f"no results, see {build / 'make.log'}"
+    try:
+        cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    except ElementTree.ParseError:
+        return "error", "results unreadable"
+    if not cases:
+        return "error", "test not found"
+    for case in cases:
+        for child in case:
+            if child.tag in ("failure", "error"):
+                kind = child.get("type", child.tag)
+                if KILL_TYPES.match(kind):
+                    return "killed", f"{case.get('name')}: {kind}"
+                return "error", f"{case.get('name')}: {kind} is not a check"
+    return "survived", ""
+
+
+def run_row(row, out, timeout):
+    work = out / row["id"]
+    if work.exists():
+        shutil.rmtree(work)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    problem = apply_row(row, work)
+    if problem:
+        return row, "not applied", problem, 0.0
+    start = time.monotonic()
+    outcome, detail = run_test(row["test"], work, work / "rtl", timeout)
+    return row, outcome, detail, time.monotonic() - start
+
+
+def command_run(args):
+    rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("mutants: no rows to run")
+        return 1
+    out = (ROOT / args.build).resolve()
+
+    # A test that fails on the clean RTL can kill nothing.
+    baseline = {}
+    if not args.no_baseline:
+        for test in sorted({row["test"] for row in rows}):
+            build = out / "baseline" / re.sub(r"\W+", "_", test)
+            outcome, detail = run_test(test, build, ROOT / "rtl", args.timeout)
+            baseline[test] = (outcome, detail)
+            verdict = "passes" if outcome == "survived" else f"fails, {outcome}: {detail}"
+            print(f"baseline {test}: {verdict}")
+
+    results = []
+    runnable = [row for row in rows if baseline.get(row["test"], ("survived",))[0] == "survived"]
+    for row in rows:
+        if row not in runnable:
+            results.append((row, "baseline fails", baseline[row["test"]][1], 0.0))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results += pool.map(lambda row: run_row(row, out, args.timeout), runnable)
+
+    results.sort(key=lambda item: int(item[0]["id"]))
+    for row, outcome, detail, seconds in results:
+        place = f"{row['file']}:{row['line']}"
+        print(f"{row['id']:>4} {row['kind']:<7} {outcome:<14} {seconds:6.0f} s  {place}  {detail}".rstrip())
+
+    summary = out / "summary.csv"
+    with summary.open("w", newline="") as handle:
+        writer = csv.writer(handle, lineterminator="\n")
+        writer.writerow(["id", "kind", "test", "outcome", "detail"])
+        for row, outcome, detail, _ in results:
+            writer.writerow([row["id"], row["kind"], row["test"], outcome, detail])
+
+    killed = sum(1 for _, outcome, _, _ in results if outcome == "killed")
+    print(f"{killed} killed of {len(results)} ({summary.relative_to(ROOT)})")
+    return 0 if killed == len(results) else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    run = commands.add_parser("run")
+    run.add_argument("ids", nargs="*")
+    run.add_argument("--build", default="build/mutants")
+    run.add_argument("--timeout", type=int, default=1800)
+    run.add_argument("--jobs", type=int, default=1)
+    run.add_argument("--no-baseline", action="store_true")
+    run.set_defaults(handler=command_run)
+
+    candidates = commands.add_parser("candidates")
+    candidates.add_argument("files", nargs="+")
+    candidates.set_defaults(handler=command_candidates)
+
+    listing = commands.add_parser("faults")
+    listing.add_argument("file")
+    listing.add_argument("line", type=int)
+    listing.set_defaults(handler=command_faults)
+
+    add = commands.add_parser("add")
+    add.add_argument("unit")
+    add.add_argument("file")
+    add.add_argument("line", type=int)
+    add.add_argument("kind", choices=["control", "data"])
+    add.add_argument("new_text")
+    add.add_argument("test")
+    add.set_defaults(handler=command_add)
+
+    args = parser.parse_args()
+    return args.handler(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,13 @@
+checkers/sm_hs_checker.sv
+checkers/sm_fifo_checker.sv
+checkers/sm_admin_checker.sv
+checkers/sm_bch_checker.sv
+checkers/sm_chan_checker.sv
+checkers/sm_chunk_checker.sv
+checkers/sm_dma_checker.sv
+checkers/sm_queue_checker.sv
+checkers/sm_recover_checker.sv
+checkers/sm_regs_checker.sv
+checkers/sm_sched_checker.sv
+checkers/sm_vector_checker.sv
+checkers/sm_wbuf_checker.sv
