@@ -452,8 +452,8 @@ lowest-numbered failed entry.
 A command that fails as a whole fails every entry, so bits 0 to NLB are set:
 an opcode other than 0x90 to 0x92 (Invalid Opcode), an NSID other than 1
 (Invalid Namespace or Format), an LBA list address that is not 8-byte aligned
-or crosses a 4 KiB page (Invalid Field), and an LBA or PRP list that cannot be
-read (Data Transfer Error).
+or crosses a 4 KiB page (Invalid Field), and an LBA list that cannot be read
+(Data Transfer Error).
 
 Entry outcomes
 ~~~~~~~~~~~~~~
@@ -540,8 +540,10 @@ parallel unit reach the die in check order.
 Host transfer errors
 ~~~~~~~~~~~~~~~~~~~~
 
-SLVERR or DECERR on an LBA list or PRP list read fails every entry of the
-command with Data Transfer Error. On a data read for a write command, the
+SLVERR or DECERR on an LBA list read fails every entry of the command with
+Data Transfer Error. On a PRP list read it fails every entry that would move
+data with Data Transfer Error, while entries that failed their check keep
+that status. On a data read for a write command, the
 entries whose data did not arrive fail with Data Transfer Error, and their
 word lines and every later reserved word line of that chunk are not
 programmed. On a data write for a read command, the entries whose data did
