@@ -1,0 +1,417 @@
+// Handshake rules and queue invariants of sm_queue.
+module sm_queue_checker
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // PORT HANDSHAKES
+    input logic                        regs_queue_db_valid,
+    input sm_doorbell_t                regs_queue_db,
+    input logic                        queue_regs_db_ready,
+    input logic                        queue_regs_irq_valid,
+    input logic            [VEC_W-1:0] queue_regs_irq_vector,
+    input logic                        regs_queue_irq_ready,
+    input logic                        regs_queue_msi_valid,
+    input sm_msi_t                     regs_queue_msi,
+    input logic                        queue_regs_msi_ready,
+    input logic                        queue_dma_rd_valid,
+    input sm_host_rd_req_t             queue_dma_rd,
+    input logic                        dma_queue_rd_ready,
+    input logic                        dma_queue_rsp_valid,
+    input sm_host_rd_rsp_t             dma_queue_rsp,
+    input logic                        queue_dma_rsp_ready,
+    input logic                        queue_dma_wr_valid,
+    input sm_host_wr_req_t             queue_dma_wr,
+    input logic                        dma_queue_wr_ready,
+    input logic                        queue_vector_cmd_valid,
+    input sm_sqe_t                     queue_vector_cmd,
+    input logic                        vector_queue_cmd_ready,
+    input logic                        queue_admin_cmd_valid,
+    input sm_sqe_t                     queue_admin_cmd,
+    input logic                        admin_queue_cmd_ready,
+    input logic                        admin_queue_cqe_valid,
+    input sm_cqe_req_t                 admin_queue_cqe,
+    input logic                        queue_admin_cqe_ready,
+    input logic                        recover_queue_cqe_valid,
+    input sm_cqe_req_t                 recover_queue_cqe,
+    input logic                        queue_recover_cqe_ready,
+    input logic                        admin_queue_qop_valid,
+    input sm_qop_t                     admin_queue_qop,
+    input logic                        queue_admin_qop_ready,
+    input logic                        queue_admin_qop_done_valid,
+    input logic                        dma_queue_wr_ack_valid,
+
+    // INTERNAL STATE
+    input logic                           queues_clear,
+    input logic                           fetch,
+    input logic                           queue_regs_idle,
+    input logic [       TAG_W:0]          tag_credit,
+    input logic [NUM_QUEUES-1:0]          sq_valid,
+    input logic [NUM_QUEUES-1:0][    9:0] sq_size,
+    input logic [NUM_QUEUES-1:0][    9:0] sq_fetch,
+    input logic [NUM_QUEUES-1:0][    9:0] sq_head,
+    input logic [NUM_QUEUES-1:0][TAG_W:0] sq_inflight,
+    input logic [NUM_QUEUES-1:0]          cq_valid,
+    input logic [NUM_QUEUES-1:0][    9:0] cq_size,
+    input logic [NUM_QUEUES-1:0][    9:0] cq_head,
+    input logic [NUM_QUEUES-1:0][    9:0] cq_tail,
+    input logic [NUM_QUEUES-1:0][    9:0] cq_credit,
+    input logic                           issue_valid,
+    input logic [     QID_W-1:0]          issue_sq,
+    input logic [           2:0]          issue_count,
+    input logic                           post_valid,
+    input logic [     QID_W-1:0]          post_cq,
+    input logic [           9:0]          post_tail,
+    input logic                           ack_pending,
+    input logic                           look_full,
+
+    // POSTING FIFOS
+    input logic       admin_in_valid,
+    input logic       admin_in_ready,
+    input logic       admin_out_valid,
+    input logic       admin_out_ready,
+    input logic [1:0] admin_count,
+    input logic       recover_in_valid,
+    input logic       recover_in_ready,
+    input logic       recover_out_valid,
+    input logic       recover_out_ready,
+    input logic [1:0] recover_count,
+    input logic       ack_in_valid,
+    input logic       ack_in_ready,
+    input logic       ack_out_ready,
+    input logic [4:0] ack_count
+);
+
+  localparam int ACK_DEPTH = 16;
+
+  // HANDSHAKES
+  sm_hs_checker #(
+      .WIDTH($bits(sm_doorbell_t)),
+      .NAME ("regs_queue_db")
+  ) u_hs_db (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (regs_queue_db_valid),
+      .ready  (queue_regs_db_ready),
+      .payload(regs_queue_db)
+  );
+
+  sm_hs_checker #(
+      .WIDTH(VEC_W),
+      .NAME ("queue_regs_irq")
+  ) u_hs_irq (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (queue_regs_irq_valid),
+      .ready  (regs_queue_irq_ready),
+      .payload(queue_regs_irq_vector)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_msi_t)),
+      .NAME ("regs_queue_msi")
+  ) u_hs_msi (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (regs_queue_msi_valid),
+      .ready  (queue_regs_msi_ready),
+      .payload(regs_queue_msi)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_host_rd_req_t)),
+      .NAME ("queue_dma_rd")
+  ) u_hs_rd (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (queue_dma_rd_valid),
+      .ready  (dma_queue_rd_ready),
+      .payload(queue_dma_rd)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_host_rd_rsp_t)),
+      .NAME ("dma_queue_rsp")
+  ) u_hs_rsp (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (dma_queue_rsp_valid),
+      .ready  (queue_dma_rsp_ready),
+      .payload(dma_queue_rsp)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_host_wr_req_t)),
+      .NAME ("queue_dma_wr")
+  ) u_hs_wr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (queue_dma_wr_valid),
+      .ready  (dma_queue_wr_ready),
+      .payload(queue_dma_wr)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_sqe_t)),
+      .NAME ("queue_vector_cmd")
+  ) u_hs_vcmd (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (queue_vector_cmd_valid),
+      .ready  (vector_queue_cmd_ready),
+      .payload(queue_vector_cmd)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_sqe_t)),
+      .NAME ("queue_admin_cmd")
+  ) u_hs_acmd (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (queue_admin_cmd_valid),
+      .ready  (admin_queue_cmd_ready),
+      .payload(queue_admin_cmd)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_cqe_req_t)),
+      .NAME ("admin_queue_cqe")
+  ) u_hs_acqe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (admin_queue_cqe_valid),
+      .ready  (queue_admin_cqe_ready),
+      .payload(admin_queue_cqe)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_cqe_req_t)),
+      .NAME ("recover_queue_cqe")
+  ) u_hs_rcqe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (recover_queue_cqe_valid),
+      .ready  (queue_recover_cqe_ready),
+      .payload(recover_queue_cqe)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_qop_t)),
+      .NAME ("admin_queue_qop")
+  ) u_hs_qop (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (admin_queue_qop_valid),
+      .ready  (queue_admin_qop_ready),
+      .payload(admin_queue_qop)
+  );
+
+
+  // FIFOS
+  sm_fifo_checker #(
+      .DEPTH(2),
+      .CNT_W(2)
+  ) u_admin_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (admin_in_valid),
+      .in_ready (admin_in_ready),
+      .out_valid(admin_out_valid),
+      .out_ready(admin_out_ready),
+      .count    (admin_count)
+  );
+
+  sm_fifo_checker #(
+      .DEPTH(2),
+      .CNT_W(2)
+  ) u_recover_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recover_in_valid),
+      .in_ready (recover_in_ready),
+      .out_valid(recover_out_valid),
+      .out_ready(recover_out_ready),
+      .count    (recover_count)
+  );
+
+  sm_fifo_checker #(
+      .DEPTH(ACK_DEPTH),
+      .CNT_W(5)
+  ) u_ack_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ack_in_valid),
+      .in_ready (ack_in_ready),
+      .out_valid(ack_pending),
+      .out_ready(ack_out_ready),
+      .count    (ack_count)
+  );
+
+  // A write is only started with room to record it.
+  assert property (@(posedge clk) disable iff (!rst_n) ack_in_valid |-> ack_in_ready)
+  else $error("queue: host write started with the acknowledgement FIFO full");
+
+  // REQUEST SHAPES
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_dma_rd_valid |-> (queue_dma_rd.nbytes != '0) && (queue_dma_rd.nbytes <= 9'd256)
+                   && (queue_dma_rd.addr[11:0] + 13'(queue_dma_rd.nbytes) <= 13'd4096))
+  else
+    $error(
+        "queue: SQE read of %0d bytes at %h leaves its page", queue_dma_rd.nbytes, queue_dma_rd.addr
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_dma_wr_valid |-> (queue_dma_wr.is_msi ? (queue_dma_wr.nbytes == 5'd4)
+                                                               : ((queue_dma_wr.nbytes == 5'd16)
+                                                                  && (queue_dma_wr.addr[3:0] == '0))))
+  else $error("queue: host write of the wrong shape");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_admin_cmd_valid |-> (queue_admin_cmd.sqid == '0))
+  else $error("queue: admin command from an I/O SQ");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_vector_cmd_valid |-> (queue_vector_cmd.sqid != '0))
+  else $error("queue: I/O command from the admin SQ");
+
+  // CREDITS
+  assert property (@(posedge clk) disable iff (!rst_n) tag_credit <= (TAG_W + 1)'(NUM_TAGS))
+  else $error("queue: tag credit %0d above the tag count", tag_credit);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (issue_valid && (issue_sq != '0)) |-> ((TAG_W + 1)'(issue_count) <= tag_credit))
+  else $error("queue: I/O fetch of %0d SQEs with %0d tags left", issue_count, tag_credit);
+
+  assert property (@(posedge clk) disable iff (!rst_n) dma_queue_wr_ack_valid |-> ack_pending)
+  else $error("queue: write acknowledgement with no write outstanding");
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic [10:0] occupied;
+    logic [10:0] fetched;
+
+    assign occupied = (cq_tail[q] >= cq_head[q]) ? 11'(cq_tail[q] - cq_head[q])
+                                                 : 11'(cq_size[q]) + 1'b1 - 11'(cq_head[q] - cq_tail[q]);
+    assign fetched  = (sq_fetch[q] >= sq_head[q]) ? 11'(sq_fetch[q] - sq_head[q])
+                                                  : 11'(sq_size[q]) + 1'b1 - 11'(sq_head[q] - sq_fetch[q]);
+
+    // An entry is promised to every command in flight, so the credit and the
+    // posted entries never add up to more than the CQ holds.
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cq_valid[q] |-> (11'(cq_credit[q]) + occupied <= 11'(cq_size[q])))
+    else
+      $error(
+          "queue: CQ %0d credit %0d with %0d posted exceeds size %0d",
+          q,
+          cq_credit[q],
+          occupied,
+          cq_size[q]
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sq_valid[q] |-> (fetched <= 11'(sq_inflight[q])))
+    else $error("queue: SQ %0d has SQEs in flight that are not counted", q);
+  end
+
+  // POSTING
+  // The tail never catches up with the head, which would make a full CQ read as empty.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   post_valid |-> (post_tail != cq_head[post_cq]))
+  else $error("queue: CQE posted into a full CQ %0d", post_cq);
+
+  // A completion never finds its CQ full, as its entry was reserved at the fetch.
+  assert property (@(posedge clk) disable iff (!rst_n) !look_full)
+  else $error("queue: completion waits on a full CQ");
+
+  // CONTROL
+  // Idle is registered, so it is checked only once fetching has stopped.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queues_clear |-> (tag_credit == (TAG_W + 1)'(NUM_TAGS)) && (sq_inflight == '0))
+  else $error("queue: queues cleared with commands in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (queue_regs_idle && !fetch) |-> (sq_inflight == '0) && !queue_dma_rd_valid && !queue_dma_wr_valid)
+  else $error("queue: idle with work outstanding");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_admin_qop_done_valid |-> $past(
+      !queue_admin_qop_ready
+  ))
+  else $error("queue: queue operation done with none running");
+
+endmodule
+
+bind sm_queue sm_queue_checker u_queue_checker (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .regs_queue_db_valid       (regs_queue_db_valid),
+    .regs_queue_db             (regs_queue_db),
+    .queue_regs_db_ready       (queue_regs_db_ready),
+    .queue_regs_irq_valid      (queue_regs_irq_valid),
+    .queue_regs_irq_vector     (queue_regs_irq_vector),
+    .regs_queue_irq_ready      (regs_queue_irq_ready),
+    .regs_queue_msi_valid      (regs_queue_msi_valid),
+    .regs_queue_msi            (regs_queue_msi),
+    .queue_regs_msi_ready      (queue_regs_msi_ready),
+    .queue_dma_rd_valid        (queue_dma_rd_valid),
+    .queue_dma_rd              (queue_dma_rd),
+    .dma_queue_rd_ready        (dma_queue_rd_ready),
+    .dma_queue_rsp_valid       (dma_queue_rsp_valid),
+    .dma_queue_rsp             (dma_queue_rsp),
+    .queue_dma_rsp_ready       (queue_dma_rsp_ready),
+    .queue_dma_wr_valid        (queue_dma_wr_valid),
+    .queue_dma_wr              (queue_dma_wr),
+    .dma_queue_wr_ready        (dma_queue_wr_ready),
+    .queue_vector_cmd_valid    (queue_vector_cmd_valid),
+    .queue_vector_cmd          (queue_vector_cmd),
+    .vector_queue_cmd_ready    (vector_queue_cmd_ready),
+    .queue_admin_cmd_valid     (queue_admin_cmd_valid),
+    .queue_admin_cmd           (queue_admin_cmd),
+    .admin_queue_cmd_ready     (admin_queue_cmd_ready),
+    .admin_queue_cqe_valid     (admin_queue_cqe_valid),
+    .admin_queue_cqe           (admin_queue_cqe),
+    .queue_admin_cqe_ready     (queue_admin_cqe_ready),
+    .recover_queue_cqe_valid   (recover_queue_cqe_valid),
+    .recover_queue_cqe         (recover_queue_cqe),
+    .queue_recover_cqe_ready   (queue_recover_cqe_ready),
+    .admin_queue_qop_valid     (admin_queue_qop_valid),
+    .admin_queue_qop           (admin_queue_qop),
+    .queue_admin_qop_ready     (queue_admin_qop_ready),
+    .queue_admin_qop_done_valid(queue_admin_qop_done_valid),
+    .dma_queue_wr_ack_valid    (dma_queue_wr_ack_valid),
+    .queues_clear              (regs_all_ctrl.queues_clear),
+    .fetch                     (regs_all_ctrl.fetch),
+    .queue_regs_idle           (queue_regs_idle),
+    .tag_credit                (tag_credit_q),
+    .sq_valid                  (sq_valid_q),
+    .sq_size                   (sq_size_q),
+    .sq_fetch                  (sq_fetch_q),
+    .sq_head                   (sq_head_q),
+    .sq_inflight               (sq_inflight_q),
+    .cq_valid                  (cq_valid_q),
+    .cq_size                   (cq_size_q),
+    .cq_head                   (cq_head_q),
+    .cq_tail                   (cq_tail_q),
+    .cq_credit                 (cq_credit_q),
+    .issue_valid               (issue_valid),
+    .issue_sq                  (issue_sq),
+    .issue_count               (issue_count),
+    .post_valid                (post_valid),
+    .post_cq                   (post_cq),
+    .post_tail                 (post_tail),
+    .ack_pending               (u_post.ack_pending),
+    .look_full                 (u_post.look_valid_q && u_post.cq_full),
+    .admin_in_valid            (admin_queue_cqe_valid),
+    .admin_in_ready            (queue_admin_cqe_ready),
+    .admin_out_valid           (u_post.admin_valid),
+    .admin_out_ready           (u_post.admin_take),
+    .admin_count               (u_post.admin_count),
+    .recover_in_valid          (recover_queue_cqe_valid),
+    .recover_in_ready          (queue_recover_cqe_ready),
+    .recover_out_valid         (u_post.recover_valid),
+    .recover_out_ready         (u_post.recover_take),
+    .recover_count             (u_post.recover_count),
+    .ack_in_valid              (u_post.ack_push_valid),
+    .ack_in_ready              (u_post.ack_room),
+    .ack_out_ready             (dma_queue_wr_ack_valid),
+    .ack_count                 (u_post.ack_count)
+);

@@ -1,0 +1,748 @@
+// Queue contexts, SQ fetch arbitration and CQ posting.
+module sm_queue
+  import sm_pkg::*;
+(
+    input logic                clk,
+    input logic                rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Cancel and scan start are for other units. Completions are never
+    // dropped, because every fetched command holds a free entry of its CQ.
+    // CC.MPS is ignored because CAP allows 4 KiB pages only.
+    input sm_ctrl_t            regs_all_ctrl,
+    input sm_admin_queue_cfg_t regs_all_admin_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // DOORBELLS AND INTERRUPTS
+    input  logic                     regs_queue_db_valid,
+    input  sm_doorbell_t             regs_queue_db,
+    output logic                     queue_regs_db_ready,
+    output logic                     queue_regs_irq_valid,
+    output logic         [VEC_W-1:0] queue_regs_irq_vector,
+    input  logic                     regs_queue_irq_ready,
+    input  logic                     regs_queue_msi_valid,
+    input  sm_msi_t                  regs_queue_msi,
+    output logic                     queue_regs_msi_ready,
+    output logic                     queue_regs_idle,
+    output logic                     queue_regs_fatal,  // SQE fetch or CQE write failed on the host port
+
+    // HOST MEMORY
+    output logic            queue_dma_rd_valid,
+    output sm_host_rd_req_t queue_dma_rd,
+    input  logic            dma_queue_rd_ready,
+    input  logic            dma_queue_rsp_valid,
+    input  sm_host_rd_rsp_t dma_queue_rsp,
+    output logic            queue_dma_rsp_ready,
+    output logic            queue_dma_wr_valid,
+    output sm_host_wr_req_t queue_dma_wr,
+    input  logic            dma_queue_wr_ready,
+    input  logic            dma_queue_wr_ack_valid,
+    input  logic            dma_queue_wr_ack_error,
+
+    // COMMANDS
+    output logic                queue_vector_cmd_valid,
+    output sm_sqe_t             queue_vector_cmd,
+    input  logic                vector_queue_cmd_ready,
+    output logic                queue_vector_tag_free_valid,
+    output logic    [TAG_W-1:0] queue_vector_tag_free,
+    output logic                queue_vector_abort_sq_valid,
+    output logic    [QID_W-1:0] queue_vector_abort_sq,
+    input  logic                vector_queue_abort_sq_done,
+    output logic                queue_admin_cmd_valid,
+    output sm_sqe_t             queue_admin_cmd,
+    input  logic                admin_queue_cmd_ready,
+
+    // COMPLETIONS
+    input  logic        admin_queue_cqe_valid,
+    input  sm_cqe_req_t admin_queue_cqe,
+    output logic        queue_admin_cqe_ready,
+    input  logic        recover_queue_cqe_valid,
+    input  sm_cqe_req_t recover_queue_cqe,
+    output logic        queue_recover_cqe_ready,
+
+    // QUEUE MANAGEMENT
+    input  logic                        admin_queue_qop_valid,
+    input  sm_qop_t                     admin_queue_qop,
+    output logic                        queue_admin_qop_ready,
+    output logic                        queue_admin_qop_done_valid,
+    output logic         [STATUS_W-1:0] queue_admin_qop_status,
+    input  sm_arb_cfg_t                 admin_queue_arb,
+    output logic                        queue_admin_db_error_valid,
+    output sm_doorbell_t                queue_admin_db_error
+);
+
+  localparam int BASE_W = 52;  // queue base address bits [63:12]
+  localparam int INFLIGHT_W = TAG_W + 1;
+  localparam int QID_SPAN = 1 << QID_W;
+  localparam logic [3:0] SQE_SIZE_LOG2 = 4'd6;  // CC.IOSQES, 64-byte SQEs
+  localparam logic [3:0] CQE_SIZE_LOG2 = 4'd4;  // CC.IOCQES, 16-byte CQEs
+
+  typedef enum logic [2:0] {
+    QOP_IDLE,
+    QOP_CHECK,
+    QOP_APPLY,
+    QOP_QUIESCE,
+    QOP_ABORT,
+    QOP_DRAIN,
+    QOP_DONE
+  } qop_state_e;
+
+  // SQ CONTEXTS
+  logic [NUM_QUEUES-1:0] sq_valid_q;
+  logic [NUM_QUEUES-1:0] sq_deleting_q;
+  logic [NUM_QUEUES-1:0][9:0] sq_size_q;
+  logic [NUM_QUEUES-1:0][9:0] sq_fetch_q;  // next entry to request
+  logic [NUM_QUEUES-1:0][9:0] sq_head_q;  // next entry to arrive
+  logic [NUM_QUEUES-1:0][9:0] sq_tail_q;
+  logic [NUM_QUEUES-1:0][QID_W-1:0] sq_cqid_q;
+  logic [NUM_QUEUES-1:0][1:0] sq_prio_q;
+  logic [NUM_QUEUES-1:0][INFLIGHT_W-1:0] sq_inflight_q;  // fetched, CQE not yet acknowledged
+
+  // CQ CONTEXTS
+  logic [NUM_QUEUES-1:0] cq_valid_q;
+  logic [NUM_QUEUES-1:0][9:0] cq_size_q;
+  logic [NUM_QUEUES-1:0][9:0] cq_head_q;
+  logic [NUM_QUEUES-1:0][9:0] cq_tail_q;
+  logic [NUM_QUEUES-1:0] cq_phase_q;
+  logic [NUM_QUEUES-1:0] cq_ien_q;
+  logic [NUM_QUEUES-1:0][VEC_W-1:0] cq_vector_q;
+  logic [NUM_QUEUES-1:0][9:0] cq_credit_q;  // free entries not promised to a command
+  logic [NUM_QUEUES-1:0][QID_W-1:0] cq_sqs_q;  // SQs attached
+
+  logic [TAG_W:0] tag_credit_q;
+
+  // CONTROL
+  logic enabled_q;
+  logic admin_load;
+  logic clear;
+  logic fatal_q;
+  logic hold_q;
+  logic fetch_enable;
+  logic admin_pending_q;
+  logic [1:0] admin_cool_q;
+  logic admin_ok;
+  logic idle_q;
+
+  // BASE ADDRESS RAMS
+  logic sq_base_wr_en;
+  logic [QID_W-1:0] sq_base_wr_addr;
+  logic [BASE_W-1:0] sq_base_wr_data;
+  logic sq_base_rd_en;
+  logic [QID_W-1:0] sq_base_rd_addr;
+  logic [BASE_W-1:0] sq_base_rd_data;
+  logic cq_base_wr_en;
+  logic [QID_W-1:0] cq_base_wr_addr;
+  logic [BASE_W-1:0] cq_base_wr_data;
+  logic cq_base_rd_en;
+  logic [QID_W-1:0] cq_base_rd_addr;
+  logic [BASE_W-1:0] cq_base_rd_data;
+
+  // ARBITER AND FETCH
+  logic [NUM_QUEUES-1:0] sq_open;
+  logic [NUM_QUEUES-1:0] sq_ready;
+  logic [NUM_QUEUES-1:0] cq_has_credit;
+  logic [NUM_QUEUES-1:0] busy;
+  logic advance;
+  logic winner_valid;
+  logic [QID_W-1:0] winner_index;
+  logic [2:0] winner_class;
+  logic issue_valid;
+  logic [QID_W-1:0] issue_sq;
+  logic [QID_W-1:0] issue_cq;
+  logic [2:0] issue_count;
+  logic [2:0] issue_class;
+  logic [9:0] issue_fetch;
+  logic receive_valid;
+  logic [QID_W-1:0] receive_sq;
+  logic receive_error;
+  logic [QID_W-1:0] receive_cq;
+  logic receive_fail;
+  logic admin_taken;
+  logic fetch_quiet;
+
+  // POSTING
+  logic post_valid;
+  logic [QID_W-1:0] post_cq;
+  logic [9:0] post_tail;
+  logic post_phase;
+  logic ack_valid;
+  logic [QID_W-1:0] ack_sq;
+  logic ack_has_tag;
+  logic write_error;
+  logic post_idle;
+
+  // DOORBELLS
+  logic db_valid_q;
+  sm_doorbell_t db_q;
+  logic db_in_range;
+  logic [QID_W-1:0] db_index;
+  logic db_exists;
+  logic [9:0] db_size;
+  logic [10:0] db_entries;
+  logic [9:0] db_value;
+  logic [10:0] db_delta;
+  logic [10:0] db_occupied;
+  logic db_ok;
+  logic apply_valid_q;
+  logic apply_error_q;
+  sm_doorbell_t apply_db_q;
+  logic [QID_W-1:0] apply_index_q;
+  logic [9:0] apply_delta_q;
+  logic apply_sq;
+  logic apply_cq;
+
+  // QUEUE OPERATIONS
+  qop_state_e qop_state_q;
+  sm_qop_t qop_q;
+  logic [STATUS_W-1:0] qop_status_q;
+  logic qop_done_q;
+  logic qop_id_ok;
+  logic [QID_W-1:0] qop_index;
+  logic [QID_SPAN-1:0] sq_valid_span;
+  logic [QID_SPAN-1:0] cq_valid_span;
+  logic [STATUS_W-1:0] qop_check;
+  logic create_sq;
+  logic create_cq;
+  logic remove_sq;
+  logic remove_cq;
+  logic [QID_W-1:0] remove_sq_cq_q;
+  logic abort_valid_q;
+
+  // CONTROL
+  // The admin queue is loaded when the controller is enabled, and every
+  // queue is forgotten when the disable drain is over.
+  assign admin_load = regs_all_ctrl.enabled && !enabled_q;
+  assign clear      = regs_all_ctrl.queues_clear;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enabled_q       <= 1'b0;
+      fatal_q         <= 1'b0;
+      admin_pending_q <= 1'b0;
+      admin_cool_q    <= '0;
+    end else begin
+      enabled_q <= regs_all_ctrl.enabled;
+      if (clear) begin
+        fatal_q <= 1'b0;
+      end else if (receive_fail || write_error) begin
+        fatal_q <= 1'b1;
+      end
+
+      // sm_admin drops its ready a cycle after it takes a command, so the
+      // next admin fetch waits two cycles before it trusts the ready again.
+      if (issue_valid && (issue_sq == '0)) begin
+        admin_pending_q <= 1'b1;
+      end else if (admin_taken || (receive_fail && (receive_sq == '0))) begin
+        admin_pending_q <= 1'b0;
+      end
+      if (admin_taken) begin
+        admin_cool_q <= 2'd2;
+      end else if (admin_cool_q != '0) begin
+        admin_cool_q <= admin_cool_q - 1'b1;
+      end
+    end
+  end
+
+  // A fatal host error stops fetching until the controller is reset.
+  assign fetch_enable = regs_all_ctrl.fetch && !hold_q && !fatal_q;
+  assign admin_ok     = admin_queue_cmd_ready && !admin_pending_q && (admin_cool_q == '0);
+  assign receive_fail = receive_valid && receive_error;
+
+  // FETCH ELIGIBILITY
+  always_comb begin
+    for (int c = 0; c < NUM_QUEUES; c++) begin
+      cq_has_credit[c] = (cq_credit_q[c] != '0);
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      sq_open[q] = sq_valid_q[q] && !sq_deleting_q[q];
+      sq_ready[q] = sq_open[q] && (sq_fetch_q[q] != sq_tail_q[q]) && cq_has_credit[sq_cqid_q[q]]
+                 && ((q == 0) ? admin_ok : (tag_credit_q != '0));
+    end
+  end
+
+  sm_queue_arb u_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .ams          (regs_all_admin_cfg.ams),
+      .weight_high  (admin_queue_arb.weight_high),
+      .weight_medium(admin_queue_arb.weight_medium),
+      .weight_low   (admin_queue_arb.weight_low),
+      .sq_ready     (sq_ready),
+      .sq_prio      (sq_prio_q),
+      .busy         (busy),
+      .grant_enable (fetch_enable),
+      .advance      (advance),
+      .issue_valid  (issue_valid),
+      .issue_class  (issue_class),
+      .issue_count  (issue_count),
+      .winner_valid (winner_valid),
+      .winner_index (winner_index),
+      .winner_class (winner_class)
+  );
+
+  // SQE FETCH
+  sm_queue_fetch u_fetch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .winner_valid          (winner_valid),
+      .winner_index          (winner_index),
+      .winner_class          (winner_class),
+      .advance               (advance),
+      .busy                  (busy),
+      .sq_size               (sq_size_q),
+      .sq_fetch              (sq_fetch_q),
+      .sq_tail               (sq_tail_q),
+      .sq_cqid               (sq_cqid_q),
+      .sq_open               (sq_open),
+      .cq_credit             (cq_credit_q),
+      .tag_credit            (tag_credit_q),
+      .admin_ok              (admin_ok),
+      .fetch_enable          (fetch_enable),
+      .burst                 (admin_queue_arb.burst),
+      .base_rd_en            (sq_base_rd_en),
+      .base_rd_addr          (sq_base_rd_addr),
+      .base_rd_data          (sq_base_rd_data),
+      .issue_valid           (issue_valid),
+      .issue_sq              (issue_sq),
+      .issue_cq              (issue_cq),
+      .issue_count           (issue_count),
+      .issue_class           (issue_class),
+      .issue_fetch           (issue_fetch),
+      .receive_valid         (receive_valid),
+      .receive_sq            (receive_sq),
+      .receive_error         (receive_error),
+      .admin_taken           (admin_taken),
+      .quiet                 (fetch_quiet),
+      .queue_dma_rd_valid    (queue_dma_rd_valid),
+      .queue_dma_rd          (queue_dma_rd),
+      .dma_queue_rd_ready    (dma_queue_rd_ready),
+      .dma_queue_rsp_valid   (dma_queue_rsp_valid),
+      .dma_queue_rsp         (dma_queue_rsp),
+      .queue_dma_rsp_ready   (queue_dma_rsp_ready),
+      .queue_vector_cmd_valid(queue_vector_cmd_valid),
+      .queue_vector_cmd      (queue_vector_cmd),
+      .vector_queue_cmd_ready(vector_queue_cmd_ready),
+      .queue_admin_cmd_valid (queue_admin_cmd_valid),
+      .queue_admin_cmd       (queue_admin_cmd),
+      .admin_queue_cmd_ready (admin_queue_cmd_ready)
+  );
+
+  // CQE POSTING
+  sm_queue_post u_post (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .admin_queue_cqe_valid      (admin_queue_cqe_valid),
+      .admin_queue_cqe            (admin_queue_cqe),
+      .queue_admin_cqe_ready      (queue_admin_cqe_ready),
+      .recover_queue_cqe_valid    (recover_queue_cqe_valid),
+      .recover_queue_cqe          (recover_queue_cqe),
+      .queue_recover_cqe_ready    (queue_recover_cqe_ready),
+      .sq_cqid                    (sq_cqid_q),
+      .sq_head                    (sq_head_q),
+      .cq_size                    (cq_size_q),
+      .cq_head                    (cq_head_q),
+      .cq_tail                    (cq_tail_q),
+      .cq_phase                   (cq_phase_q),
+      .cq_ien                     (cq_ien_q),
+      .cq_vector                  (cq_vector_q),
+      .base_rd_en                 (cq_base_rd_en),
+      .base_rd_addr               (cq_base_rd_addr),
+      .base_rd_data               (cq_base_rd_data),
+      .post_valid                 (post_valid),
+      .post_cq                    (post_cq),
+      .post_tail                  (post_tail),
+      .post_phase                 (post_phase),
+      .ack_valid                  (ack_valid),
+      .ack_sq                     (ack_sq),
+      .ack_has_tag                (ack_has_tag),
+      .write_error                (write_error),
+      .idle                       (post_idle),
+      .queue_dma_wr_valid         (queue_dma_wr_valid),
+      .queue_dma_wr               (queue_dma_wr),
+      .dma_queue_wr_ready         (dma_queue_wr_ready),
+      .dma_queue_wr_ack_valid     (dma_queue_wr_ack_valid),
+      .dma_queue_wr_ack_error     (dma_queue_wr_ack_error),
+      .queue_vector_tag_free_valid(queue_vector_tag_free_valid),
+      .queue_vector_tag_free      (queue_vector_tag_free),
+      .queue_regs_irq_valid       (queue_regs_irq_valid),
+      .queue_regs_irq_vector      (queue_regs_irq_vector),
+      .regs_queue_irq_ready       (regs_queue_irq_ready),
+      .regs_queue_msi_valid       (regs_queue_msi_valid),
+      .regs_queue_msi             (regs_queue_msi),
+      .queue_regs_msi_ready       (queue_regs_msi_ready)
+  );
+
+  // BASE ADDRESSES
+  sm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(BASE_W)
+  ) u_sq_base (
+      .clk    (clk),
+      .rd_en  (sq_base_rd_en),
+      .rd_addr(sq_base_rd_addr),
+      .rd_data(sq_base_rd_data),
+      .wr_en  (sq_base_wr_en),
+      .wr_addr(sq_base_wr_addr),
+      .wr_data(sq_base_wr_data)
+  );
+
+  sm_ram_1r1w #(
+      .DEPTH(NUM_QUEUES),
+      .WIDTH(BASE_W)
+  ) u_cq_base (
+      .clk    (clk),
+      .rd_en  (cq_base_rd_en),
+      .rd_addr(cq_base_rd_addr),
+      .rd_data(cq_base_rd_data),
+      .wr_en  (cq_base_wr_en),
+      .wr_addr(cq_base_wr_addr),
+      .wr_data(cq_base_wr_data)
+  );
+
+  assign sq_base_wr_en = admin_load || create_sq;
+  assign sq_base_wr_addr = admin_load ? '0 : qop_q.qid;
+  assign sq_base_wr_data = admin_load ? regs_all_admin_cfg.asq[63:12] : qop_q.base[63:12];
+  assign cq_base_wr_en = admin_load || create_cq;
+  assign cq_base_wr_addr = admin_load ? '0 : qop_q.qid;
+  assign cq_base_wr_data = admin_load ? regs_all_admin_cfg.acq[63:12] : qop_q.base[63:12];
+
+  // DOORBELL CHECK
+  // A doorbell is checked in one cycle and applied in the next. The CQ head
+  // may only move over entries already posted.
+  assign queue_regs_db_ready = !db_valid_q && !apply_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      db_valid_q <= 1'b0;
+    end else begin
+      db_valid_q <= regs_queue_db_valid && queue_regs_db_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (regs_queue_db_valid && queue_regs_db_ready) begin
+      db_q <= regs_queue_db;
+    end
+  end
+
+  assign db_in_range = ({1'b0, db_q.qid} < (QID_W + 1)'(NUM_QUEUES));
+  assign db_index = db_in_range ? db_q.qid : '0;
+  assign db_exists = db_in_range && (db_q.is_cq ? cq_valid_q[db_index] : sq_valid_q[db_index]);
+  assign db_size = db_q.is_cq ? cq_size_q[db_index] : sq_size_q[db_index];
+  assign db_entries = {1'b0, db_size} + 1'b1;
+  assign db_value = db_q.value[9:0];
+  assign db_delta    = (db_value >= cq_head_q[db_index])
+                     ? {1'b0, db_value - cq_head_q[db_index]}
+                     : db_entries - {1'b0, cq_head_q[db_index] - db_value};
+  assign db_occupied = (cq_tail_q[db_index] >= cq_head_q[db_index])
+                     ? {1'b0, cq_tail_q[db_index] - cq_head_q[db_index]}
+                     : db_entries - {1'b0, cq_head_q[db_index] - cq_tail_q[db_index]};
+  assign db_ok       = db_exists && (db_q.value[15:10] == '0) && (db_value <= db_size)
+                    && (!db_q.is_cq || (db_delta <= db_occupied));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_valid_q <= 1'b0;
+      apply_error_q <= 1'b0;
+    end else begin
+      apply_valid_q <= db_valid_q;
+      apply_error_q <= db_valid_q && !db_ok;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (db_valid_q) begin
+      apply_db_q    <= db_q;
+      apply_index_q <= db_index;
+      apply_delta_q <= db_delta[9:0];
+    end
+  end
+
+  assign apply_sq = apply_valid_q && !apply_error_q && !apply_db_q.is_cq;
+  assign apply_cq = apply_valid_q && !apply_error_q && apply_db_q.is_cq;
+
+  assign queue_admin_db_error_valid = apply_valid_q && apply_error_q;
+  assign queue_admin_db_error = apply_db_q;
+
+  // QUEUE OPERATION CHECKS
+  assign sq_valid_span = QID_SPAN'(sq_valid_q);
+  assign cq_valid_span = QID_SPAN'(cq_valid_q);
+  assign qop_id_ok = (qop_q.qid != '0) && ({1'b0, qop_q.qid} <= (QID_W + 1)'(NUM_IO_QUEUES));
+  assign qop_index = qop_id_ok ? qop_q.qid : '0;
+
+  always_comb begin
+    qop_check = ST_SUCCESS;
+    case (qop_q.op)
+      QOP_CREATE_CQ: begin
+        if (regs_all_admin_cfg.iocqes != CQE_SIZE_LOG2) begin
+          qop_check = ST_INVALID_FIELD;
+        end else if (!qop_id_ok || cq_valid_span[qop_q.qid]) begin
+          qop_check = ST_QID_INVALID;
+        end else if (qop_q.size == '0) begin
+          qop_check = ST_QSIZE_INVALID;
+        end else if ({1'b0, qop_q.vector} >= (VEC_W + 1)'(NUM_VECTORS)) begin
+          qop_check = ST_INVALID_VECTOR;
+        end
+      end
+      QOP_CREATE_SQ: begin
+        if (regs_all_admin_cfg.iosqes != SQE_SIZE_LOG2) begin
+          qop_check = ST_INVALID_FIELD;
+        end else if (!qop_id_ok || sq_valid_span[qop_q.qid]) begin
+          qop_check = ST_QID_INVALID;
+        end else if (qop_q.size == '0) begin
+          qop_check = ST_QSIZE_INVALID;
+        end else if ((qop_q.cqid == '0) || !cq_valid_span[qop_q.cqid]) begin
+          qop_check = ST_CQ_INVALID;
+        end
+      end
+      QOP_DELETE_CQ: begin
+        if (!qop_id_ok || !cq_valid_span[qop_q.qid]) begin
+          qop_check = ST_QID_INVALID;
+        end else if (cq_sqs_q[qop_index] != '0) begin
+          qop_check = ST_INVALID_QDELETE;
+        end
+      end
+      default: begin
+        if (!qop_id_ok || !sq_valid_span[qop_q.qid]) begin
+          qop_check = ST_QID_INVALID;
+        end
+      end
+    endcase
+  end
+
+  // QUEUE OPERATION SEQUENCE
+  // Deleting an SQ first holds every fetch until the SQEs already requested
+  // have been handed on, so that sm_vector sees all of them before the abort.
+  assign queue_admin_qop_ready = (qop_state_q == QOP_IDLE);
+  assign queue_admin_qop_done_valid = qop_done_q;
+  assign queue_admin_qop_status = qop_status_q;
+  assign queue_vector_abort_sq_valid = abort_valid_q;
+  assign queue_vector_abort_sq = qop_index;
+
+  assign create_cq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_CREATE_CQ);
+  assign create_sq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_CREATE_SQ);
+  assign remove_cq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_DELETE_CQ);
+  assign remove_sq = (qop_state_q == QOP_DRAIN) && (sq_inflight_q[qop_index] == '0);
+
+  always_ff @(posedge clk) begin
+    if (admin_queue_qop_valid && queue_admin_qop_ready) begin
+      qop_q <= admin_queue_qop;
+    end
+    if (qop_state_q == QOP_CHECK) begin
+      remove_sq_cq_q <= sq_cqid_q[qop_index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qop_state_q   <= QOP_IDLE;
+      qop_status_q  <= ST_SUCCESS;
+      qop_done_q    <= 1'b0;
+      hold_q        <= 1'b0;
+      abort_valid_q <= 1'b0;
+    end else begin
+      qop_done_q    <= 1'b0;
+      abort_valid_q <= 1'b0;
+      case (qop_state_q)
+        QOP_IDLE: begin
+          if (admin_queue_qop_valid) begin
+            qop_state_q <= QOP_CHECK;
+          end
+        end
+        QOP_CHECK: begin
+          qop_status_q <= qop_check;
+          if (qop_check != ST_SUCCESS) begin
+            qop_state_q <= QOP_DONE;
+          end else if (qop_q.op == QOP_DELETE_SQ) begin
+            qop_state_q <= QOP_QUIESCE;
+            hold_q      <= 1'b1;
+          end else begin
+            qop_state_q <= QOP_APPLY;
+          end
+        end
+        QOP_APPLY: begin
+          qop_state_q <= QOP_DONE;
+        end
+        QOP_QUIESCE: begin
+          if (fetch_quiet) begin
+            abort_valid_q <= 1'b1;
+            hold_q        <= 1'b0;
+            qop_state_q   <= QOP_ABORT;
+          end
+        end
+        QOP_ABORT: begin
+          if (vector_queue_abort_sq_done) begin
+            qop_state_q <= QOP_DRAIN;
+          end
+        end
+        QOP_DRAIN: begin
+          if (remove_sq) begin
+            qop_state_q <= QOP_DONE;
+          end
+        end
+        default: begin
+          qop_done_q  <= 1'b1;
+          qop_state_q <= QOP_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // TAG CREDIT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_credit_q <= (TAG_W + 1)'(NUM_TAGS);
+    end else begin
+      tag_credit_q <= tag_credit_q
+                    - ((issue_valid && (issue_sq != '0)) ? (TAG_W + 1)'(issue_count) : '0)
+                    + (TAG_W + 1)'(ack_valid && ack_has_tag)
+                    + (TAG_W + 1)'(receive_fail && (receive_sq != '0));
+    end
+  end
+
+  // SQ STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_valid_q    <= '0;
+      sq_deleting_q <= '0;
+      sq_size_q     <= '0;
+      sq_fetch_q    <= '0;
+      sq_head_q     <= '0;
+      sq_tail_q     <= '0;
+      sq_cqid_q     <= '0;
+      sq_prio_q     <= '0;
+      sq_inflight_q <= '0;
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        sq_inflight_q[q] <= sq_inflight_q[q]
+                          + ((issue_valid && (issue_sq == QID_W'(q))) ? INFLIGHT_W'(issue_count) : '0)
+                          - INFLIGHT_W'(ack_valid && (ack_sq == QID_W'(q)))
+                          - INFLIGHT_W'(receive_fail && (receive_sq == QID_W'(q)));
+        if (issue_valid && (issue_sq == QID_W'(q))) begin
+          sq_fetch_q[q] <= issue_fetch;
+        end
+        if (receive_valid && (receive_sq == QID_W'(q))) begin
+          sq_head_q[q] <= (sq_head_q[q] == sq_size_q[q]) ? '0 : sq_head_q[q] + 1'b1;
+        end
+        if (apply_sq && (apply_index_q == QID_W'(q))) begin
+          sq_tail_q[q] <= apply_db_q.value[9:0];
+        end
+        if ((qop_state_q == QOP_CHECK) && (qop_check == ST_SUCCESS)
+            && (qop_q.op == QOP_DELETE_SQ) && (qop_index == QID_W'(q))) begin
+          sq_deleting_q[q] <= 1'b1;
+        end
+        if (remove_sq && (qop_index == QID_W'(q))) begin
+          sq_valid_q[q]    <= 1'b0;
+          sq_deleting_q[q] <= 1'b0;
+        end
+        if (create_sq && (qop_q.qid == QID_W'(q))) begin
+          sq_valid_q[q] <= 1'b1;
+          sq_size_q[q]  <= qop_q.size;
+          sq_fetch_q[q] <= '0;
+          sq_head_q[q]  <= '0;
+          sq_tail_q[q]  <= '0;
+          sq_cqid_q[q]  <= qop_q.cqid;
+          sq_prio_q[q]  <= qop_q.prio;
+        end
+      end
+
+      if (admin_load) begin
+        sq_valid_q[0] <= 1'b1;
+        sq_size_q[0]  <= regs_all_admin_cfg.asqs[9:0];
+        sq_fetch_q[0] <= '0;
+        sq_head_q[0]  <= '0;
+        sq_tail_q[0]  <= '0;
+        sq_cqid_q[0]  <= '0;
+        sq_prio_q[0]  <= '0;
+      end
+
+      if (clear) begin
+        sq_valid_q    <= '0;
+        sq_deleting_q <= '0;
+      end
+    end
+  end
+
+  // CQ STATE
+  // Credit is the room a CQ has left for commands not yet fetched. Fetches
+  // take it, head doorbells return what the host consumed, and a failed SQE
+  // gives back the entry it held.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_valid_q  <= '0;
+      cq_size_q   <= '0;
+      cq_head_q   <= '0;
+      cq_tail_q   <= '0;
+      cq_phase_q  <= '0;
+      cq_ien_q    <= '0;
+      cq_vector_q <= '0;
+      cq_credit_q <= '0;
+      cq_sqs_q    <= '0;
+    end else begin
+      for (int c = 0; c < NUM_QUEUES; c++) begin
+        cq_credit_q[c] <= cq_credit_q[c]
+                        - ((issue_valid && (issue_cq == QID_W'(c))) ? 10'(issue_count) : '0)
+                        + ((apply_cq && (apply_index_q == QID_W'(c))) ? apply_delta_q : '0)
+                        + 10'(receive_fail && (receive_cq == QID_W'(c)));
+        if (post_valid && (post_cq == QID_W'(c))) begin
+          cq_tail_q[c]  <= post_tail;
+          cq_phase_q[c] <= post_phase;
+        end
+        if (apply_cq && (apply_index_q == QID_W'(c))) begin
+          cq_head_q[c] <= apply_db_q.value[9:0];
+        end
+        if (create_sq && (qop_q.cqid == QID_W'(c))) begin
+          cq_sqs_q[c] <= cq_sqs_q[c] + 1'b1;
+        end
+        if (remove_sq && (remove_sq_cq_q == QID_W'(c))) begin
+          cq_sqs_q[c] <= cq_sqs_q[c] - 1'b1;
+        end
+        if (remove_cq && (qop_q.qid == QID_W'(c))) begin
+          cq_valid_q[c] <= 1'b0;
+        end
+        if (create_cq && (qop_q.qid == QID_W'(c))) begin
+          cq_valid_q[c]  <= 1'b1;
+          cq_size_q[c]   <= qop_q.size;
+          cq_head_q[c]   <= '0;
+          cq_tail_q[c]   <= '0;
+          cq_phase_q[c]  <= 1'b1;
+          cq_ien_q[c]    <= qop_q.ien;
+          cq_vector_q[c] <= qop_q.vector;
+          cq_credit_q[c] <= qop_q.size;
+          cq_sqs_q[c]    <= '0;
+        end
+      end
+
+      if (admin_load) begin
+        cq_valid_q[0]  <= 1'b1;
+        cq_size_q[0]   <= regs_all_admin_cfg.acqs[9:0];
+        cq_head_q[0]   <= '0;
+        cq_tail_q[0]   <= '0;
+        cq_phase_q[0]  <= 1'b1;
+        cq_ien_q[0]    <= 1'b1;
+        cq_vector_q[0] <= '0;
+        cq_credit_q[0] <= regs_all_admin_cfg.acqs[9:0];
+        cq_sqs_q[0]    <= QID_W'(1);
+      end
+
+      if (clear) begin
+        cq_valid_q <= '0;
+        cq_sqs_q   <= '0;
+      end
+    end
+  end
+
+  assign receive_cq = sq_cqid_q[receive_sq];
+
+  // IDLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= (sq_inflight_q == '0) && fetch_quiet && post_idle;
+    end
+  end
+
+  assign queue_regs_idle = idle_q;
+  assign queue_regs_fatal = receive_fail || write_error;
+
+endmodule

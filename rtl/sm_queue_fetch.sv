@@ -1,0 +1,295 @@
+// SQE fetch: burst sizing, host read requests and SQE delivery.
+module sm_queue_fetch
+  import sm_pkg::*;
+#(
+    localparam int BASE_W = 52  // queue base, 4 KiB aligned
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // WINNER FROM THE ARBITER
+    input  logic                  winner_valid,
+    input  logic [     QID_W-1:0] winner_index,
+    input  logic [           2:0] winner_class,
+    output logic                  advance,
+    output logic [NUM_QUEUES-1:0] busy,
+
+    // QUEUE STATE
+    input  logic [NUM_QUEUES-1:0][      9:0] sq_size,
+    input  logic [NUM_QUEUES-1:0][      9:0] sq_fetch,
+    input  logic [NUM_QUEUES-1:0][      9:0] sq_tail,
+    input  logic [NUM_QUEUES-1:0][QID_W-1:0] sq_cqid,
+    input  logic [NUM_QUEUES-1:0]            sq_open,       // created and not being deleted
+    input  logic [NUM_QUEUES-1:0][      9:0] cq_credit,
+    input  logic [       TAG_W:0]            tag_credit,
+    input  logic                             admin_ok,
+    input  logic                             fetch_enable,
+    input  logic [           2:0]            burst,         // Arbitration Burst, log2
+    output logic                             base_rd_en,
+    output logic [     QID_W-1:0]            base_rd_addr,
+    input  logic [    BASE_W-1:0]            base_rd_data,
+
+    // FETCH EVENTS
+    output logic             issue_valid,
+    output logic [QID_W-1:0] issue_sq,
+    output logic [QID_W-1:0] issue_cq,
+    output logic [      2:0] issue_count,
+    output logic [      2:0] issue_class,
+    output logic [      9:0] issue_fetch,    // fetch pointer after the burst
+    output logic             receive_valid,  // one SQE arrived, or failed
+    output logic [QID_W-1:0] receive_sq,
+    output logic             receive_error,
+    output logic             admin_taken,
+    output logic             quiet,          // no SQE read or SQE held
+
+    // HOST MEMORY
+    output logic            queue_dma_rd_valid,
+    output sm_host_rd_req_t queue_dma_rd,
+    input  logic            dma_queue_rd_ready,
+    input  logic            dma_queue_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The read context carries the SQ id alone, so its upper bits are unused.
+    input  sm_host_rd_rsp_t dma_queue_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic            queue_dma_rsp_ready,
+
+    // COMMANDS
+    output logic    queue_vector_cmd_valid,
+    output sm_sqe_t queue_vector_cmd,
+    input  logic    vector_queue_cmd_ready,
+    output logic    queue_admin_cmd_valid,
+    output sm_sqe_t queue_admin_cmd,
+    input  logic    admin_queue_cmd_ready
+);
+
+  localparam int SQE_BYTES = 64;
+  localparam int MAX_BURST = 4;  // SQEs a read, 256 bytes
+  localparam int BEATS_PER_SQE = SQE_BYTES / (HOST_DATA_W / 8);
+  localparam int OUTSTANDING_W = TAG_W + 1;  // one read per I/O SQE at most, and the admin one
+
+  // CONTEXT STAGE
+  logic ctx_valid_q;
+  logic [QID_W-1:0] ctx_sq_q;
+  logic [2:0] ctx_class_q;
+  logic [9:0] ctx_size_q;
+  logic [9:0] ctx_fetch_q;
+  logic [9:0] ctx_tail_q;
+  logic [QID_W-1:0] ctx_cq_q;
+
+  // SIZING STAGE
+  logic size_valid_q;
+  logic [QID_W-1:0] size_sq_q;
+  logic [2:0] size_class_q;
+  logic [QID_W-1:0] size_cq_q;
+  logic [2:0] size_limit_q;  // SQEs the queue can give, up to four
+  logic [9:0] size_fetch_q;
+  logic [10:0] size_entries_q;
+  logic [10:0] fetch_sum;
+  logic [HOST_ADDR_W-1:0] size_addr_q;
+  logic [10:0] entries;
+  logic [10:0] available;
+  logic [10:0] to_wrap;
+  logic [6:0] to_page;
+  logic [2:0] burst_limit;
+  logic [2:0] queue_limit;
+
+  // ISSUE STAGE
+  logic [2:0] credit_limit;
+  logic [2:0] tag_limit;
+  logic [2:0] count;
+  logic issue;
+  logic rd_valid_q;
+  sm_host_rd_req_t rd_q;
+  logic [OUTSTANDING_W-1:0] outstanding_q;
+
+  // RESPONSE PATH
+  logic [1:0] beat_q;
+  logic [2:0][HOST_DATA_W-1:0] beats_q;
+  logic rsp_take;
+  logic sqe_end;
+  logic sqe_valid_q;
+  sm_sqe_t sqe_q;
+  logic sqe_is_admin;
+  logic sqe_taken;
+
+  function automatic logic [2:0] cap4(input logic [10:0] value);
+    return (value >= 11'(MAX_BURST)) ? 3'(MAX_BURST) : value[2:0];
+  endfunction
+
+  function automatic logic [2:0] min3(input logic [2:0] a, input logic [2:0] b);
+    return (a < b) ? a : b;
+  endfunction
+
+  assign advance = !rd_valid_q || dma_queue_rd_ready;
+
+  // BUSY QUEUES
+  always_comb begin
+    busy = '0;
+    if (winner_valid) begin
+      busy[winner_index] = 1'b1;
+    end
+    if (ctx_valid_q) begin
+      busy[ctx_sq_q] = 1'b1;
+    end
+    if (size_valid_q) begin
+      busy[size_sq_q] = 1'b1;
+    end
+  end
+
+  // CONTEXT
+  // The winner's pointers are sampled here. An SQ is in the pipeline once,
+  // so only this pipeline moves its fetch pointer before the issue stage.
+  assign base_rd_en   = advance && winner_valid;
+  assign base_rd_addr = winner_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_valid_q <= 1'b0;
+    end else if (advance) begin
+      ctx_valid_q <= winner_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && winner_valid) begin
+      ctx_sq_q    <= winner_index;
+      ctx_class_q <= winner_class;
+      ctx_size_q  <= sq_size[winner_index];
+      ctx_fetch_q <= sq_fetch[winner_index];
+      ctx_tail_q  <= sq_tail[winner_index];
+      ctx_cq_q    <= sq_cqid[winner_index];
+    end
+  end
+
+  // SIZING
+  // A burst stops at the wrap of the queue and at a 4 KiB page, because the
+  // base is page aligned and 64 SQEs fill a page.
+  assign entries = {1'b0, ctx_size_q} + 1'b1;
+  assign available   = (ctx_tail_q >= ctx_fetch_q) ? {1'b0, ctx_tail_q - ctx_fetch_q}
+                                                   : entries - {1'b0, ctx_fetch_q - ctx_tail_q};
+  assign to_wrap = entries - {1'b0, ctx_fetch_q};
+  assign to_page = 7'd64 - {1'b0, ctx_fetch_q[5:0]};
+  assign burst_limit = (burst >= 3'd2) ? 3'(MAX_BURST) : (3'd1 << burst);
+  assign queue_limit = min3(
+      min3(cap4(available), cap4(to_wrap)), min3(cap4({4'd0, to_page}), burst_limit)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_valid_q <= 1'b0;
+    end else if (advance) begin
+      size_valid_q <= ctx_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && ctx_valid_q) begin
+      size_sq_q    <= ctx_sq_q;
+      size_class_q <= ctx_class_q;
+      size_cq_q    <= ctx_cq_q;
+      size_limit_q <= queue_limit;
+      size_fetch_q <= ctx_fetch_q;
+      size_entries_q <= entries;
+      size_addr_q  <= {base_rd_data + BASE_W'(ctx_fetch_q[9:6]), ctx_fetch_q[5:0], 6'd0};
+    end
+  end
+
+  // ISSUE
+  // Credits are read live here, so two SQs sharing one CQ never promise the
+  // same free entry.
+  assign credit_limit = cap4({1'b0, cq_credit[size_cq_q]});
+  assign tag_limit = (size_sq_q == '0) ? 3'(MAX_BURST) : cap4(11'(tag_credit));
+  assign count = min3(min3(size_limit_q, credit_limit), tag_limit);
+  assign issue        = advance && size_valid_q && fetch_enable && sq_open[size_sq_q]
+                     && ((size_sq_q != '0) || admin_ok) && (count != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_q    <= 1'b0;
+      outstanding_q <= '0;
+    end else begin
+      if (issue) begin
+        rd_valid_q <= 1'b1;
+      end else if (dma_queue_rd_ready) begin
+        rd_valid_q <= 1'b0;
+      end
+      if (issue && !(rsp_take && dma_queue_rsp.last)) begin
+        outstanding_q <= outstanding_q + 1'b1;
+      end else if (!issue && rsp_take && dma_queue_rsp.last) begin
+        outstanding_q <= outstanding_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rd_q.addr   <= size_addr_q;
+      rd_q.nbytes <= 9'(count) << 6;
+      rd_q.ctx    <= 16'(size_sq_q);
+    end
+  end
+
+  assign queue_dma_rd_valid = rd_valid_q;
+  assign queue_dma_rd = rd_q;
+
+  assign issue_valid = issue;
+  assign issue_sq = size_sq_q;
+  assign issue_cq = size_cq_q;
+  assign issue_count = count;
+  assign issue_class = size_class_q;
+  assign fetch_sum = {1'b0, size_fetch_q} + 11'(count);
+  assign issue_fetch = (fetch_sum >= size_entries_q) ? 10'(fetch_sum - size_entries_q) : fetch_sum[9:0];
+
+  // SQE ASSEMBLY
+  // Three beats wait in a buffer and the fourth completes the SQE, so the
+  // stream only stops while a finished SQE is still waiting to be taken.
+  assign sqe_end = (beat_q == 2'(BEATS_PER_SQE - 1));
+  assign sqe_is_admin = (sqe_q.sqid == '0);
+  assign sqe_taken = sqe_valid_q && (sqe_is_admin ? admin_queue_cmd_ready : vector_queue_cmd_ready);
+  assign queue_dma_rsp_ready = !(sqe_end && sqe_valid_q && !sqe_taken);
+  assign rsp_take = dma_queue_rsp_valid && queue_dma_rsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q      <= '0;
+      sqe_valid_q <= 1'b0;
+    end else begin
+      if (rsp_take) begin
+        beat_q <= beat_q + 1'b1;
+      end
+      if (rsp_take && sqe_end && !dma_queue_rsp.error) begin
+        sqe_valid_q <= 1'b1;
+      end else if (sqe_taken) begin
+        sqe_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BEATS_PER_SQE - 1; b++) begin
+      if (rsp_take && (beat_q == 2'(b))) begin
+        beats_q[b] <= dma_queue_rsp.data;
+      end
+    end
+    if (rsp_take && sqe_end && !dma_queue_rsp.error) begin
+      sqe_q.sqid <= dma_queue_rsp.ctx[QID_W-1:0];
+      sqe_q.sqe  <= {dma_queue_rsp.data, beats_q[2], beats_q[1], beats_q[0]};
+    end
+  end
+
+  assign queue_vector_cmd_valid = sqe_valid_q && !sqe_is_admin;
+  assign queue_vector_cmd = sqe_q;
+  assign queue_admin_cmd_valid = sqe_valid_q && sqe_is_admin;
+  assign queue_admin_cmd = sqe_q;
+
+  // RECEIVE EVENTS
+  // A failed SQE is counted as received so that the SQ head still moves and
+  // the credits it held come back.
+  assign receive_valid = rsp_take && sqe_end;
+  assign receive_sq = dma_queue_rsp.ctx[QID_W-1:0];
+  assign receive_error = dma_queue_rsp.error;
+  assign admin_taken = sqe_taken && sqe_is_admin;
+  assign quiet         = (outstanding_q == '0) && !rd_valid_q && !sqe_valid_q
+                      && !ctx_valid_q && !size_valid_q && !winner_valid;
+
+endmodule
