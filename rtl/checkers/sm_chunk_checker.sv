@@ -1,0 +1,253 @@
+// Assertions on the chunk table's handshakes and its update rules.
+module sm_chunk_checker
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic scan_start,
+    input logic chunk_regs_scan_done,
+
+    input logic                              vector_chunk_chk_valid,
+    input sm_check_req_t                     vector_chunk_chk,
+    input logic                              chunk_vector_chk_ready,
+    input logic                              chunk_vector_rsp_valid,
+    input logic            [   STATUS_W-1:0] rsp_status,
+    input logic            [     SECTOR_W:0] rsp_wp,
+    input logic                              rsp_win_valid,
+    input logic                              rsp_win_new,
+    input logic                              recover_chunk_ev_valid,
+    input sm_chunk_event_t                   recover_chunk_ev,
+    input logic                              chunk_recover_ev_ready,
+    input logic                              chunk_wbuf_attach_valid,
+    input sm_window_t                        chunk_wbuf_attach,
+    input logic                              wbuf_chunk_attach_ready,
+    input logic                              wbuf_chunk_release_valid,
+    input sm_window_t                        wbuf_chunk_release,
+    input logic                              chunk_wbuf_release_ready,
+    input logic                              chunk_sched_scan_valid,
+    input sm_op_t                            chunk_sched_scan,
+    input logic                              sched_chunk_scan_ready,
+    input logic                              admin_chunk_rd_valid,
+    input logic            [CHUNK_IDX_W-1:0] admin_chunk_rd_idx,
+    input logic                              chunk_admin_rd_ready,
+    input logic                              chunk_admin_rd_valid,
+
+    // pipeline
+    input logic              e_valid,
+    input logic              e_is_program_pass,
+    input logic              e_is_erase_pass,
+    input logic              e_is_scan,
+    input logic [SECTOR_W:0] e_wp_old,
+    input logic [SECTOR_W:0] e_wp_new,
+    input logic              e_alloc,
+    input logic              e_can_alloc,
+    input logic              e_release,
+    input logic [ WIN_W-1:0] e_release_window,
+    input logic [ WIN_W-1:0] e_alloc_window,
+    input logic              attach_push,
+    input logic              attach_room,
+    input logic              probe_push,
+    input logic              probe_room
+);
+
+  // HANDSHAKES
+  sm_hs_checker #(
+      .WIDTH($bits(sm_check_req_t)),
+      .NAME ("vector_chunk_chk")
+  ) u_chk_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (vector_chunk_chk_valid),
+      .ready  (chunk_vector_chk_ready),
+      .payload(vector_chunk_chk)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_chunk_event_t)),
+      .NAME ("recover_chunk_ev")
+  ) u_ev_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (recover_chunk_ev_valid),
+      .ready  (chunk_recover_ev_ready),
+      .payload(recover_chunk_ev)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_window_t)),
+      .NAME ("chunk_wbuf_attach")
+  ) u_attach_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (chunk_wbuf_attach_valid),
+      .ready  (wbuf_chunk_attach_ready),
+      .payload(chunk_wbuf_attach)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_window_t)),
+      .NAME ("wbuf_chunk_release")
+  ) u_release_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (wbuf_chunk_release_valid),
+      .ready  (chunk_wbuf_release_ready),
+      .payload(wbuf_chunk_release)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("chunk_sched_scan")
+  ) u_scan_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (chunk_sched_scan_valid),
+      .ready  (sched_chunk_scan_ready),
+      .payload(chunk_sched_scan)
+  );
+
+  sm_hs_checker #(
+      .WIDTH(CHUNK_IDX_W),
+      .NAME ("admin_chunk_rd")
+  ) u_admin_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (admin_chunk_rd_valid),
+      .ready  (chunk_admin_rd_ready),
+      .payload(admin_chunk_rd_idx)
+  );
+
+  // ONE ANSWER PER REQUEST
+  logic [3:0] checks_open_q;
+  logic [3:0] reads_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checks_open_q <= '0;
+      reads_open_q  <= '0;
+    end else begin
+      checks_open_q <= checks_open_q + 4'(vector_chunk_chk_valid && chunk_vector_chk_ready)
+                     - 4'(chunk_vector_rsp_valid);
+      reads_open_q  <= reads_open_q + 4'(admin_chunk_rd_valid && chunk_admin_rd_ready)
+                     - 4'(chunk_admin_rd_valid);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_vector_rsp_valid |-> (checks_open_q != '0))
+  else $error("check answered that was never asked");
+
+  assert property (@(posedge clk) disable iff (!rst_n) checks_open_q <= 4'd8)
+  else $error("check answers fall behind the pipeline depth");
+
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_admin_rd_valid |-> (reads_open_q != '0))
+  else $error("admin read answered that was never asked");
+
+  // ANSWER CONTENTS
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_vector_rsp_valid && rsp_win_new |-> rsp_win_valid && (rsp_status == ST_SUCCESS))
+  else $error("window attached to a failed write check");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_vector_rsp_valid |-> (rsp_wp <= (SECTOR_W + 1)'(SECTORS_PER_CHUNK)))
+  else $error("write pointer past the chunk end");
+
+  // WRITE POINTER
+  // It moves forward on a passed program, back to 0 on a passed erase, and
+  // anywhere only while the scan rebuilds the row.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_valid && (e_wp_new != e_wp_old)
+                   |-> (e_is_program_pass && (e_wp_new > e_wp_old)) || (e_is_erase_pass && (e_wp_new == '0))
+                    || e_is_scan)
+  else $error("write pointer moved from %0d to %0d outside a program pass", e_wp_old, e_wp_new);
+
+  // WINDOWS
+  logic [NUM_WINDOWS-1:0] window_used_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_used_q <= '0;
+    end else begin
+      if (e_valid && e_alloc) begin
+        window_used_q[e_alloc_window] <= 1'b1;
+      end
+      if (e_valid && e_release) begin
+        window_used_q[e_release_window] <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_alloc |-> e_can_alloc)
+  else $error("window taken with none to give");
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_alloc |-> !window_used_q[e_alloc_window])
+  else $error("window %0d given out twice", e_alloc_window);
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_release |-> window_used_q[e_release_window])
+  else $error("window %0d released while free", e_release_window);
+
+  // QUEUES
+  assert property (@(posedge clk) disable iff (!rst_n) attach_push |-> attach_room)
+  else $error("attach queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) probe_push |-> probe_room)
+  else $error("scan probe queue overflow");
+
+  // SCAN
+  assert property (@(posedge clk) disable iff (!rst_n) chunk_regs_scan_done |=> chunk_regs_scan_done)
+  else $error("scan done dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chunk_sched_scan_valid |-> (chunk_sched_scan.dest == DEST_SCAN) && !chunk_regs_scan_done)
+  else $error("scan probe outside the scan");
+
+  assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> !chunk_regs_scan_done)
+  else $error("second scan start");
+
+endmodule
+
+bind sm_chunk sm_chunk_checker u_chunk_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .scan_start(regs_all_ctrl.scan_start),
+    .chunk_regs_scan_done(chunk_regs_scan_done),
+    .vector_chunk_chk_valid(vector_chunk_chk_valid),
+    .vector_chunk_chk(vector_chunk_chk),
+    .chunk_vector_chk_ready(chunk_vector_chk_ready),
+    .chunk_vector_rsp_valid(chunk_vector_rsp_valid),
+    .rsp_status(chunk_vector_rsp.status),
+    .rsp_wp(chunk_vector_rsp.wp),
+    .rsp_win_valid(chunk_vector_rsp.win_valid),
+    .rsp_win_new(chunk_vector_rsp.win_new),
+    .recover_chunk_ev_valid(recover_chunk_ev_valid),
+    .recover_chunk_ev(recover_chunk_ev),
+    .chunk_recover_ev_ready(chunk_recover_ev_ready),
+    .chunk_wbuf_attach_valid(chunk_wbuf_attach_valid),
+    .chunk_wbuf_attach(chunk_wbuf_attach),
+    .wbuf_chunk_attach_ready(wbuf_chunk_attach_ready),
+    .wbuf_chunk_release_valid(wbuf_chunk_release_valid),
+    .wbuf_chunk_release(wbuf_chunk_release),
+    .chunk_wbuf_release_ready(chunk_wbuf_release_ready),
+    .chunk_sched_scan_valid(chunk_sched_scan_valid),
+    .chunk_sched_scan(chunk_sched_scan),
+    .sched_chunk_scan_ready(sched_chunk_scan_ready),
+    .admin_chunk_rd_valid(admin_chunk_rd_valid),
+    .admin_chunk_rd_idx(admin_chunk_rd_idx),
+    .chunk_admin_rd_ready(chunk_admin_rd_ready),
+    .chunk_admin_rd_valid(chunk_admin_rd_valid),
+    .e_valid(e_valid_q),
+    .e_is_program_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_PROGRAM_PASS)),
+    .e_is_erase_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_ERASE_PASS)),
+    .e_is_scan               ((e_req_q.kind == REQ_SCAN_START)
+                            || ((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_SCAN_RESULT))),
+    .e_wp_old(e_row.wp),
+    .e_wp_new(e_new.wp),
+    .e_alloc(e_attach),
+    .e_can_alloc(can_alloc),
+    .e_release(e_release),
+    .e_release_window(e_req_q.window),
+    .e_alloc_window(free_window),
+    .attach_push(w_valid_q && w_attach_q),
+    .attach_room(u_attach.in_ready),
+    .probe_push(w_valid_q && w_probe_q),
+    .probe_room(u_scan.u_probe.in_ready)
+);

@@ -1,0 +1,689 @@
+// Chunk table: state, write pointer, wear and windows of every chunk.
+module sm_chunk
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sm_ctrl_t regs_all_ctrl,        // the table only follows scan_start
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     chunk_regs_scan_done,
+
+    input  logic          vector_chunk_chk_valid,
+    input  sm_check_req_t vector_chunk_chk,
+    output logic          chunk_vector_chk_ready,
+    output logic          chunk_vector_rsp_valid,
+    output sm_check_rsp_t chunk_vector_rsp,
+
+    input  logic            recover_chunk_ev_valid,
+    input  sm_chunk_event_t recover_chunk_ev,
+    output logic            chunk_recover_ev_ready,
+
+    output logic       chunk_wbuf_attach_valid,
+    output sm_window_t chunk_wbuf_attach,
+    input  logic       wbuf_chunk_attach_ready,
+    input  logic       wbuf_chunk_release_valid,
+    input  sm_window_t wbuf_chunk_release,
+    output logic       chunk_wbuf_release_ready,
+
+    output logic   chunk_sched_scan_valid,
+    output sm_op_t chunk_sched_scan,
+    input  logic   sched_chunk_scan_ready,
+
+    input  logic                             admin_chunk_rd_valid,
+    input  logic           [CHUNK_IDX_W-1:0] admin_chunk_rd_idx,
+    output logic                             chunk_admin_rd_ready,
+    output logic                             chunk_admin_rd_valid,
+    output sm_chunk_info_t                   chunk_admin_rd
+);
+
+  // GEOMETRY
+  localparam int NUM_PU = NUM_CHANNELS * DIES_PER_CHANNEL;
+  localparam int PU_W = (DIES_PER_CHANNEL == 1) ? CH_W : DIE_W;
+  localparam int SCAN_SLOTS = 4;
+  localparam int ATTACH_DEPTH = 8;
+  localparam int WP_W = SECTOR_W + 1;
+  localparam int RUN_W = 7;
+
+  localparam logic [WP_W-1:0] WP_FULL = WP_W'(SECTORS_PER_CHUNK);
+
+  // ROW FORMAT
+  // While the scan works on a chunk, the wear field holds the scan's own
+  // progress. The scan writes the final row with wear 0 before the chunk is
+  // ever checked.
+  typedef struct packed {
+    sm_chunk_state_e     state;
+    logic [WP_W-1:0]     wp;
+    logic [SECTOR_W-1:0] rp;             // reservation pointer while a window is attached
+    logic [15:0]         wear;
+    logic                win_valid;
+    logic [WIN_W-1:0]    window;
+    logic                reset_pending;
+  } chunk_row_t;
+
+  localparam int TABLE_ROW_W = $bits(chunk_row_t);
+
+  typedef enum logic [1:0] {
+    SCAN_PHASE_MARKER,
+    SCAN_PHASE_SEARCH,
+    SCAN_PHASE_DECODE
+  } scan_phase_e;
+
+  typedef struct packed {
+    scan_phase_e     phase;
+    logic [1:0]      unused;
+    logic [WL_W-1:0] found;   // word lines known programmed, minus one
+    logic [WL_W-1:0] step;    // one-hot probe distance
+  } scan_scratch_t;
+
+  typedef enum logic [2:0] {
+    REQ_EVENT,
+    REQ_RELEASE,
+    REQ_ADMIN,
+    REQ_CHECK,
+    REQ_SCAN_START
+  } req_kind_e;
+
+  typedef struct packed {
+    req_kind_e              kind;
+    logic [CHUNK_IDX_W-1:0] chunk;
+    sm_check_req_t          check;
+    sm_chunk_event_t        cev;
+    logic [WIN_W-1:0]       window;  // release
+  } req_t;
+
+  // Values worked out one stage ahead of the row update.
+  typedef struct packed {
+    logic                run_ok;    // whole word lines that end inside the chunk
+    logic [SECTOR_W-1:0] run_end;   // sector + run_len
+    logic [WP_W-1:0]     wl_start;  // 12 * wl
+    logic [WP_W-1:0]     wl_end;    // 12 * (wl + 1)
+  } pre_t;
+
+  function automatic logic [PU_W-1:0] die_pu(input logic [DIE_W-1:0] die);
+    if (DIES_PER_CHANNEL == 1) begin
+      return PU_W'(die[DIE_W-1:LUN_W]);
+    end else begin
+      return PU_W'(die);
+    end
+  endfunction
+
+  // INPUT QUEUES
+  // Inputs are refused until the first cycle after reset.
+  logic                              live_q;
+  logic                              chk_in_ready;
+  logic                              ev_in_ready;
+  logic                              rel_in_ready;
+  logic                              adm_in_ready;
+  logic                              chk_valid;
+  sm_check_req_t                     chk_head;
+  logic                              chk_pop;
+  logic                              ev_valid;
+  sm_chunk_event_t                   ev_head;
+  logic                              ev_pop;
+  logic                              rel_valid;
+  sm_window_t                        rel_head;
+  logic                              rel_pop;
+  logic                              adm_valid;
+  logic            [CHUNK_IDX_W-1:0] adm_head;
+  logic                              adm_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [            1:0] chk_count;
+  logic            [            1:0] ev_count;
+  logic            [            1:0] rel_count;
+  logic            [            1:0] adm_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign chunk_vector_chk_ready   = live_q && chk_in_ready;
+  assign chunk_recover_ev_ready   = live_q && ev_in_ready;
+  assign chunk_wbuf_release_ready = live_q && rel_in_ready;
+  assign chunk_admin_rd_ready     = live_q && adm_in_ready;
+
+  sm_fifo #(
+      .WIDTH($bits(sm_check_req_t)),
+      .DEPTH(2)
+  ) u_chk_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_chunk_chk_valid && live_q),
+      .in_ready (chk_in_ready),
+      .in_data  (vector_chunk_chk),
+      .out_valid(chk_valid),
+      .out_ready(chk_pop),
+      .out_data (chk_head),
+      .count    (chk_count)
+  );
+
+  sm_fifo #(
+      .WIDTH($bits(sm_chunk_event_t)),
+      .DEPTH(2)
+  ) u_ev_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recover_chunk_ev_valid && live_q),
+      .in_ready (ev_in_ready),
+      .in_data  (recover_chunk_ev),
+      .out_valid(ev_valid),
+      .out_ready(ev_pop),
+      .out_data (ev_head),
+      .count    (ev_count)
+  );
+
+  sm_fifo #(
+      .WIDTH($bits(sm_window_t)),
+      .DEPTH(2)
+  ) u_rel_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wbuf_chunk_release_valid && live_q),
+      .in_ready (rel_in_ready),
+      .in_data  (wbuf_chunk_release),
+      .out_valid(rel_valid),
+      .out_ready(rel_pop),
+      .out_data (rel_head),
+      .count    (rel_count)
+  );
+
+  sm_fifo #(
+      .WIDTH(CHUNK_IDX_W),
+      .DEPTH(2)
+  ) u_adm_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (admin_chunk_rd_valid && live_q),
+      .in_ready (adm_in_ready),
+      .in_data  (admin_chunk_rd_idx),
+      .out_valid(adm_valid),
+      .out_ready(adm_pop),
+      .out_data (adm_head),
+      .count    (adm_count)
+  );
+
+  // PIPELINE REGISTERS
+  // S0 reads the row, S1 selects the bank, E updates the row, W writes it
+  // back and answers. WB keeps the row written in the previous cycle.
+  logic                                       s1_valid_q;
+  req_t                                       s1_req_q;
+  logic          [                  PU_W-1:0] s1_pu_q;
+
+  logic                                       e_valid_q;
+  req_t                                       e_req_q;
+  pre_t                                       e_pre_q;
+  logic          [                  PU_W-1:0] e_pu_q;
+  chunk_row_t                                 e_ram_row_q;
+  logic                                       e_from_w_q;
+  logic                                       e_from_wb_q;
+
+  logic                                       w_valid_q;
+  req_kind_e                                  w_kind_q;
+  logic          [           CHUNK_IDX_W-1:0] w_chunk_q;
+  logic          [                  PU_W-1:0] w_pu_q;
+  chunk_row_t                                 w_row_q;
+  logic                                       w_dirty_q;
+  sm_check_rsp_t                              w_rsp_q;
+  logic                                       w_attach_q;
+  logic                                       w_final_q;
+  logic                                       w_probe_q;
+  sm_op_kind_e                                w_probe_kind_q;
+  logic          [                PAGE_W-1:0] w_probe_page_q;
+
+  chunk_row_t                                 wb_row_q;
+
+  // ARBITRATION
+  // Events and releases free resources and go first. Admin reads are rare and
+  // go ahead of checks so a log read is never starved by a long vector.
+  logic                                       attach_room;
+  logic                                       chk_eligible;
+  logic                                       scan_start_valid;
+  logic          [           CHUNK_IDX_W-1:0] scan_start_chunk;
+  logic                                       scan_start_ready;
+  logic                                       s0_valid;
+  req_t                                       s0_req;
+  logic          [                  PU_W-1:0] s0_pu;
+  logic                                       s0_blocked;
+  logic                                       s0_issue;
+  logic          [$clog2(ATTACH_DEPTH+1)-1:0] attach_count;
+  logic          [                       1:0] writes_in_flight;
+
+  assign writes_in_flight = 2'(s1_valid_q && (s1_req_q.kind == REQ_CHECK))
+                          + 2'(e_valid_q && (e_req_q.kind == REQ_CHECK));
+  assign attach_room = (32'(attach_count) + 32'(writes_in_flight) + 32'(w_attach_q && w_valid_q))
+                     < ATTACH_DEPTH;
+  assign chk_eligible = chk_valid
+                     && (((chk_head.kind != CHK_WRITE) && (chk_head.kind != CHK_COPY_DST)) || attach_room);
+
+  always_comb begin
+    s0_req   = '0;
+    s0_valid = 1'b1;
+    if (ev_valid) begin
+      s0_req.kind  = REQ_EVENT;
+      s0_req.chunk = ev_head.chunk;
+      s0_req.cev   = ev_head;
+    end else if (rel_valid) begin
+      s0_req.kind   = REQ_RELEASE;
+      s0_req.chunk  = rel_head.chunk;
+      s0_req.window = rel_head.window;
+    end else if (adm_valid) begin
+      s0_req.kind  = REQ_ADMIN;
+      s0_req.chunk = adm_head;
+    end else if (chk_eligible) begin
+      s0_req.kind  = REQ_CHECK;
+      s0_req.chunk = chk_head.chunk;
+      s0_req.check = chk_head;
+    end else if (scan_start_valid) begin
+      s0_req.kind  = REQ_SCAN_START;
+      s0_req.chunk = scan_start_chunk;
+    end else begin
+      s0_valid = 1'b0;
+    end
+  end
+
+  // The table banks are single-port, so a read waits a cycle when the write
+  // stage uses the same bank.
+  assign s0_pu            = die_pu(s0_req.chunk[CHUNK_IDX_W-1:CHUNK_W]);
+  assign s0_blocked       = w_valid_q && w_dirty_q && (w_pu_q == s0_pu);
+  assign s0_issue         = s0_valid && !s0_blocked;
+
+  assign ev_pop           = s0_issue && (s0_req.kind == REQ_EVENT);
+  assign rel_pop          = s0_issue && (s0_req.kind == REQ_RELEASE);
+  assign adm_pop          = s0_issue && (s0_req.kind == REQ_ADMIN);
+  assign chk_pop          = s0_issue && (s0_req.kind == REQ_CHECK);
+  assign scan_start_ready = s0_issue && (s0_req.kind == REQ_SCAN_START);
+
+  // TABLE BANKS
+  logic [NUM_PU-1:0][TABLE_ROW_W-1:0] bank_rdata;
+
+  for (genvar pu = 0; pu < NUM_PU; pu++) begin : g_bank
+    logic bank_read;
+    logic bank_write;
+
+    assign bank_read  = s0_issue && (s0_pu == PU_W'(pu));
+    assign bank_write = w_valid_q && w_dirty_q && (w_pu_q == PU_W'(pu));
+
+    sm_ram_sp #(
+        .DEPTH(CHUNKS_PER_PU),
+        .WIDTH(TABLE_ROW_W)
+    ) u_bank (
+        .clk  (clk),
+        .en   (bank_read || bank_write),
+        .we   (bank_write),
+        .addr (bank_write ? w_chunk_q[CHUNK_W-1:0] : s0_req.chunk[CHUNK_W-1:0]),
+        .wdata(w_row_q),
+        .rdata(bank_rdata[pu])
+    );
+  end
+
+  // S1: BANK SELECT AND LOOKAHEAD
+  pre_t s1_pre;
+
+  always_comb begin
+    logic [ RUN_W-1:0] run_len;
+    logic [SECTOR_W:0] run_end;
+    logic [  WP_W-1:0] wl_start;
+    run_len = s1_req_q.check.run_len;
+    run_end = (SECTOR_W + 1)'(s1_req_q.check.sector) + (SECTOR_W + 1)'(run_len);
+    wl_start = (WP_W'(s1_req_q.cev.wl) << 3) + (WP_W'(s1_req_q.cev.wl) << 2);
+    s1_pre.run_ok   = ((run_len == RUN_W'(12)) || (run_len == RUN_W'(24)) || (run_len == RUN_W'(36))
+                    || (run_len == RUN_W'(48)) || (run_len == RUN_W'(60)))
+                   && (run_end <= (SECTOR_W + 1)'(SECTORS_PER_CHUNK));
+    s1_pre.run_end = run_end[SECTOR_W-1:0];
+    s1_pre.wl_start = wl_start;
+    s1_pre.wl_end = wl_start + WP_W'(SECTORS_PER_WL);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      e_valid_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= s0_issue;
+      e_valid_q  <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_issue) begin
+      s1_req_q <= s0_req;
+      s1_pu_q  <= s0_pu;
+    end
+    if (s1_valid_q) begin
+      e_req_q     <= s1_req_q;
+      e_pu_q      <= s1_pu_q;
+      e_pre_q     <= s1_pre;
+      e_ram_row_q <= bank_rdata[s1_pu_q];
+      e_from_w_q  <= e_valid_q && (e_req_q.chunk == s1_req_q.chunk);
+      e_from_wb_q <= w_valid_q && (w_chunk_q == s1_req_q.chunk);
+    end
+  end
+
+  // E: ROW UPDATE
+  chunk_row_t                 e_row;
+  chunk_row_t                 e_new;
+  logic                       e_dirty;
+  sm_check_rsp_t              e_rsp;
+  logic                       e_attach;
+  logic                       e_final;
+  logic                       e_probe;
+  sm_op_kind_e                e_probe_kind;
+  logic          [PAGE_W-1:0] e_probe_page;
+  logic                       e_release;
+  logic                       can_alloc;
+  logic          [ WIN_W-1:0] free_window;
+
+  // newest copy of the row: the write stage, then the row written last cycle
+  assign e_row = e_from_w_q ? w_row_q : (e_from_wb_q ? wb_row_q : e_ram_row_q);
+
+  always_comb begin
+    scan_scratch_t                scratch;
+    scan_scratch_t                scratch_new;
+    logic          [SECTOR_W-1:0] rp_now;
+    logic          [    WL_W-1:0] probe_wl;
+    logic          [    WL_W-1:0] found_new;
+    logic          [    WL_W-1:0] probe_next;
+    scan_scratch_t                scratch_start;
+    logic          [  PAGE_W-1:0] found_page;
+    logic                         programmed;
+
+    scratch             = scan_scratch_t'(e_row.wear);
+    scratch_new         = scratch;
+    e_new               = e_row;
+    e_dirty             = 1'b0;
+    e_attach            = 1'b0;
+    e_final             = 1'b0;
+    e_probe             = 1'b0;
+    e_probe_kind        = OPK_SCAN_PAGE;
+    e_probe_page        = '0;
+    e_release           = 1'b0;
+    rp_now              = e_row.win_valid ? e_row.rp : e_row.wp[SECTOR_W-1:0];
+    probe_wl            = scratch.found | scratch.step;
+    programmed          = (e_req_q.cev.scan != SCAN_ERASED);
+    found_new           = programmed ? probe_wl : scratch.found;
+    found_page          = (PAGE_W'(found_new) << 1) + PAGE_W'(found_new);
+    probe_next          = found_new | (scratch.step >> 1);
+    scratch_start       = '0;
+    scratch_start.phase = SCAN_PHASE_MARKER;
+
+    e_rsp               = '0;
+    e_rsp.status        = ST_SUCCESS;
+
+    case (e_req_q.kind)
+      REQ_CHECK: begin
+        case (e_req_q.check.kind)
+          CHK_READ: begin
+            if (e_row.reset_pending || ((SECTOR_W + 1)'(e_req_q.check.sector) >= e_row.wp)) begin
+              e_rsp.status = ST_UNWRITTEN;
+            end
+          end
+          CHK_WRITE, CHK_COPY_DST: begin
+            if (e_row.state == CHUNK_OFFLINE) begin
+              e_rsp.status = ST_OFFLINE_CHUNK;
+            end else if (e_row.reset_pending || (e_row.state == CHUNK_CLOSED)) begin
+              e_rsp.status = ST_WRITE_NEXT_UNIT;
+            end else if ((e_req_q.check.sector != rp_now) || !e_pre_q.run_ok) begin
+              e_rsp.status = ST_WRITE_NEXT_UNIT;
+            end else if (!e_row.win_valid && !can_alloc) begin
+              e_rsp.status = ST_TOO_MANY_OPEN;
+            end else begin
+              e_new.rp = e_pre_q.run_end;
+              e_dirty  = 1'b1;
+              if (!e_row.win_valid) begin
+                e_new.win_valid = 1'b1;
+                e_new.window    = free_window;
+                e_attach        = 1'b1;
+              end
+            end
+          end
+          CHK_RESET: begin
+            if (e_row.reset_pending || (e_row.state == CHUNK_OFFLINE)) begin
+              e_rsp.status = ST_INVALID_RESET;
+            end else begin
+              e_new.reset_pending = 1'b1;
+              e_dirty             = 1'b1;
+            end
+          end
+          default: begin
+            e_rsp.status = ST_INTERNAL_ERROR;
+          end
+        endcase
+      end
+
+      REQ_EVENT: begin
+        e_dirty = 1'b1;
+        case (e_req_q.cev.kind)
+          CEV_PROGRAM_PASS: begin
+            if (e_pre_q.wl_end > e_row.wp) begin
+              e_new.wp = e_pre_q.wl_end;
+            end
+            if ((e_row.state == CHUNK_FREE) || (e_row.state == CHUNK_OPEN)) begin
+              e_new.state = (e_pre_q.wl_end == WP_FULL) ? CHUNK_CLOSED : CHUNK_OPEN;
+            end
+          end
+          CEV_PROGRAM_FAIL: begin
+            e_new.state = CHUNK_OFFLINE;
+          end
+          CEV_ERASE_START: begin
+            // sm_wbuf releases the window now; drop it from the row at once
+            // so a late release can never meet a window attached after the erase
+            e_new.win_valid = 1'b0;
+          end
+          CEV_ERASE_PASS: begin
+            e_new.state         = CHUNK_FREE;
+            e_new.wp            = '0;
+            e_new.rp            = '0;
+            e_new.wear          = e_row.wear + 1'b1;
+            e_new.reset_pending = 1'b0;
+          end
+          CEV_ERASE_FAIL: begin
+            e_new.state         = CHUNK_OFFLINE;
+            e_new.reset_pending = 1'b0;
+          end
+          CEV_RESET_CANCEL: begin
+            e_new.reset_pending = 1'b0;
+          end
+          CEV_RP_RETURN: begin
+            // failed word lines come back one by one, so keep the lowest
+            if (e_pre_q.wl_start[SECTOR_W-1:0] < e_row.rp) begin
+              e_new.rp = e_pre_q.wl_start[SECTOR_W-1:0];
+            end
+          end
+          CEV_SCAN_RESULT: begin
+            case (scratch.phase)
+              SCAN_PHASE_MARKER: begin
+                if (e_req_q.cev.scan == SCAN_MARKER_SET) begin
+                  e_new.state = CHUNK_OFFLINE;
+                  e_final     = 1'b1;
+                end else if (e_req_q.cev.scan == SCAN_ERASED) begin
+                  e_new.state = CHUNK_FREE;
+                  e_final     = 1'b1;
+                end else begin
+                  scratch_new.phase = SCAN_PHASE_SEARCH;
+                  scratch_new.found = '0;
+                  scratch_new.step  = WL_W'(WORDLINES_PER_BLK / 2);
+                  e_probe           = 1'b1;
+                  e_probe_page      = PAGE_W'(PAGES_PER_BLK / 2);
+                end
+              end
+              SCAN_PHASE_SEARCH: begin
+                scratch_new.found = found_new;
+                scratch_new.step  = scratch.step >> 1;
+                if (scratch.step[0]) begin
+                  // every probe done: found_new + 1 word lines are programmed
+                  if (&found_new) begin
+                    e_new.state = CHUNK_CLOSED;
+                    e_new.wp    = WP_FULL;
+                    e_final     = 1'b1;
+                  end else begin
+                    scratch_new.phase = SCAN_PHASE_DECODE;
+                    e_new.wp          = (WP_W'(found_page) << 2) + WP_W'(SECTORS_PER_WL);
+                    e_probe           = 1'b1;
+                    e_probe_kind      = OPK_SCAN_DECODE;
+                    e_probe_page      = found_page;
+                  end
+                end else begin
+                  e_probe      = 1'b1;
+                  e_probe_page = (PAGE_W'(probe_next) << 1) + PAGE_W'(probe_next);
+                end
+              end
+              default: begin
+                // a word line that does not decode still counts as written
+                e_new.state = ((e_req_q.cev.scan == SCAN_GOOD) || (e_req_q.cev.scan == SCAN_PROGRAMMED))
+                            ? CHUNK_OPEN : CHUNK_CLOSED;
+                e_final = 1'b1;
+              end
+            endcase
+            e_new.wear = 16'(scratch_new);
+            if (e_final) begin
+              e_new.rp            = e_new.wp[SECTOR_W-1:0];
+              e_new.wear          = '0;
+              e_new.win_valid     = 1'b0;
+              e_new.window        = '0;
+              e_new.reset_pending = 1'b0;
+            end
+          end
+          default: begin
+            e_dirty = 1'b0;
+          end
+        endcase
+      end
+
+      REQ_RELEASE: begin
+        e_release = 1'b1;
+        if (e_row.win_valid && (e_row.window == e_req_q.window)) begin
+          e_new.win_valid = 1'b0;
+          e_dirty         = 1'b1;
+        end
+      end
+
+      REQ_SCAN_START: begin
+        e_new        = '0;
+        e_new.state  = CHUNK_FREE;
+        e_new.wear   = 16'(scratch_start);
+        e_dirty      = 1'b1;
+        e_probe      = 1'b1;
+        e_probe_kind = OPK_SCAN_MARKER;
+        e_probe_page = '0;
+      end
+
+      default: begin
+      end
+    endcase
+
+    e_rsp.state     = e_new.state;
+    e_rsp.wp        = e_new.wp;
+    e_rsp.win_valid = e_new.win_valid;
+    e_rsp.window    = e_new.window;
+    e_rsp.win_new   = e_attach;
+  end
+
+  // WINDOW POOL
+  sm_chunk_pool #(
+      .NUM_PU(NUM_PU),
+      .PU_W  (PU_W)
+  ) u_pool (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .query_pu       (e_pu_q),
+      .query_can_alloc(can_alloc),
+      .free_window    (free_window),
+      .alloc_valid    (e_valid_q && e_attach),
+      .alloc_pu       (e_pu_q),
+      .release_valid  (e_valid_q && e_release),
+      .release_pu     (e_pu_q),
+      .release_window (e_req_q.window)
+  );
+
+  // W: WRITE BACK AND ANSWERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_valid_q  <= 1'b0;
+      w_dirty_q  <= 1'b0;
+      w_attach_q <= 1'b0;
+      w_final_q  <= 1'b0;
+      w_probe_q  <= 1'b0;
+    end else begin
+      w_valid_q  <= e_valid_q;
+      w_dirty_q  <= e_valid_q && e_dirty;
+      w_attach_q <= e_valid_q && e_attach;
+      w_final_q  <= e_valid_q && e_final;
+      w_probe_q  <= e_valid_q && e_probe;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e_valid_q) begin
+      w_kind_q       <= e_req_q.kind;
+      w_chunk_q      <= e_req_q.chunk;
+      w_pu_q         <= e_pu_q;
+      w_row_q        <= e_new;
+      w_rsp_q        <= e_rsp;
+      w_probe_kind_q <= e_probe_kind;
+      w_probe_page_q <= e_probe_page;
+    end
+    if (w_valid_q) begin
+      wb_row_q <= w_row_q;
+    end
+  end
+
+  assign chunk_vector_rsp_valid       = w_valid_q && (w_kind_q == REQ_CHECK);
+  assign chunk_vector_rsp             = w_rsp_q;
+
+  assign chunk_admin_rd_valid         = w_valid_q && (w_kind_q == REQ_ADMIN);
+  assign chunk_admin_rd.state         = w_row_q.state;
+  assign chunk_admin_rd.wp            = w_row_q.wp;
+  assign chunk_admin_rd.wear          = w_row_q.wear;
+  assign chunk_admin_rd.reset_pending = w_row_q.reset_pending;
+
+  // ATTACH QUEUE
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic attach_in_ready;  // room is reserved before a write check issues
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sm_fifo #(
+      .WIDTH($bits(sm_window_t)),
+      .DEPTH(ATTACH_DEPTH)
+  ) u_attach (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_valid_q && w_attach_q),
+      .in_ready (attach_in_ready),
+      .in_data  ({w_row_q.window, w_chunk_q}),
+      .out_valid(chunk_wbuf_attach_valid),
+      .out_ready(wbuf_chunk_attach_ready),
+      .out_data (chunk_wbuf_attach),
+      .count    (attach_count)
+  );
+
+  // SCAN
+  sm_chunk_scan #(
+      .NUM_PU    (NUM_PU),
+      .PU_W      (PU_W),
+      .SCAN_SLOTS(SCAN_SLOTS)
+  ) u_scan (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .scan_start            (regs_all_ctrl.scan_start),
+      .start_valid           (scan_start_valid),
+      .start_chunk           (scan_start_chunk),
+      .start_ready           (scan_start_ready),
+      .final_valid           (w_valid_q && w_final_q),
+      .final_pu              (w_pu_q),
+      .probe_valid           (w_valid_q && w_probe_q),
+      .probe_kind            (w_probe_kind_q),
+      .probe_chunk           (w_chunk_q),
+      .probe_page            (w_probe_page_q),
+      .chunk_sched_scan_valid(chunk_sched_scan_valid),
+      .chunk_sched_scan      (chunk_sched_scan),
+      .sched_chunk_scan_ready(sched_chunk_scan_ready),
+      .scan_done             (chunk_regs_scan_done)
+  );
+
+endmodule

@@ -1,0 +1,526 @@
+// Dispatch: pairs entries with their check and lookup answers and sends each to its path.
+module sm_vector_dispatch
+  import sm_pkg::*;
+  import sm_vector_pkg::*;
+#(
+    parameter int ENTRY_DEPTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // CHECKED ENTRIES
+    input logic entry_valid,
+    input sm_vec_entry_t entry,
+    input logic [SECTOR_W-1:0] entry_sector,
+    output logic entry_ready,
+    input logic chunk_vector_rsp_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sm_check_rsp_t chunk_vector_rsp,  // state and WP serve the checker only
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // BUFFER
+    output logic                        vector_wbuf_lookup_valid,
+    output sm_lookup_req_t              vector_wbuf_lookup,
+    input  logic                        wbuf_vector_lookup_ready,
+    input  logic                        wbuf_vector_lookup_rsp_valid,
+    input  sm_lookup_rsp_t              wbuf_vector_lookup_rsp,
+    input  logic                        wbuf_vector_slot_valid,
+    input  logic           [SLOT_W-1:0] wbuf_vector_slot,
+    output logic                        vector_wbuf_slot_ready,
+    output logic                        vector_wbuf_reserve_valid,
+    output sm_reserve_t                 vector_wbuf_reserve,
+    input  logic                        wbuf_vector_reserve_ready,
+
+    // OPERATIONS
+    input  logic              sched_vector_opid_valid,
+    input  logic   [OP_W-1:0] sched_vector_opid,
+    output logic              vector_sched_opid_ready,
+    output logic              vector_sched_op_valid,
+    output sm_op_t            vector_sched_op,
+    input  logic              sched_vector_op_ready,
+
+    // HOST TRANSFERS AND ERRORS
+    output logic          vector_dma_fill_valid,
+    output sm_fill_req_t  vector_dma_fill,
+    input  logic          dma_vector_fill_ready,
+    output logic          vector_dma_bufrd_valid,
+    output sm_bufrd_req_t vector_dma_bufrd,
+    input  logic          dma_vector_bufrd_ready,
+    output logic          vector_recover_err_valid,
+    output sm_entry_err_t vector_recover_err,
+    input  logic          recover_vector_err_ready,
+
+    // RESOURCE RETURNS
+    output logic                  credit_return,
+    output logic                  write_entry_done,
+    output logic                  slot_taken,
+    output logic [FILL_CNT_W-1:0] fill_used
+);
+
+  localparam int COUNT_W = $clog2(ENTRY_DEPTH + 1);
+
+  typedef struct packed {
+    logic                   read;
+    logic [CHUNK_IDX_W-1:0] chunk;
+    logic [SECTOR_W-1:0]    sector;
+  } check_info_t;
+
+  typedef struct packed {
+    logic [STATUS_W-1:0] status;
+    logic                win_valid;
+    logic [WIN_W-1:0]    window;
+  } check_answer_t;
+
+  typedef struct packed {
+    sm_reserve_t        reserve;
+    logic [TAG_W-1:0]   tag;
+    logic [ENTRY_W-1:0] entry;
+  } reserve_fill_t;
+
+  typedef enum logic [2:0] {
+    ROUTE_ERROR,
+    ROUTE_BUFFER,
+    ROUTE_NAND,
+    ROUTE_WRITE,
+    ROUTE_ERASE
+  } route_e;
+
+  // ENTRY QUEUE
+  // Every entry waits here in check order. Its issue needed a free place, so
+  // the answer queues below, which never hold more entries, never overflow.
+  logic                        head_valid;
+  sm_vec_entry_t               head;
+  logic                        head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [COUNT_W-1:0] entry_count;
+  logic                        info_in_ready;
+  logic          [COUNT_W-1:0] info_count;
+  logic                        info_valid;
+  logic                        rsp_in_ready;
+  logic          [COUNT_W-1:0] rsp_count;
+  logic                        lookup_in_ready;
+  logic          [COUNT_W-1:0] lookup_count;
+  logic                        hit_in_ready;
+  logic          [COUNT_W-1:0] hit_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sm_fifo #(
+      .WIDTH($bits(sm_vec_entry_t)),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_entries (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (entry_valid),
+      .in_ready (entry_ready),
+      .in_data  (entry),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (entry_count)
+  );
+
+  // CHECK ANSWERS AND LOOKUPS
+  check_info_t    info_in;
+  check_info_t    info;
+  logic           rsp_valid;
+  check_answer_t  rsp_in;
+  check_answer_t  rsp;
+  logic           rsp_pop;
+  logic           lookup_push;
+  sm_lookup_req_t lookup_in;
+  logic           hit_valid;
+  sm_lookup_rsp_t hit;
+  logic           hit_pop;
+
+  assign info_in.read   = (entry.kind == CMD_READ);
+  assign info_in.chunk  = {entry.die, entry.chunk};
+  assign info_in.sector = entry_sector;
+
+  sm_fifo #(
+      .WIDTH($bits(check_info_t)),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_info (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (entry_valid && entry.check),
+      .in_ready (info_in_ready),
+      .in_data  (info_in),
+      .out_valid(info_valid),
+      .out_ready(chunk_vector_rsp_valid),
+      .out_data (info),
+      .count    (info_count)
+  );
+
+  assign rsp_in.status    = chunk_vector_rsp.status;
+  assign rsp_in.win_valid = chunk_vector_rsp.win_valid;
+  assign rsp_in.window    = chunk_vector_rsp.window;
+
+  sm_fifo #(
+      .WIDTH($bits(check_answer_t)),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chunk_vector_rsp_valid),
+      .in_ready (rsp_in_ready),
+      .in_data  (rsp_in),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_pop),
+      .out_data (rsp),
+      .count    (rsp_count)
+  );
+
+  // a read below WP of a chunk with a window may still sit in the buffer
+  assign lookup_push = chunk_vector_rsp_valid && info.read && chunk_vector_rsp.win_valid
+                    && (chunk_vector_rsp.status == ST_SUCCESS);
+  assign lookup_in.window = chunk_vector_rsp.window;
+  assign lookup_in.chunk = info.chunk;
+  assign lookup_in.sector = info.sector;
+
+  sm_fifo #(
+      .WIDTH($bits(sm_lookup_req_t)),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_lookup (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_push),
+      .in_ready (lookup_in_ready),
+      .in_data  (lookup_in),
+      .out_valid(vector_wbuf_lookup_valid),
+      .out_ready(wbuf_vector_lookup_ready),
+      .out_data (vector_wbuf_lookup),
+      .count    (lookup_count)
+  );
+
+  sm_fifo #(
+      .WIDTH($bits(sm_lookup_rsp_t)),
+      .DEPTH(ENTRY_DEPTH)
+  ) u_hit (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wbuf_vector_lookup_rsp_valid),
+      .in_ready (hit_in_ready),
+      .in_data  (wbuf_vector_lookup_rsp),
+      .out_valid(hit_valid),
+      .out_ready(hit_pop),
+      .out_data (hit),
+      .count    (hit_count)
+  );
+
+  // ROUTE OF THE HEAD ENTRY
+  logic                  pend_valid_q;
+  logic                  pend_closed_q;
+  logic   [   DIE_W-1:0] pend_die_q;
+  logic   [ CHUNK_W-1:0] pend_chunk_q;
+  logic   [    WL_W-1:0] pend_wl_q;
+  logic   [         1:0] pend_page_q;
+  logic   [         1:0] pend_first_q;
+  logic   [         1:0] pend_slice_q;  // last sector taken
+  logic   [         2:0] pend_count_q;
+  logic   [   TAG_W-1:0] pend_tag_q;
+  logic   [ ENTRY_W-1:0] pend_entry_q;  // first entry
+  logic   [ ENTRY_W-1:0] pend_last_q;  // last entry taken
+  logic   [STATUS_W-1:0] run_status_q;
+  logic   [   WIN_W-1:0] run_window_q;
+  logic   [    OP_W-1:0] wl_op_q;
+  logic   [ ENTRY_W-1:0] wl_entry_q;
+
+  logic                  need_lookup;
+  logic                  head_ready;
+  logic   [STATUS_W-1:0] own_status;
+  logic   [STATUS_W-1:0] status;
+  logic   [   WIN_W-1:0] window;
+  route_e                route;
+  logic                  merge;
+  logic                  wl_first;
+  logic                  wl_last;
+
+  assign need_lookup = head.check && (head.kind == CMD_READ) && rsp.win_valid
+                    && (rsp.status == ST_SUCCESS);
+  assign head_ready = head_valid && (!head.check || rsp_valid) && (!need_lookup || hit_valid);
+  assign own_status = head.check ? rsp.status : head.status;
+  assign status = head.follower ? run_status_q : own_status;
+  assign window = head.follower ? run_window_q : rsp.window;
+  assign wl_first = (head.page == 2'd0) && (head.slice == 2'd0);
+  assign wl_last = (head.page == 2'd2) && (head.slice == 2'd3);
+
+  always_comb begin
+    if (status != ST_SUCCESS) begin
+      route = ROUTE_ERROR;
+    end else begin
+      case (head.kind)
+        CMD_READ:  route = (need_lookup && hit.hit) ? ROUTE_BUFFER : ROUTE_NAND;
+        CMD_WRITE: route = ROUTE_WRITE;
+        CMD_RESET: route = ROUTE_ERASE;
+        default:   route = ROUTE_ERROR;
+      endcase
+    end
+  end
+
+  assign merge = pend_valid_q && !pend_closed_q
+              && (head.tag == pend_tag_q) && (head.entry == pend_last_q + 1'b1)
+              && (head.die == pend_die_q) && (head.chunk == pend_chunk_q)
+              && (head.wl == pend_wl_q) && (head.page == pend_page_q)
+              && (head.slice == pend_slice_q + 1'b1);
+
+  // OUTPUT ROOM
+  logic err_in_ready;
+  logic bufrd_in_ready;
+  logic op_in_ready;
+  logic reserve_in_ready;
+  logic opid_ok;
+  logic slot_ok;
+
+  assign opid_ok = sched_vector_opid_valid;
+  assign slot_ok = wbuf_vector_slot_valid;
+
+  // ACTIONS
+  // A NAND read waits in the pending register for the next sectors of its
+  // page. Anything else that goes to the scheduler waits until it has left,
+  // so every die sees its ops in check order.
+  logic flush_wanted;
+  logic flush;
+  logic go;
+  logic take_opid;
+  logic consumes_op;
+
+  assign flush_wanted = pend_valid_q
+                     && (pend_closed_q
+                      || (head_ready && (((route == ROUTE_NAND) && !merge)
+                                         || (route == ROUTE_WRITE) || (route == ROUTE_ERASE))));
+  assign flush = flush_wanted && opid_ok && op_in_ready;
+
+  always_comb begin
+    case (route)
+      ROUTE_ERROR: go = err_in_ready;
+      ROUTE_BUFFER: go = bufrd_in_ready;
+      ROUTE_NAND: go = merge || !pend_valid_q || flush;
+      ROUTE_WRITE:
+      go = !pend_valid_q && slot_ok && reserve_in_ready
+                      && (!wl_first || opid_ok) && (!wl_last || op_in_ready);
+      ROUTE_ERASE: go = !pend_valid_q && opid_ok && op_in_ready;
+      default: go = 1'b0;
+    endcase
+  end
+
+  assign head_pop = head_ready && go;
+  assign rsp_pop = head_pop && head.check;
+  assign hit_pop = head_pop && need_lookup;
+  assign consumes_op = ((route == ROUTE_NAND) && !merge) || ((route == ROUTE_WRITE) && wl_first)
+                    || (route == ROUTE_ERASE);
+  assign take_opid   = flush || (head_pop && (((route == ROUTE_WRITE) && wl_first) || (route == ROUTE_ERASE)));
+
+  assign vector_sched_opid_ready = take_opid;
+  assign vector_wbuf_slot_ready = head_pop && (route == ROUTE_WRITE);
+
+  assign credit_return = head_pop && head.credit && !consumes_op;
+  assign write_entry_done = head_pop && head.slot;
+  assign slot_taken = head_pop && (route == ROUTE_WRITE);
+
+  // PENDING READ AND RUN STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q  <= 1'b0;
+      pend_closed_q <= 1'b0;
+    end else begin
+      if (head_pop && (route == ROUTE_NAND)) begin
+        pend_valid_q  <= 1'b1;
+        pend_closed_q <= head.last || (head.slice == 2'd3);
+      end else if (flush) begin
+        pend_valid_q <= 1'b0;
+      end else if (head_pop && ((route == ROUTE_ERROR) || (route == ROUTE_BUFFER))) begin
+        pend_closed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_pop && (route == ROUTE_NAND)) begin
+      pend_slice_q <= head.slice;
+      pend_last_q  <= head.entry;
+      if (merge) begin
+        pend_count_q <= pend_count_q + 1'b1;
+      end else begin
+        pend_die_q   <= head.die;
+        pend_chunk_q <= head.chunk;
+        pend_wl_q    <= head.wl;
+        pend_page_q  <= head.page;
+        pend_first_q <= head.slice;
+        pend_count_q <= 3'd1;
+        pend_tag_q   <= head.tag;
+        pend_entry_q <= head.entry;
+      end
+    end
+    if (head_pop && (head.kind == CMD_WRITE) && !head.follower) begin
+      run_status_q <= own_status;
+      run_window_q <= rsp.window;
+    end
+    if (head_pop && (route == ROUTE_WRITE) && wl_first) begin
+      wl_op_q    <= sched_vector_opid;
+      wl_entry_q <= head.entry;
+    end
+  end
+
+  // SCHEDULER OPS
+  sm_op_t op;
+  logic op_push;
+  logic [PAGE_W-1:0] wl_page;
+
+  assign wl_page = (PAGE_W'(head.wl) << 1) + PAGE_W'(head.wl);
+  assign op_push = flush || (head_pop && (((route == ROUTE_WRITE) && wl_last) || (route == ROUTE_ERASE)));
+
+  always_comb begin
+    op      = '0;
+    op.dest = DEST_HOST;
+    if (flush) begin
+      op.id       = sched_vector_opid;
+      op.kind     = OPK_READ;
+      op.die      = pend_die_q;
+      op.chunk    = pend_chunk_q;
+      op.page     = (PAGE_W'(pend_wl_q) << 1) + PAGE_W'(pend_wl_q) + PAGE_W'(pend_page_q);
+      op.sector   = pend_first_q;
+      op.nsectors = pend_count_q;
+      op.tag      = pend_tag_q;
+      op.entry    = pend_entry_q;
+    end else if (route == ROUTE_WRITE) begin
+      op.id        = wl_op_q;
+      op.kind      = OPK_PROGRAM;
+      op.die       = head.die;
+      op.chunk     = head.chunk;
+      op.page      = wl_page;
+      op.tag       = head.tag;
+      op.entry     = wl_entry_q;
+      op.win_valid = 1'b1;
+      op.window    = window;
+    end else begin
+      op.id        = sched_vector_opid;
+      op.kind      = OPK_ERASE;
+      op.die       = head.die;
+      op.chunk     = head.chunk;
+      op.tag       = head.tag;
+      op.entry     = head.entry;
+      op.win_valid = rsp.win_valid;
+      op.window    = rsp.window;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] op_count;
+  logic [1:0] err_count;
+  logic [2:0] bufrd_count;
+  logic       fill_in_ready;  // room was promised at admission
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sm_fifo #(
+      .WIDTH($bits(sm_op_t)),
+      .DEPTH(2)
+  ) u_ops (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (op_push),
+      .in_ready (op_in_ready),
+      .in_data  (op),
+      .out_valid(vector_sched_op_valid),
+      .out_ready(sched_vector_op_ready),
+      .out_data (vector_sched_op),
+      .count    (op_count)
+  );
+
+  // ERRORS AND BUFFER READS
+  sm_entry_err_t err_in;
+  sm_bufrd_req_t bufrd_in;
+
+  assign err_in.tag     = head.tag;
+  assign err_in.entry   = head.entry;
+  assign err_in.status  = status;
+  assign bufrd_in.tag   = head.tag;
+  assign bufrd_in.entry = head.entry;
+  assign bufrd_in.slot  = hit.slot;
+
+  sm_fifo #(
+      .WIDTH($bits(sm_entry_err_t)),
+      .DEPTH(2)
+  ) u_errors (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_pop && (route == ROUTE_ERROR)),
+      .in_ready (err_in_ready),
+      .in_data  (err_in),
+      .out_valid(vector_recover_err_valid),
+      .out_ready(recover_vector_err_ready),
+      .out_data (vector_recover_err),
+      .count    (err_count)
+  );
+
+  sm_fifo #(
+      .WIDTH($bits(sm_bufrd_req_t)),
+      .DEPTH(4)
+  ) u_bufrd (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_pop && (route == ROUTE_BUFFER)),
+      .in_ready (bufrd_in_ready),
+      .in_data  (bufrd_in),
+      .out_valid(vector_dma_bufrd_valid),
+      .out_ready(dma_vector_bufrd_ready),
+      .out_data (vector_dma_bufrd),
+      .count    (bufrd_count)
+  );
+
+  // RESERVATIONS AND FILLS
+  // A slot's fill goes to the host side only after sm_wbuf has taken its
+  // reservation, which counts the fill reference.
+  reserve_fill_t                            reserve_in;
+  reserve_fill_t                            reserve_out;
+  logic                                     reserve_out_valid;
+  sm_fill_req_t                             fill_in;
+  logic          [                     1:0] reserve_count;
+  logic          [$clog2(FILL_DEPTH+3)-1:0] fill_count;
+
+  assign reserve_in.reserve.op     = wl_first ? sched_vector_opid : wl_op_q;
+  assign reserve_in.reserve.window = window;
+  assign reserve_in.reserve.wl     = head.wl;
+  assign reserve_in.reserve.index  = {head.page, head.slice};
+  assign reserve_in.reserve.slot   = wbuf_vector_slot;
+  assign reserve_in.tag            = head.tag;
+  assign reserve_in.entry          = head.entry;
+
+  sm_fifo #(
+      .WIDTH($bits(reserve_fill_t)),
+      .DEPTH(2)
+  ) u_reserve (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (head_pop && (route == ROUTE_WRITE)),
+      .in_ready (reserve_in_ready),
+      .in_data  (reserve_in),
+      .out_valid(reserve_out_valid),
+      .out_ready(wbuf_vector_reserve_ready),
+      .out_data (reserve_out),
+      .count    (reserve_count)
+  );
+
+  assign vector_wbuf_reserve_valid = reserve_out_valid;
+  assign vector_wbuf_reserve       = reserve_out.reserve;
+  assign fill_in.tag               = reserve_out.tag;
+  assign fill_in.entry             = reserve_out.entry;
+  assign fill_in.slot              = reserve_out.reserve.slot;
+
+  sm_fifo_ram #(
+      .WIDTH($bits(sm_fill_req_t)),
+      .DEPTH(FILL_DEPTH)
+  ) u_fills (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (reserve_out_valid && wbuf_vector_reserve_ready),
+      .in_ready (fill_in_ready),
+      .in_data  (fill_in),
+      .out_valid(vector_dma_fill_valid),
+      .out_ready(dma_vector_fill_ready),
+      .out_data (vector_dma_fill),
+      .count    (fill_count)
+  );
+
+  assign fill_used = FILL_CNT_W'(fill_count) + FILL_CNT_W'(reserve_count);
+
+endmodule

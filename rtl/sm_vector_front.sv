@@ -1,0 +1,525 @@
+// Command intake: tag allocation, header and PRP hand-off, LBA list fetch.
+module sm_vector_front
+  import sm_pkg::*;
+  import sm_vector_pkg::*;
+(
+    input  logic clk,
+    input  logic rst_n,
+    output logic idle,
+
+    // SUBMISSIONS
+    input  logic                queue_vector_cmd_valid,
+    input  sm_sqe_t             queue_vector_cmd,
+    output logic                vector_queue_cmd_ready,
+    input  logic                queue_vector_tag_free_valid,
+    input  logic    [TAG_W-1:0] queue_vector_tag_free,
+    input  logic                queue_vector_abort_sq_valid,
+    input  logic    [QID_W-1:0] queue_vector_abort_sq,
+    output logic                vector_queue_abort_sq_done,
+
+    // COMMAND START
+    output logic        vector_recover_cmd_valid,
+    output sm_cmd_hdr_t vector_recover_cmd,
+    input  logic        recover_vector_cmd_ready,
+    output logic        vector_dma_prp_valid,
+    output sm_prp_req_t vector_dma_prp,
+    input  logic        dma_vector_prp_ready,
+
+    // LBA LIST
+    output logic            vector_dma_rd_valid,
+    output sm_host_rd_req_t vector_dma_rd,
+    input  logic            dma_vector_rd_ready,
+    input  logic            dma_vector_rsp_valid,
+    input  sm_host_rd_rsp_t dma_vector_rsp,
+    output logic            vector_dma_rsp_ready,
+
+    // TO ADMISSION
+    output logic                        cmd_valid,
+    input  logic                        cmd_ready,
+    output logic         [   TAG_W-1:0] cmd_tag,
+    output sm_cmd_kind_e                cmd_kind,
+    output logic         [ ENTRY_W-1:0] cmd_last,
+    output logic         [STATUS_W-1:0] cmd_status,
+    output logic         [NUM_TAGS-1:0] list_ready,
+    output logic         [NUM_TAGS-1:0] list_error,
+    output logic         [NUM_TAGS-1:0] aborted,
+    input  logic                        admitted_valid,
+    input  logic         [   TAG_W-1:0] admitted_tag,
+
+    // LIST STORE
+    output logic                   lba_even_wr_en,
+    output logic [     PAIR_W-1:0] lba_even_wr_addr,
+    output logic [ LBA_WORD_W-1:0] lba_even_wr_data,
+    output logic                   lba_odd_wr_en,
+    output logic [     PAIR_W-1:0] lba_odd_wr_addr,
+    output logic [ LBA_WORD_W-1:0] lba_odd_wr_data,
+    output logic                   run_wr_en,
+    output logic [      TAG_W-1:0] run_wr_addr,
+    output logic [MAX_ENTRIES-1:0] run_wr_data
+);
+
+  localparam int LIST_BYTES_W = $clog2(MAX_ENTRIES * 8 + 1);
+  localparam int BEAT_W = 5;
+
+  // LIST READ CONTEXT
+  typedef struct packed {
+    logic               part;  // second 256-byte piece
+    logic               lane;  // list starts in the upper half of a beat
+    logic [ENTRY_W-1:0] last;
+    logic [TAG_W-1:0]   tag;
+  } list_ctx_t;
+
+  // TAGS
+  // The lowest free tag is picked from the registered busy set. A command is
+  // taken at most every other cycle, so the pick always sees the last one.
+  logic [NUM_TAGS-1:0] busy_q;
+  logic [NUM_TAGS-1:0] lowest_free;
+  logic [   TAG_W-1:0] lowest_free_index;
+  logic                free_tag_valid_q;
+  logic [   TAG_W-1:0] free_tag_q;
+  logic                accept;
+
+  assign accept      = queue_vector_cmd_valid && vector_queue_cmd_ready;
+  assign lowest_free = ~busy_q & (busy_q + 1'b1);
+
+  always_comb begin
+    lowest_free_index = '0;
+    for (int bit_index = 0; bit_index < TAG_W; bit_index++) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (t[bit_index]) begin
+          lowest_free_index[bit_index] = lowest_free_index[bit_index] | lowest_free[t];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q           <= '0;
+      free_tag_valid_q <= 1'b0;
+      free_tag_q       <= '0;
+    end else begin
+      if (accept) begin
+        busy_q[free_tag_q] <= 1'b1;
+      end
+      if (queue_vector_tag_free_valid) begin
+        busy_q[queue_vector_tag_free] <= 1'b0;
+      end
+      free_tag_valid_q <= !(&busy_q) && !accept;
+      free_tag_q       <= lowest_free_index;
+    end
+  end
+
+  assign idle = !(|busy_q);
+
+  // INTAKE STAGE
+  logic                            a_valid_q;
+  logic         [       TAG_W-1:0] a_tag_q;
+  logic         [       QID_W-1:0] a_sqid_q;
+  logic         [            15:0] a_cid_q;
+  logic         [             7:0] a_opcode_q;
+  sm_cmd_kind_e                    a_kind_q;
+  logic         [    STATUS_W-1:0] a_status_q;
+  logic         [     ENTRY_W-1:0] a_last_q;
+  logic         [            63:0] a_prp1_q;
+  logic         [            63:0] a_prp2_q;
+  logic         [            63:0] a_list_q;  // list address, or the LBA itself
+  logic         [             8:0] a_first_bytes_q;  // list bytes in the first read
+  logic         [             8:0] a_second_bytes_q;  // list bytes in the second read
+  logic                            a_hdr_done_q;
+  logic                            a_prp_done_q;
+  logic         [             1:0] a_parts_q;  // list reads still to queue
+  logic                            a_inject_q;  // single LBA still to store
+  logic                            a_done;
+
+  logic         [            15:0] sqe_cid;
+  logic         [            31:0] sqe_nsid;
+  logic         [             7:0] sqe_opcode;
+  logic         [     ENTRY_W-1:0] sqe_nlb;
+  logic         [            63:0] sqe_list;
+  logic         [LIST_BYTES_W-1:0] sqe_list_bytes;
+  logic         [            12:0] sqe_list_end;
+  sm_cmd_kind_e                    sqe_kind;
+  logic         [    STATUS_W-1:0] sqe_status;
+
+  assign sqe_opcode = queue_vector_cmd.sqe[7:0];
+  assign sqe_cid    = queue_vector_cmd.sqe[31:16];
+  assign sqe_nsid   = queue_vector_cmd.sqe[63:32];
+  assign sqe_nlb    = queue_vector_cmd.sqe[32*12+ENTRY_W-1 -: ENTRY_W];
+  assign sqe_list   = queue_vector_cmd.sqe[32*10+63 -: 64];
+  assign sqe_list_bytes = LIST_BYTES_W'({sqe_nlb, 3'b000}) + LIST_BYTES_W'(8);
+  assign sqe_list_end   = 13'(sqe_list[11:0]) + 13'(sqe_list_bytes);
+
+  always_comb begin
+    sqe_kind   = CMD_FAIL;
+    sqe_status = ST_SUCCESS;
+    case (sqe_opcode)
+      OPC_IO_VEC_READ:    sqe_kind = CMD_READ;
+      OPC_IO_VEC_WRITE:   sqe_kind = CMD_WRITE;
+      OPC_IO_CHUNK_RESET: sqe_kind = CMD_RESET;
+      default:            sqe_status = ST_INVALID_OPCODE;
+    endcase
+    if (sqe_status == ST_SUCCESS) begin
+      if (sqe_nsid != 32'd1) begin
+        sqe_status = ST_INVALID_NS;
+      end else if ((sqe_nlb != '0) && ((sqe_list[2:0] != 3'b000) || (sqe_list_end > 13'd4096))) begin
+        sqe_status = ST_INVALID_FIELD;
+      end
+    end
+    if (sqe_status != ST_SUCCESS) begin
+      sqe_kind = CMD_FAIL;
+    end
+  end
+
+  assign vector_queue_cmd_ready = !a_valid_q && free_tag_valid_q;
+
+  // list reads go out through a short queue
+  logic                  list_req_valid;
+  sm_host_rd_req_t       list_req;
+  logic                  list_req_ready;
+  logic                  inject_taken;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [1:0] list_req_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign a_done = a_valid_q && a_hdr_done_q && a_prp_done_q && (a_parts_q == '0) && !a_inject_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid_q    <= 1'b0;
+      a_hdr_done_q <= 1'b0;
+      a_prp_done_q <= 1'b0;
+      a_parts_q    <= '0;
+      a_inject_q   <= 1'b0;
+    end else if (accept) begin
+      a_valid_q <= 1'b1;
+      a_hdr_done_q <= 1'b0;
+      a_prp_done_q <= (sqe_kind != CMD_READ) && (sqe_kind != CMD_WRITE);
+      a_parts_q    <= (sqe_kind == CMD_FAIL) || (sqe_nlb == '0) ? 2'd0
+                    : (sqe_nlb >= ENTRY_W'(32)) ? 2'd2 : 2'd1;
+      a_inject_q <= (sqe_kind != CMD_FAIL) && (sqe_nlb == '0);
+    end else begin
+      if (vector_recover_cmd_valid && recover_vector_cmd_ready) begin
+        a_hdr_done_q <= 1'b1;
+      end
+      if (vector_dma_prp_valid && dma_vector_prp_ready) begin
+        a_prp_done_q <= 1'b1;
+      end
+      if (list_req_valid && list_req_ready) begin
+        a_parts_q <= a_parts_q - 1'b1;
+      end
+      if (inject_taken) begin
+        a_inject_q <= 1'b0;
+      end
+      if (cmd_valid && cmd_ready) begin
+        a_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      a_tag_q    <= free_tag_q;
+      a_sqid_q   <= queue_vector_cmd.sqid;
+      a_cid_q    <= sqe_cid;
+      a_opcode_q <= sqe_opcode;
+      a_kind_q   <= sqe_kind;
+      a_status_q <= sqe_status;
+      a_last_q   <= sqe_nlb;
+      a_prp1_q   <= queue_vector_cmd.sqe[32*6+63 -: 64];
+      a_prp2_q   <= queue_vector_cmd.sqe[32*8+63 -: 64];
+      a_list_q   <= sqe_list;
+      a_first_bytes_q  <= (sqe_nlb >= ENTRY_W'(32)) ? 9'd256 : 9'(sqe_list_bytes);
+      a_second_bytes_q <= 9'(sqe_list_bytes - LIST_BYTES_W'(256));
+    end
+  end
+
+  assign vector_recover_cmd_valid      = a_valid_q && !a_hdr_done_q;
+  assign vector_recover_cmd.tag        = a_tag_q;
+  assign vector_recover_cmd.sqid       = a_sqid_q;
+  assign vector_recover_cmd.cid        = a_cid_q;
+  assign vector_recover_cmd.opcode     = a_opcode_q;
+  assign vector_recover_cmd.last_entry = a_last_q;
+
+  assign vector_dma_prp_valid          = a_valid_q && !a_prp_done_q;
+  assign vector_dma_prp.tag            = a_tag_q;
+  assign vector_dma_prp.prp1           = a_prp1_q;
+  assign vector_dma_prp.prp2           = a_prp2_q;
+  assign vector_dma_prp.last_entry     = a_last_q;
+
+  // the command enters admission once its header and PRPs are handed off
+  assign cmd_valid                     = a_done;
+  assign cmd_tag                       = a_tag_q;
+  assign cmd_kind                      = a_kind_q;
+  assign cmd_last                      = a_last_q;
+  assign cmd_status                    = a_status_q;
+
+  // LIST READ REQUESTS
+  // A list never crosses a 4 KiB page, so the second read's address only
+  // steps bits [11:8].
+  logic      second_part;
+  list_ctx_t req_ctx;
+
+  assign second_part = (a_parts_q == 2'd1) && (a_last_q >= ENTRY_W'(32));
+
+  always_comb begin
+    req_ctx      = '0;
+    req_ctx.part = second_part;
+    req_ctx.lane = a_list_q[3];
+    req_ctx.last = a_last_q;
+    req_ctx.tag  = a_tag_q;
+    list_req     = '0;
+    list_req.ctx = 16'(req_ctx);
+    if (second_part) begin
+      list_req.addr   = {a_list_q[63:12], a_list_q[11:8] + 4'd1, a_list_q[7:0]};
+      list_req.nbytes = a_second_bytes_q;
+    end else begin
+      list_req.addr   = a_list_q;
+      list_req.nbytes = a_first_bytes_q;
+    end
+  end
+
+  assign list_req_valid = a_valid_q && (a_parts_q != '0);
+
+  sm_fifo #(
+      .WIDTH($bits(sm_host_rd_req_t)),
+      .DEPTH(2)
+  ) u_list_req (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (list_req_valid),
+      .in_ready (list_req_ready),
+      .in_data  (list_req),
+      .out_valid(vector_dma_rd_valid),
+      .out_ready(dma_vector_rd_ready),
+      .out_data (vector_dma_rd),
+      .count    (list_req_count)
+  );
+
+  // LIST RESPONSES
+  // A single LBA from the SQE enters the same path as a one-entry list, ahead
+  // of any host response that arrives in the same cycle.
+  logic                        l1_valid_q;
+  logic      [HOST_DATA_W-1:0] l1_data_q;
+  logic      [            1:0] l1_lanes_q;  // lanes holding entries of the list
+  logic      [    ENTRY_W-1:0] l1_entry_q;  // entry in lane 0, wraps below entry 0
+  logic      [      TAG_W-1:0] l1_tag_q;
+  logic                        l1_final_q;
+  logic                        l1_error_q;
+  logic                        l1_single_q;  // LBA from the SQE, outside any list in progress
+  logic      [     BEAT_W-1:0] beat_q;
+  list_ctx_t                   rsp_ctx;
+  logic      [    ENTRY_W+1:0] rsp_entry0;
+  logic                        rsp_take;
+
+  logic                        live_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign inject_taken = a_valid_q && a_inject_q;
+  assign vector_dma_rsp_ready = live_q && !inject_taken;
+  assign rsp_take = dma_vector_rsp_valid && vector_dma_rsp_ready;
+  assign rsp_ctx = list_ctx_t'(dma_vector_rsp.ctx[$bits(list_ctx_t)-1:0]);
+  assign rsp_entry0 = (ENTRY_W + 2)'({rsp_ctx.part, 5'b00000}) + (ENTRY_W + 2)'({beat_q, 1'b0})
+                    - (ENTRY_W + 2)'(rsp_ctx.lane);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      l1_valid_q <= 1'b0;
+      beat_q     <= '0;
+    end else begin
+      l1_valid_q <= inject_taken || rsp_take;
+      if (rsp_take) begin
+        beat_q <= dma_vector_rsp.last ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (inject_taken) begin
+      l1_data_q <= {64'd0, a_list_q};
+      l1_lanes_q <= 2'b01;
+      l1_entry_q <= '0;
+      l1_tag_q <= a_tag_q;
+      l1_final_q <= 1'b1;
+      l1_error_q <= 1'b0;
+      l1_single_q <= 1'b1;
+    end else if (rsp_take) begin
+      l1_single_q <= 1'b0;
+      l1_data_q <= dma_vector_rsp.data;
+      l1_lanes_q[0] <= !rsp_entry0[ENTRY_W+1] && (rsp_entry0[ENTRY_W:0] <= (ENTRY_W + 1)'(rsp_ctx.last));
+      l1_lanes_q[1] <= (rsp_entry0[ENTRY_W:0] + 1'b1) <= (ENTRY_W + 1)'(rsp_ctx.last);
+      l1_entry_q <= rsp_entry0[ENTRY_W-1:0];
+      l1_tag_q <= rsp_ctx.tag;
+      l1_final_q <= dma_vector_rsp.last && (rsp_ctx.part || (rsp_ctx.last < ENTRY_W'(32)));
+      l1_error_q <= dma_vector_rsp.error;
+    end
+  end
+
+  // LIST DECODE AND STORE
+  logic [            1:0][       63:0] lane_lba;
+  logic [            1:0]              lane_bad;
+  logic [            1:0][ENTRY_W-1:0] lane_entry;
+  logic [            1:0]              lane_joins;  // continues the previous entry's run
+  logic                                prev_valid_q;
+  logic [ LBA_WORD_W-1:0]              prev_word_q;
+  logic [MAX_ENTRIES-1:0]              run_acc_q;
+  logic [MAX_ENTRIES-1:0]              run_bits;
+  logic                                error_acc_q;
+
+  function automatic logic lba_bad(input logic [63:LBA_W] upper, input logic [CH_W-1:0] group,
+                                   input logic [LUN_W-1:0] pu, input logic [SECTOR_W-1:0] sector);
+    return (upper != '0)
+        || (32'(group) >= NUM_CHANNELS)
+        || (32'(pu) >= DIES_PER_CHANNEL)
+        || (32'(sector) >= SECTORS_PER_CHUNK);
+  endfunction
+
+  // same chunk and the next sector, both in range
+  function automatic logic lba_follows(input logic [LBA_WORD_W-1:0] prev,
+                                       input logic [LBA_WORD_W-1:0] next);
+    return !prev[LBA_W] && !next[LBA_W]
+        && (prev[LBA_W-1:SECTOR_W] == next[LBA_W-1:SECTOR_W])
+        && ((prev[SECTOR_W-1:0] + 1'b1) == next[SECTOR_W-1:0]);
+  endfunction
+
+  logic [1:0][LBA_WORD_W-1:0] lane_word;
+
+  always_comb begin
+    for (int lane = 0; lane < 2; lane++) begin
+      lane_lba[lane] = l1_data_q[64*lane+:64];
+      lane_bad[lane] = lba_bad(
+        lane_lba[lane][63:LBA_W],
+        lane_lba[lane][LBA_W-1-:CH_W],
+        lane_lba[lane][SECTOR_W+CHUNK_W+:LUN_W],
+        lane_lba[lane][SECTOR_W-1:0]
+      );
+      lane_word[lane] = {lane_bad[lane], lane_lba[lane][LBA_W-1:0]};
+      lane_entry[lane] = l1_entry_q + ENTRY_W'(lane);
+    end
+    lane_joins[0] = prev_valid_q && lba_follows(prev_word_q, lane_word[0]);
+    lane_joins[1] = l1_lanes_q[0] ? lba_follows(lane_word[0], lane_word[1]) :
+        (prev_valid_q && lba_follows(prev_word_q, lane_word[1]));
+    run_bits = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (l1_lanes_q[lane] && lane_joins[lane]) begin
+        run_bits[lane_entry[lane]] = 1'b1;
+      end
+    end
+  end
+
+  // even entries go to one bank and odd entries to the other
+  always_comb begin
+    lba_even_wr_en   = 1'b0;
+    lba_odd_wr_en    = 1'b0;
+    lba_even_wr_addr = {l1_tag_q, lane_entry[0][ENTRY_W-1:1]};
+    lba_odd_wr_addr  = {l1_tag_q, lane_entry[0][ENTRY_W-1:1]};
+    lba_even_wr_data = lane_word[0];
+    lba_odd_wr_data  = lane_word[0];
+    for (int lane = 0; lane < 2; lane++) begin
+      if (l1_valid_q && l1_lanes_q[lane]) begin
+        if (lane_entry[lane][0]) begin
+          lba_odd_wr_en   = 1'b1;
+          lba_odd_wr_addr = {l1_tag_q, lane_entry[lane][ENTRY_W-1:1]};
+          lba_odd_wr_data = lane_word[lane];
+        end else begin
+          lba_even_wr_en   = 1'b1;
+          lba_even_wr_addr = {l1_tag_q, lane_entry[lane][ENTRY_W-1:1]};
+          lba_even_wr_data = lane_word[lane];
+        end
+      end
+    end
+  end
+
+  assign run_wr_en   = l1_valid_q && l1_final_q;
+  assign run_wr_addr = l1_tag_q;
+  assign run_wr_data = l1_single_q ? '0 : (run_acc_q | run_bits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      run_acc_q    <= '0;
+      error_acc_q  <= 1'b0;
+    end else if (l1_valid_q && !l1_single_q) begin
+      if (l1_final_q) begin
+        prev_valid_q <= 1'b0;
+        run_acc_q    <= '0;
+        error_acc_q  <= 1'b0;
+      end else begin
+        prev_valid_q <= prev_valid_q || (|l1_lanes_q);
+        run_acc_q    <= run_acc_q | run_bits;
+        error_acc_q  <= error_acc_q || l1_error_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_valid_q && !l1_single_q && (|l1_lanes_q)) begin
+      prev_word_q <= l1_lanes_q[1] ? lane_word[1] : lane_word[0];
+    end
+  end
+
+  // TAG FLAGS
+  logic [NUM_TAGS-1:0]            list_ready_q;
+  logic [NUM_TAGS-1:0]            list_error_q;
+  logic [NUM_TAGS-1:0]            aborted_q;
+  logic [NUM_TAGS-1:0]            admitted_q;
+  logic [NUM_TAGS-1:0][QID_W-1:0] sqid_q;
+  logic                           abort_q;
+  logic [   QID_W-1:0]            abort_sqid_q;
+  logic                           abort_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      list_ready_q <= '0;
+      list_error_q <= '0;
+      aborted_q    <= '0;
+      admitted_q   <= '0;
+      abort_q      <= 1'b0;
+      abort_sqid_q <= '0;
+      abort_done_q <= 1'b0;
+    end else begin
+      abort_q      <= queue_vector_abort_sq_valid;
+      abort_done_q <= abort_q;
+      if (queue_vector_abort_sq_valid) begin
+        abort_sqid_q <= queue_vector_abort_sq;
+      end
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (abort_q && busy_q[t] && !admitted_q[t] && (sqid_q[t] == abort_sqid_q)) begin
+          aborted_q[t] <= 1'b1;
+        end
+      end
+      if (admitted_valid) begin
+        admitted_q[admitted_tag] <= 1'b1;
+      end
+      if (l1_valid_q && l1_final_q) begin
+        list_ready_q[l1_tag_q] <= 1'b1;
+        list_error_q[l1_tag_q] <= !l1_single_q && (error_acc_q || l1_error_q);
+      end
+      if (accept) begin
+        list_ready_q[free_tag_q] <= 1'b0;
+        list_error_q[free_tag_q] <= 1'b0;
+        aborted_q[free_tag_q]    <= 1'b0;
+        admitted_q[free_tag_q]   <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      sqid_q[free_tag_q] <= queue_vector_cmd.sqid;
+    end
+  end
+
+  assign list_ready                 = list_ready_q;
+  assign list_error                 = list_error_q;
+  assign aborted                    = aborted_q;
+  assign vector_queue_abort_sq_done = abort_done_q;
+
+endmodule
