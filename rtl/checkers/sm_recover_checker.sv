@@ -1,0 +1,228 @@
+// Assertions on the completion hub's handshakes and completion counts.
+module sm_recover_checker
+  import sm_pkg::*;
+(
+    // Every port of the unit comes in, not all of them are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic                       clk,
+    input logic                       rst_n,
+    input sm_ctrl_t                   regs_all_ctrl,
+    input sm_vendor_cfg_t             regs_all_vendor,
+    input logic                       recover_regs_idle,
+    input logic                       vector_recover_cmd_valid,
+    input sm_cmd_hdr_t                vector_recover_cmd,
+    input logic                       recover_vector_cmd_ready,
+    input logic                       vector_recover_err_valid,
+    input sm_entry_err_t              vector_recover_err,
+    input logic                       recover_vector_err_ready,
+    input logic                       dma_recover_done_valid,
+    input sm_xfer_done_t              dma_recover_done,
+    input logic                       recover_dma_done_ready,
+    input logic                       bch_recover_valid,
+    input sm_cw_status_t              bch_recover_status,
+    input logic                       recover_bch_ready,
+    input logic                       sched_recover_start_valid,
+    input sm_op_t                     sched_recover_start,
+    input logic                       recover_sched_start_ready,
+    input logic                       sched_recover_end_valid,
+    input sm_op_end_t                 sched_recover_end,
+    input logic                       recover_sched_end_ready,
+    input logic                       recover_sched_free_valid,
+    input logic            [OP_W-1:0] recover_sched_free,
+    input logic                       sched_recover_free_ready,
+    input logic                       recover_sched_retry_valid,
+    input sm_op_t                     recover_sched_retry,
+    input logic                       sched_recover_retry_ready,
+    input logic                       recover_chunk_ev_valid,
+    input sm_chunk_event_t            recover_chunk_ev,
+    input logic                       chunk_recover_ev_ready,
+    input logic                       recover_wbuf_ev_valid,
+    input sm_wbuf_event_t             recover_wbuf_ev,
+    input logic                       wbuf_recover_ev_ready,
+    input logic                       recover_queue_cqe_valid,
+    input sm_cqe_req_t                recover_queue_cqe,
+    input logic                       queue_recover_cqe_ready,
+    input logic                       tag_unit_fault
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // HANDSHAKES
+  sm_hs_checker #(
+      .WIDTH($bits(sm_cmd_hdr_t)),
+      .NAME ("vector_recover_cmd")
+  ) u_cmd_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(vector_recover_cmd_valid),
+      .ready(recover_vector_cmd_ready),
+      .payload(vector_recover_cmd)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_entry_err_t)),
+      .NAME ("vector_recover_err")
+  ) u_err_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(vector_recover_err_valid),
+      .ready(recover_vector_err_ready),
+      .payload(vector_recover_err)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_xfer_done_t)),
+      .NAME ("dma_recover_done")
+  ) u_done_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(dma_recover_done_valid),
+      .ready(recover_dma_done_ready),
+      .payload(dma_recover_done)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_cw_status_t)),
+      .NAME ("bch_recover")
+  ) u_cw_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(bch_recover_valid),
+      .ready(recover_bch_ready),
+      .payload(bch_recover_status)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("sched_recover_start")
+  ) u_start_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(sched_recover_start_valid),
+      .ready(recover_sched_start_ready),
+      .payload(sched_recover_start)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_end_t)),
+      .NAME ("sched_recover_end")
+  ) u_end_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(sched_recover_end_valid),
+      .ready(recover_sched_end_ready),
+      .payload(sched_recover_end)
+  );
+
+  sm_hs_checker #(
+      .WIDTH(OP_W),
+      .NAME ("recover_sched_free")
+  ) u_free_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(recover_sched_free_valid),
+      .ready(sched_recover_free_ready),
+      .payload(recover_sched_free)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("recover_sched_retry")
+  ) u_retry_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(recover_sched_retry_valid),
+      .ready(sched_recover_retry_ready),
+      .payload(recover_sched_retry)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_chunk_event_t)),
+      .NAME ("recover_chunk_ev")
+  ) u_chunk_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(recover_chunk_ev_valid),
+      .ready(chunk_recover_ev_ready),
+      .payload(recover_chunk_ev)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_wbuf_event_t)),
+      .NAME ("recover_wbuf_ev")
+  ) u_wbuf_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(recover_wbuf_ev_valid),
+      .ready(wbuf_recover_ev_ready),
+      .payload(recover_wbuf_ev)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_cqe_req_t)),
+      .NAME ("recover_queue_cqe")
+  ) u_cqe_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(recover_queue_cqe_valid),
+      .ready(queue_recover_cqe_ready),
+      .payload(recover_queue_cqe)
+  );
+
+  // COMPLETIONS
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_unit_fault)
+  else $error("recover: completion units of a tag went below zero");
+
+  // A completion's status is success exactly when no entry failed.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recover_queue_cqe_valid |-> ((recover_queue_cqe.status == ST_SUCCESS)
+                                               == ({recover_queue_cqe.dw1, recover_queue_cqe.dw0} == '0)))
+  else $error("recover: completion status and bitmap disagree");
+
+  // Retries stay within the configured ladder.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recover_sched_retry_valid |-> (recover_sched_retry.retry <= regs_all_vendor.retry_levels))
+  else $error("recover: retry beyond the configured levels");
+
+endmodule
+
+bind sm_recover sm_recover_checker u_recover_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .regs_all_ctrl            (regs_all_ctrl),
+    .regs_all_vendor          (regs_all_vendor),
+    .recover_regs_idle        (recover_regs_idle),
+    .vector_recover_cmd_valid (vector_recover_cmd_valid),
+    .vector_recover_cmd       (vector_recover_cmd),
+    .recover_vector_cmd_ready (recover_vector_cmd_ready),
+    .vector_recover_err_valid (vector_recover_err_valid),
+    .vector_recover_err       (vector_recover_err),
+    .recover_vector_err_ready (recover_vector_err_ready),
+    .dma_recover_done_valid   (dma_recover_done_valid),
+    .dma_recover_done         (dma_recover_done),
+    .recover_dma_done_ready   (recover_dma_done_ready),
+    .bch_recover_valid        (bch_recover_valid),
+    .bch_recover_status       (bch_recover_status),
+    .recover_bch_ready        (recover_bch_ready),
+    .sched_recover_start_valid(sched_recover_start_valid),
+    .sched_recover_start      (sched_recover_start),
+    .recover_sched_start_ready(recover_sched_start_ready),
+    .sched_recover_end_valid  (sched_recover_end_valid),
+    .sched_recover_end        (sched_recover_end),
+    .recover_sched_end_ready  (recover_sched_end_ready),
+    .recover_sched_free_valid (recover_sched_free_valid),
+    .recover_sched_free       (recover_sched_free),
+    .sched_recover_free_ready (sched_recover_free_ready),
+    .recover_sched_retry_valid(recover_sched_retry_valid),
+    .recover_sched_retry      (recover_sched_retry),
+    .sched_recover_retry_ready(sched_recover_retry_ready),
+    .recover_chunk_ev_valid   (recover_chunk_ev_valid),
+    .recover_chunk_ev         (recover_chunk_ev),
+    .chunk_recover_ev_ready   (chunk_recover_ev_ready),
+    .recover_wbuf_ev_valid    (recover_wbuf_ev_valid),
+    .recover_wbuf_ev          (recover_wbuf_ev),
+    .wbuf_recover_ev_ready    (wbuf_recover_ev_ready),
+    .recover_queue_cqe_valid  (recover_queue_cqe_valid),
+    .recover_queue_cqe        (recover_queue_cqe),
+    .queue_recover_cqe_ready  (queue_recover_cqe_ready),
+    .tag_unit_fault           (tag_unit_fault)
+);

@@ -1,0 +1,152 @@
+// Completion hub: per-command unit counts, status merge and die operation events.
+module sm_recover
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sm_ctrl_t       regs_all_ctrl,     // only cancel is used here
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sm_vendor_cfg_t regs_all_vendor,   // only the retry depth is used here
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           recover_regs_idle,
+
+    // SM_VECTOR
+    input  logic          vector_recover_cmd_valid,
+    input  sm_cmd_hdr_t   vector_recover_cmd,
+    output logic          recover_vector_cmd_ready,
+    input  logic          vector_recover_err_valid,
+    input  sm_entry_err_t vector_recover_err,
+    output logic          recover_vector_err_ready,
+
+    // SM_DMA AND SM_BCH
+    input  logic          dma_recover_done_valid,
+    input  sm_xfer_done_t dma_recover_done,
+    output logic          recover_dma_done_ready,
+    input  logic          bch_recover_valid,
+    input  sm_cw_status_t bch_recover_status,
+    output logic          recover_bch_ready,
+
+    // SM_SCHED
+    input  logic                  sched_recover_start_valid,
+    input  sm_op_t                sched_recover_start,
+    output logic                  recover_sched_start_ready,
+    input  logic                  sched_recover_end_valid,
+    input  sm_op_end_t            sched_recover_end,
+    output logic                  recover_sched_end_ready,
+    output logic                  recover_sched_free_valid,
+    output logic       [OP_W-1:0] recover_sched_free,
+    input  logic                  sched_recover_free_ready,
+    output logic                  recover_sched_retry_valid,
+    output sm_op_t                recover_sched_retry,
+    input  logic                  sched_recover_retry_ready,
+
+    // SM_CHUNK, SM_WBUF AND SM_QUEUE
+    output logic            recover_chunk_ev_valid,
+    output sm_chunk_event_t recover_chunk_ev,
+    input  logic            chunk_recover_ev_ready,
+    output logic            recover_wbuf_ev_valid,
+    output sm_wbuf_event_t  recover_wbuf_ev,
+    input  logic            wbuf_recover_ev_ready,
+    output logic            recover_queue_cqe_valid,
+    output sm_cqe_req_t     recover_queue_cqe,
+    input  logic            queue_recover_cqe_ready
+);
+
+  localparam int DELTA_W = 7;
+  localparam int MASK_W = SECTORS_PER_WL;
+
+  // OPERATIONS
+  logic                       op_tag_valid;
+  logic        [   TAG_W-1:0] op_tag_tag;
+  logic        [ ENTRY_W-1:0] op_tag_entry;
+  logic signed [ DELTA_W-1:0] op_tag_units;
+  logic        [  MASK_W-1:0] op_tag_mask;
+  logic        [STATUS_W-1:0] op_tag_status;
+  logic                       op_tag_ready;
+  logic                       op_busy;
+
+  sm_recover_op u_op (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cancel        (regs_all_ctrl.cancel),
+      .retry_levels  (regs_all_vendor.retry_levels),
+      .start_valid   (sched_recover_start_valid),
+      .start         (sched_recover_start),
+      .start_ready   (recover_sched_start_ready),
+      .end_valid     (sched_recover_end_valid),
+      .op_end        (sched_recover_end),
+      .end_ready     (recover_sched_end_ready),
+      .cw_valid      (bch_recover_valid),
+      .cw            (bch_recover_status),
+      .cw_ready      (recover_bch_ready),
+      .tag_valid     (op_tag_valid),
+      .tag_tag       (op_tag_tag),
+      .tag_entry     (op_tag_entry),
+      .tag_units     (op_tag_units),
+      .tag_mask      (op_tag_mask),
+      .tag_status    (op_tag_status),
+      .tag_ready     (op_tag_ready),
+      .chunk_ev_valid(recover_chunk_ev_valid),
+      .chunk_ev      (recover_chunk_ev),
+      .chunk_ev_ready(chunk_recover_ev_ready),
+      .wbuf_ev_valid (recover_wbuf_ev_valid),
+      .wbuf_ev       (recover_wbuf_ev),
+      .wbuf_ev_ready (wbuf_recover_ev_ready),
+      .free_valid    (recover_sched_free_valid),
+      .free_op       (recover_sched_free),
+      .free_ready    (sched_recover_free_ready),
+      .retry_valid   (recover_sched_retry_valid),
+      .retry_op      (recover_sched_retry),
+      .retry_ready   (sched_recover_retry_ready),
+      .busy          (op_busy)
+  );
+
+  // COMMANDS
+  logic tag_busy;
+  logic tag_active;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_unit_fault;  // watched by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sm_recover_tag u_tag (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd_valid (vector_recover_cmd_valid),
+      .cmd       (vector_recover_cmd),
+      .cmd_ready (recover_vector_cmd_ready),
+      .err_valid (vector_recover_err_valid),
+      .err       (vector_recover_err),
+      .err_ready (recover_vector_err_ready),
+      .done_valid(dma_recover_done_valid),
+      .done      (dma_recover_done),
+      .done_ready(recover_dma_done_ready),
+      .op_valid  (op_tag_valid),
+      .op_tag    (op_tag_tag),
+      .op_entry  (op_tag_entry),
+      .op_units  (op_tag_units),
+      .op_mask   (op_tag_mask),
+      .op_status (op_tag_status),
+      .op_ready  (op_tag_ready),
+      .cqe_valid (recover_queue_cqe_valid),
+      .cqe       (recover_queue_cqe),
+      .cqe_ready (queue_recover_cqe_ready),
+      .busy      (tag_busy),
+      .active    (tag_active),
+      .unit_fault(tag_unit_fault)
+  );
+
+  // IDLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recover_regs_idle <= 1'b0;
+    end else begin
+      recover_regs_idle <= !op_busy && !tag_busy && !tag_active && !vector_recover_cmd_valid
+                        && !vector_recover_err_valid && !dma_recover_done_valid && !bch_recover_valid
+                        && !sched_recover_start_valid && !sched_recover_end_valid;
+    end
+  end
+
+endmodule

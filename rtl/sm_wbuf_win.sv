@@ -1,0 +1,679 @@
+// Buffer windows: word-line rings, reservation records, lookups and safety releases.
+module sm_wbuf_win
+  import sm_pkg::*;
+#(
+    localparam int OPSLOT_DEPTH  = NUM_OPS * SECTORS_PER_WL,
+    localparam int OPSLOT_ADDR_W = $clog2(OPSLOT_DEPTH),
+    localparam int RING_DEPTH    = NUM_WINDOWS * RING_ENTRIES,
+    localparam int RING_ADDR_W   = $clog2(RING_DEPTH),
+    localparam int DELTA_W       = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic              init_valid,
+    input logic [SLOT_W-1:0] init_index,
+    input logic              hold,        // issue nothing new this cycle
+
+    // SM_VECTOR
+    input  logic           lookup_valid,
+    input  sm_lookup_req_t lookup,
+    output logic           lookup_ready,
+    output logic           lookup_rsp_valid,
+    output sm_lookup_rsp_t lookup_rsp,
+
+    // reservation record write, one sector a cycle
+    input logic                     record_valid,
+    input logic [OPSLOT_ADDR_W-1:0] record_addr,
+    input logic [         OP_W-1:0] record_op,
+    input logic [         WL_W-1:0] record_wl,
+    input logic [       SLOT_W-1:0] record_slot,
+
+    // SM_CHUNK AND SM_RECOVER
+    input  logic           attach_valid,
+    input  sm_window_t     attach,
+    output logic           attach_ready,
+    input  logic           wbuf_event_valid,
+    input  sm_wbuf_event_t wbuf_event,
+    output logic           wbuf_event_ready,
+    output logic           release_valid,
+    output sm_window_t     release_window,
+    input  logic           release_ready,
+
+    // reference count updates, always taken
+    output logic                      ref_valid,
+    output logic        [ SLOT_W-1:0] ref_slot,
+    output logic signed [DELTA_W-1:0] ref_delta,
+
+    // slot of an op's sector for the encoder reads, answered one cycle later
+    input  logic                     enc_slot_valid,
+    input  logic [OPSLOT_ADDR_W-1:0] enc_slot_addr,
+    output logic                     enc_slot_ready,
+    output logic                     enc_slot_rsp_valid,
+    output logic [       SLOT_W-1:0] enc_slot_rsp,
+
+    output logic busy,
+    output logic pass_out_of_order  // for the checker
+);
+
+  localparam int WL_COUNT_W = WL_W + 1;  // 0 to 64 word lines
+  localparam int RING_POS_W = $clog2(RING_ENTRIES);  // position within a window ring
+  localparam int DROP_W = $clog2(RING_ENTRIES + 1);
+  localparam int WL_RECIP = 683;  // floor(s * 683 / 8192) = s / 12 for s < 2048
+  localparam int WL_RECIP_SHIFT = 13;
+  localparam int NUM_SOURCES = 3;
+
+  typedef struct packed {
+    logic                   valid;   // attached
+    logic                   empty;   // no word line passed since the attach
+    logic [CHUNK_IDX_W-1:0] chunk;
+    logic [WL_COUNT_W-1:0]  safe;    // word lines below are safe
+    logic [WL_COUNT_W-1:0]  passed;  // word lines below have passed, WP / 12
+  } win_state_t;
+
+  typedef enum logic [2:0] {
+    UOP_LOOKUP,
+    UOP_ATTACH,
+    UOP_MOVE,
+    UOP_PASS,
+    UOP_ERASE,
+    UOP_DROP_RING,
+    UOP_DROP_OP
+  } uop_kind_e;
+
+  typedef struct packed {
+    uop_kind_e              kind;
+    logic [WIN_W-1:0]       window;
+    logic [CHUNK_IDX_W-1:0] chunk;
+    logic [WL_W-1:0]        wl;
+    logic [RING_POS_W-1:0]  ring_pos;   // lookup: sector mod 48
+    logic [RING_ADDR_W-1:0] ring_addr;  // move and ring drop
+  } uop_t;
+
+  typedef struct packed {
+    logic [WIN_W-1:0]       window;
+    logic [CHUNK_IDX_W-1:0] chunk;
+    logic [SECTOR_W-1:0]    sector;
+    logic [WL_W-1:0]        wl;
+  } lookup_entry_t;
+
+  typedef enum logic [3:0] {
+    SEQ_IDLE,
+    SEQ_HEADER,
+    SEQ_MOVE,
+    SEQ_PASS,
+    SEQ_ERASE,
+    SEQ_WAIT,
+    SEQ_DROP_SETUP,
+    SEQ_DROP_RING,
+    SEQ_DROP_OP,
+    SEQ_RELEASE
+  } seq_state_e;
+
+  // INPUT QUEUES
+  lookup_entry_t                                lookup_in;
+  lookup_entry_t                                lookup_head;
+  sm_window_t                                   attach_head;
+  sm_wbuf_event_t                               event_head;
+  logic                                         lookup_pending;
+  logic                                         attach_pending;
+  logic                                         event_pending;
+  logic           [SECTOR_W+WL_RECIP_SHIFT-1:0] lookup_product;
+
+  assign lookup_product   = (SECTOR_W + WL_RECIP_SHIFT)'(lookup.sector) * (SECTOR_W + WL_RECIP_SHIFT)'(WL_RECIP);
+  assign lookup_in.window = lookup.window;
+  assign lookup_in.chunk = lookup.chunk;
+  assign lookup_in.sector = lookup.sector;
+  assign lookup_in.wl = WL_W'(lookup_product >> WL_RECIP_SHIFT);
+
+  logic       lookup_pop;
+  logic       attach_pop;
+  logic       event_pop;
+
+  // Queue depths and the arbiter's index are not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] lookup_count;
+  logic [1:0] attach_count;
+  logic [1:0] event_count;
+  logic [1:0] source_index;
+  logic       source_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sm_fifo #(
+      .WIDTH($bits(lookup_entry_t)),
+      .DEPTH(2)
+  ) u_lookup_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_valid),
+      .in_ready (lookup_ready),
+      .in_data  (lookup_in),
+      .out_valid(lookup_pending),
+      .out_ready(lookup_pop),
+      .out_data (lookup_head),
+      .count    (lookup_count)
+  );
+
+  sm_fifo #(
+      .WIDTH($bits(sm_window_t)),
+      .DEPTH(2)
+  ) u_attach_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (attach_valid),
+      .in_ready (attach_ready),
+      .in_data  (attach),
+      .out_valid(attach_pending),
+      .out_ready(attach_pop),
+      .out_data (attach_head),
+      .count    (attach_count)
+  );
+
+  sm_fifo #(
+      .WIDTH($bits(sm_wbuf_event_t)),
+      .DEPTH(2)
+  ) u_event_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wbuf_event_valid),
+      .in_ready (wbuf_event_ready),
+      .in_data  (wbuf_event),
+      .out_valid(event_pending),
+      .out_ready(event_pop),
+      .out_data (event_head),
+      .count    (event_count)
+  );
+
+  // SEQUENCER STATE
+  seq_state_e                     seq_state_q;
+  logic       [        WIN_W-1:0] seq_window_q;
+  logic       [  RING_ADDR_W-1:0] seq_window_base_q;  // window * 48
+  logic       [         WL_W-1:0] seq_wl_q;
+  logic       [OPSLOT_ADDR_W-1:0] seq_opslot_addr_q;
+  logic       [  RING_ADDR_W-1:0] seq_ring_addr_q;
+  logic       [   RING_POS_W-1:0] seq_ring_pos_q;
+  logic       [       DROP_W-1:0] seq_count_q;  // micro-ops left in this step
+  logic                           seq_release_q;
+  logic       [  CHUNK_IDX_W-1:0] seq_chunk_q;
+  logic                           seq_uop_valid;
+  uop_t                           seq_uop;
+
+  // ISSUE
+  logic       [  NUM_SOURCES-1:0] source_request;
+  logic       [  NUM_SOURCES-1:0] source_grant;
+  logic                           source_advance;
+  logic                           issue_valid;
+  uop_t                           issue_uop;
+  logic                           uses_opslot;
+  logic       [OPSLOT_ADDR_W-1:0] issue_opslot_addr;
+
+  localparam int SRC_ATTACH = 0;
+  localparam int SRC_EVENT = 1;
+  localparam int SRC_LOOKUP = 2;
+
+  assign source_request[SRC_ATTACH] = attach_pending;
+  assign source_request[SRC_EVENT] = event_pending && (seq_state_q == SEQ_IDLE);
+  assign source_request[SRC_LOOKUP] = lookup_pending;
+
+  // The sequencer goes first whenever it has a micro-op. Other sources fill
+  // its wait cycles, which is safe because each step's window update is made
+  // only after the ring writes it exposes.
+  assign source_advance = !hold && !init_valid && !seq_uop_valid && (source_request != '0);
+
+  sm_rr_arb #(
+      .N(NUM_SOURCES)
+  ) u_source_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (source_request),
+      .advance    (source_advance),
+      .grant      (source_grant),
+      .grant_index(source_index),
+      .grant_valid(source_any)
+  );
+
+  assign attach_pop = source_advance && source_grant[SRC_ATTACH];
+  assign event_pop  = source_advance && source_grant[SRC_EVENT];
+  assign lookup_pop = source_advance && source_grant[SRC_LOOKUP];
+
+  logic [RING_POS_W-1:0] lookup_ring_pos;
+  logic [      WL_W-3:0] lookup_ring_turn;  // word line / 4
+
+  // sector mod 48, from the word line already divided by 12
+  assign lookup_ring_turn = lookup_head.wl[WL_W-1:2];
+  assign lookup_ring_pos  = RING_POS_W'(lookup_head.sector - {lookup_ring_turn, 5'b00000}
+                                        - {lookup_ring_turn, 4'b0000});
+
+  always_comb begin
+    issue_uop         = '0;
+    issue_valid       = 1'b0;
+    issue_opslot_addr = seq_opslot_addr_q;
+    if (!hold && !init_valid && seq_uop_valid) begin
+      issue_valid = 1'b1;
+      issue_uop   = seq_uop;
+    end else if (lookup_pop) begin
+      issue_valid        = 1'b1;
+      issue_uop.kind     = UOP_LOOKUP;
+      issue_uop.window   = lookup_head.window;
+      issue_uop.chunk    = lookup_head.chunk;
+      issue_uop.wl       = lookup_head.wl;
+      issue_uop.ring_pos = lookup_ring_pos;
+    end else if (attach_pop) begin
+      issue_valid      = 1'b1;
+      issue_uop.kind   = UOP_ATTACH;
+      issue_uop.window = attach_head.window;
+      issue_uop.chunk  = attach_head.chunk;
+    end
+  end
+
+  assign uses_opslot = issue_valid && ((issue_uop.kind == UOP_MOVE) || (issue_uop.kind == UOP_DROP_OP));
+
+  // RESERVATION RECORDS
+  // The slot of sector i of op o sits at o * 12 + i, the word line at o.
+  logic                     opslot_rd_en;
+  logic [OPSLOT_ADDR_W-1:0] opslot_rd_addr;
+  logic [       SLOT_W-1:0] opslot_rd_data;
+  logic [         WL_W-1:0] header_rd_data;
+
+  assign enc_slot_ready = !uses_opslot;
+  assign opslot_rd_en   = uses_opslot || enc_slot_valid;
+  assign opslot_rd_addr = uses_opslot ? issue_opslot_addr : enc_slot_addr;
+
+  sm_ram_1r1w #(
+      .DEPTH(OPSLOT_DEPTH),
+      .WIDTH(SLOT_W)
+  ) u_opslot_ram (
+      .clk    (clk),
+      .rd_en  (opslot_rd_en),
+      .rd_addr(opslot_rd_addr),
+      .rd_data(opslot_rd_data),
+      .wr_en  (record_valid),
+      .wr_addr(record_addr),
+      .wr_data(record_slot)
+  );
+
+  sm_ram_1r1w #(
+      .DEPTH(NUM_OPS),
+      .WIDTH(WL_W)
+  ) u_header_ram (
+      .clk    (clk),
+      .rd_en  (event_pop),
+      .rd_addr(event_head.op),
+      .rd_data(header_rd_data),
+      .wr_en  (record_valid),
+      .wr_addr(record_op),
+      .wr_data(record_wl)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enc_slot_rsp_valid <= 1'b0;
+    end else begin
+      enc_slot_rsp_valid <= enc_slot_valid && enc_slot_ready;
+    end
+  end
+
+  assign enc_slot_rsp = opslot_rd_data;
+
+  // WINDOW STATE
+  logic                   state_rd_en;
+  win_state_t             state_rd_data;
+  logic                   state_wr_en;
+  logic       [WIN_W-1:0] state_wr_addr;
+  win_state_t             state_wr_data;
+  logic                   init_window;
+
+  logic                   modify_valid_q;
+  uop_t                   modify_q;
+  logic                   modify_forward_q;
+  win_state_t             written_state_q;
+  win_state_t             state;
+  logic                   modify_writes;
+
+  assign init_window = init_valid && (init_index < SLOT_W'(NUM_WINDOWS));
+  assign state_rd_en = issue_valid;
+
+  sm_ram_1r1w #(
+      .DEPTH(NUM_WINDOWS),
+      .WIDTH($bits(win_state_t))
+  ) u_state_ram (
+      .clk    (clk),
+      .rd_en  (state_rd_en),
+      .rd_addr(issue_uop.window),
+      .rd_data(state_rd_data),
+      .wr_en  (init_window || state_wr_en),
+      .wr_addr(init_window ? WIN_W'(init_index) : state_wr_addr),
+      .wr_data(init_window ? '0 : state_wr_data)
+  );
+
+  // STAGE 1: WINDOW READ-MODIFY-WRITE
+  assign modify_writes = modify_valid_q && ((modify_q.kind == UOP_ATTACH) || (modify_q.kind == UOP_PASS)
+                                            || (modify_q.kind == UOP_ERASE));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      modify_valid_q   <= 1'b0;
+      modify_forward_q <= 1'b0;
+    end else begin
+      modify_valid_q   <= issue_valid;
+      modify_forward_q <= issue_valid && modify_writes && (issue_uop.window == modify_q.window);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_valid) begin
+      modify_q <= issue_uop;
+    end
+    if (state_wr_en) begin
+      written_state_q <= state_wr_data;
+    end
+  end
+
+  assign state = modify_forward_q ? written_state_q : state_rd_data;
+
+  // word line pass and erase outcomes
+  logic [WL_COUNT_W-1:0] pass_base;
+  logic [WL_COUNT_W-1:0] pass_passed;
+  logic [WL_COUNT_W-1:0] pass_safe;
+  logic                  pass_full;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [WL_COUNT_W-1:0] result_first;  // only its ring position is kept
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WL_COUNT_W-1:0] result_count;
+  logic                  result_release;
+  logic                  lookup_hit;
+
+  assign pass_base   = state.empty ? WL_COUNT_W'(modify_q.wl) : state.safe;
+  assign pass_passed = WL_COUNT_W'(modify_q.wl) + 1'b1;
+  assign pass_full   = (pass_passed == WL_COUNT_W'(WORDLINES_PER_BLK));
+
+  // A word line is safe once three later ones of its chunk have passed.
+  always_comb begin
+    if (pass_full) begin
+      pass_safe = pass_passed;
+    end else if (pass_passed > pass_base + WL_COUNT_W'(3)) begin
+      pass_safe = pass_passed - WL_COUNT_W'(3);
+    end else begin
+      pass_safe = pass_base;
+    end
+  end
+
+  always_comb begin
+    state_wr_en    = 1'b0;
+    state_wr_addr  = modify_q.window;
+    state_wr_data  = state;
+    result_first   = pass_base;
+    result_count   = pass_safe - pass_base;
+    result_release = pass_full;
+    if (modify_valid_q) begin
+      case (modify_q.kind)
+        UOP_ATTACH: begin
+          state_wr_en         = 1'b1;
+          state_wr_data       = '0;
+          state_wr_data.valid = 1'b1;
+          state_wr_data.empty = 1'b1;
+          state_wr_data.chunk = modify_q.chunk;
+        end
+        UOP_PASS: begin
+          state_wr_en          = 1'b1;
+          state_wr_data.valid  = !pass_full;
+          state_wr_data.empty  = 1'b0;
+          state_wr_data.safe   = pass_safe;
+          state_wr_data.passed = pass_passed;
+        end
+        UOP_ERASE: begin
+          state_wr_en         = 1'b1;
+          state_wr_data.valid = 1'b0;
+          result_first        = state.safe;
+          result_count        = (state.valid && !state.empty) ? state.passed - state.safe : '0;
+          result_release      = 1'b1;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  assign pass_out_of_order = modify_valid_q && (modify_q.kind == UOP_PASS)
+                          && (!state.valid || (!state.empty && (state.passed != WL_COUNT_W'(modify_q.wl))));
+
+  assign lookup_hit = state.valid && !state.empty && (state.chunk == modify_q.chunk)
+                   && (WL_COUNT_W'(modify_q.wl) >= state.safe) && (WL_COUNT_W'(modify_q.wl) < state.passed);
+
+  // RING
+  logic                   ring_rd_en;
+  logic [RING_ADDR_W-1:0] ring_rd_addr;
+  logic [     SLOT_W-1:0] ring_rd_data;
+  logic [RING_ADDR_W-1:0] lookup_ring_addr;
+
+  assign lookup_ring_addr = RING_ADDR_W'({modify_q.window, 5'b00000}) + RING_ADDR_W'({modify_q.window, 4'b0000})
+                          + RING_ADDR_W'(modify_q.ring_pos);
+
+  assign ring_rd_en   = modify_valid_q && ((modify_q.kind == UOP_LOOKUP) || (modify_q.kind == UOP_DROP_RING));
+  assign ring_rd_addr = (modify_q.kind == UOP_LOOKUP) ? lookup_ring_addr : modify_q.ring_addr;
+
+  sm_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH(SLOT_W)
+  ) u_ring_ram (
+      .clk    (clk),
+      .rd_en  (ring_rd_en),
+      .rd_addr(ring_rd_addr),
+      .rd_data(ring_rd_data),
+      .wr_en  (modify_valid_q && (modify_q.kind == UOP_MOVE)),
+      .wr_addr(modify_q.ring_addr),
+      .wr_data(opslot_rd_data)
+  );
+
+  // STAGE 2: SLOT SELECT
+  logic                   select_valid_q;
+  uop_kind_e              select_kind_q;
+  logic                   select_hit_q;
+  logic      [SLOT_W-1:0] select_slot_q;
+  logic      [SLOT_W-1:0] select_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_valid_q <= 1'b0;
+    end else begin
+      select_valid_q <= modify_valid_q && ((modify_q.kind == UOP_LOOKUP) || (modify_q.kind == UOP_DROP_RING)
+                                           || (modify_q.kind == UOP_DROP_OP));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (modify_valid_q) begin
+      select_kind_q <= modify_q.kind;
+      select_hit_q  <= lookup_hit;
+      select_slot_q <= opslot_rd_data;
+    end
+  end
+
+  assign select_slot = ((select_kind_q == UOP_LOOKUP) || (select_kind_q == UOP_DROP_RING)) ? ring_rd_data
+                                                                                          : select_slot_q;
+
+  // STAGE 3: REFERENCE UPDATE AND LOOKUP ANSWER
+  // The lookup answer leaves in the same cycle as its reference update, so a
+  // reader can never drop a reference that has not been counted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_valid        <= 1'b0;
+      lookup_rsp_valid <= 1'b0;
+    end else begin
+      ref_valid        <= select_valid_q && ((select_kind_q != UOP_LOOKUP) || select_hit_q);
+      lookup_rsp_valid <= select_valid_q && (select_kind_q == UOP_LOOKUP);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select_valid_q) begin
+      ref_slot        <= select_slot;
+      lookup_rsp.hit  <= (select_kind_q == UOP_LOOKUP) && select_hit_q;
+      lookup_rsp.slot <= select_hit_q ? select_slot : '0;
+      ref_delta       <= (select_kind_q == UOP_LOOKUP) ? DELTA_W'(1) : -DELTA_W'(1);
+    end
+  end
+
+  // SEQUENCER
+  // A pass first copies the op's 12 slots into the ring, then moves WP and
+  // the safe pointer, then drops residency of the word lines that became
+  // safe. An erase start clears the window and drops every ring slot.
+  logic                  seq_issue;
+  logic                  seq_result_valid;
+  logic [RING_POS_W-1:0] header_ring_pos;
+  logic [RING_POS_W-1:0] result_ring_pos;
+  logic [    DROP_W-1:0] result_drops;
+
+  assign seq_issue = !hold && !init_valid && seq_uop_valid;
+  assign seq_result_valid = modify_valid_q && ((modify_q.kind == UOP_PASS) || (modify_q.kind == UOP_ERASE));
+  assign header_ring_pos  = RING_POS_W'({header_rd_data[1:0], 3'b000}) + RING_POS_W'({header_rd_data[1:0], 2'b00});
+  assign result_ring_pos  = RING_POS_W'({result_first[1:0], 3'b000}) + RING_POS_W'({result_first[1:0], 2'b00});
+  assign result_drops = DROP_W'({result_count, 3'b000}) + DROP_W'({result_count, 2'b00});
+
+  always_comb begin
+    seq_uop_valid     = 1'b0;
+    seq_uop           = '0;
+    seq_uop.window    = seq_window_q;
+    seq_uop.wl        = seq_wl_q;
+    seq_uop.ring_addr = seq_ring_addr_q;
+    case (seq_state_q)
+      SEQ_MOVE: begin
+        seq_uop_valid = 1'b1;
+        seq_uop.kind  = UOP_MOVE;
+      end
+      SEQ_PASS: begin
+        seq_uop_valid = 1'b1;
+        seq_uop.kind  = UOP_PASS;
+      end
+      SEQ_ERASE: begin
+        seq_uop_valid = 1'b1;
+        seq_uop.kind  = UOP_ERASE;
+      end
+      SEQ_DROP_RING: begin
+        seq_uop_valid = 1'b1;
+        seq_uop.kind  = UOP_DROP_RING;
+      end
+      SEQ_DROP_OP: begin
+        seq_uop_valid = 1'b1;
+        seq_uop.kind  = UOP_DROP_OP;
+      end
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_state_q <= SEQ_IDLE;
+    end else begin
+      case (seq_state_q)
+        SEQ_IDLE: begin
+          if (event_pop) begin
+            case (event_head.kind)
+              WEV_PROGRAM_PASS: seq_state_q <= SEQ_HEADER;
+              WEV_ERASE_START:  seq_state_q <= SEQ_ERASE;
+              default:          seq_state_q <= SEQ_DROP_OP;
+            endcase
+          end
+        end
+        SEQ_HEADER: seq_state_q <= SEQ_MOVE;
+        SEQ_MOVE: begin
+          if (seq_issue && (seq_count_q == DROP_W'(1))) begin
+            seq_state_q <= SEQ_PASS;
+          end
+        end
+        SEQ_PASS, SEQ_ERASE: begin
+          if (seq_issue) begin
+            seq_state_q <= SEQ_WAIT;
+          end
+        end
+        SEQ_WAIT: begin
+          if (seq_result_valid) begin
+            seq_state_q <= SEQ_DROP_SETUP;
+          end
+        end
+        SEQ_DROP_SETUP: begin
+          if (seq_count_q != '0) begin
+            seq_state_q <= SEQ_DROP_RING;
+          end else if (seq_release_q) begin
+            seq_state_q <= SEQ_RELEASE;
+          end else begin
+            seq_state_q <= SEQ_IDLE;
+          end
+        end
+        SEQ_DROP_RING: begin
+          if (seq_issue && (seq_count_q == DROP_W'(1))) begin
+            seq_state_q <= seq_release_q ? SEQ_RELEASE : SEQ_IDLE;
+          end
+        end
+        SEQ_DROP_OP: begin
+          if (seq_issue && (seq_count_q == DROP_W'(1))) begin
+            seq_state_q <= SEQ_IDLE;
+          end
+        end
+        SEQ_RELEASE: begin
+          if (release_ready) begin
+            seq_state_q <= SEQ_IDLE;
+          end
+        end
+        default: seq_state_q <= SEQ_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case (seq_state_q)
+      SEQ_IDLE: begin
+        if (event_pop) begin
+          seq_window_q <= event_head.window;
+          seq_window_base_q <= RING_ADDR_W'({event_head.window, 5'b00000})
+                             + RING_ADDR_W'({event_head.window, 4'b0000});
+          seq_opslot_addr_q <= OPSLOT_ADDR_W'({event_head.op, 3'b000}) + OPSLOT_ADDR_W'({event_head.op, 2'b00});
+          seq_count_q <= DROP_W'(SECTORS_PER_WL);
+        end
+      end
+      SEQ_HEADER: begin
+        seq_wl_q        <= header_rd_data;
+        seq_ring_addr_q <= seq_window_base_q + RING_ADDR_W'(header_ring_pos);
+      end
+      SEQ_MOVE, SEQ_DROP_OP: begin
+        if (seq_issue) begin
+          seq_count_q       <= seq_count_q - 1'b1;
+          seq_opslot_addr_q <= seq_opslot_addr_q + 1'b1;
+          seq_ring_addr_q   <= seq_ring_addr_q + 1'b1;
+        end
+      end
+      SEQ_WAIT: begin
+        if (seq_result_valid) begin
+          seq_count_q    <= result_drops;
+          seq_ring_pos_q <= result_ring_pos;
+          seq_release_q  <= result_release;
+          seq_chunk_q    <= state.chunk;
+        end
+      end
+      SEQ_DROP_SETUP: begin
+        seq_ring_addr_q <= seq_window_base_q + RING_ADDR_W'(seq_ring_pos_q);
+      end
+      SEQ_DROP_RING: begin
+        if (seq_issue) begin
+          seq_count_q <= seq_count_q - 1'b1;
+          if (seq_ring_pos_q == RING_POS_W'(RING_ENTRIES - 1)) begin
+            seq_ring_pos_q  <= '0;
+            seq_ring_addr_q <= seq_ring_addr_q - RING_ADDR_W'(RING_ENTRIES - 1);
+          end else begin
+            seq_ring_pos_q  <= seq_ring_pos_q + 1'b1;
+            seq_ring_addr_q <= seq_ring_addr_q + 1'b1;
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  assign release_valid = (seq_state_q == SEQ_RELEASE);
+  assign release_window.window = seq_window_q;
+  assign release_window.chunk = seq_chunk_q;
+
+  // IDLE
+  assign busy = lookup_pending || attach_pending || event_pending
+             || (seq_state_q != SEQ_IDLE) || modify_valid_q || select_valid_q || ref_valid || lookup_rsp_valid;
+
+endmodule
