@@ -8,7 +8,7 @@ BUILDS  := default min max
 
 .PHONY: ci lint test model mutants format format-check clean
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
@@ -62,8 +62,8 @@ $(BUILD)/model/%.log: model/%.m
 	@echo "$*: $$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $@ | tail -n 1 | xargs)"
 
 # MUTANTS
-MUTANT_TIMEOUT ?= 1800
-MUTANT_JOBS    ?= 1
+MUTANT_TIMEOUT ?= 900
+MUTANT_JOBS    ?= $(SIM_JOBS)
 
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \

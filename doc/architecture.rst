@@ -90,7 +90,13 @@ unit. The window's reservation pointer lives in ``sm_chunk`` beside the
 table. Its ring of slots, its WP copy and its safe pointer live in
 ``sm_wbuf``. A window is attached at the first write check of a free chunk
 and released when the chunk is closed and its last word line is safe, when
-the chunk's erase starts, or when an offline chunk is reset.
+the chunk's erase starts, or when an offline chunk is reset. ``sm_wbuf``
+takes two attaches in back-to-back cycles, also while its window sequencer
+is working through a pass, so write checks of new chunks never wait on it.
+
+Every unit reports idle to ``sm_regs`` only when nothing it started is
+outstanding. For ``sm_wbuf`` that includes every DRAM write burst still
+waiting for its response.
 
 Buffer
 ------

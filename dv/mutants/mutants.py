@@ -6,6 +6,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -13,6 +14,8 @@ import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(os.environ.get("MUTANT_TABLE", ROOT / "dv" / "mutants" / "table.csv"))
+README = pathlib.Path(__file__).resolve().parent / "README.rst"
+MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "old_text", "new_text", "kind", "test"]
 
 # Failure types that count as a kill: a failed check, an HDL assertion that
@@ -213,10 +216,13 @@ def apply_row(row, work):
     wanted = row["old_text"].strip()
     index = int(row["line"]) - 1
     if not (0 <= index < len(lines) and lines[index].strip() == wanted):
-        matches = [number for number, line in enumerate(lines) if line.strip() == wanted]
-        if len(matches) != 1:
-            return f"old text not found in {row['file']}"
-        index = matches[0]
+        # A moved line is the copy of its text nearest to where it was drawn.
+        matches = sorted(
+            (abs(number - index), number) for number, line in enumerate(lines) if line.strip() == wanted
+        )
+        if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
+            return f"old text not found once in {row['file']}"
+        index = matches[0][1]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new_text"].strip() + "\n"
     target.write_text("".join(lines))
@@ -234,24 +240,34 @@ def run_test(test, build, rtl, timeout):
         f"BUILD={build}",
         f"RTL_DIR={rtl}",
         f"SIM_TIMEOUT={timeout}",
+        f"{suite}_TIMEOUT={timeout}",
         str(results),
     ]
     if name:
         command.insert(-1, f"TEST_FILTER=\\.{re.escape(name)}\\Z")
     build.mkdir(parents=True, exist_ok=True)
+    results.unlink(missing_ok=True)
+
+    # The make and the simulator under it share a process group, so a run
+    # past the limit ends whole.
     with (build / "make.log").open("w") as log:
+        process = subprocess.Popen(
+            command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
         try:
-            subprocess.run(
-                command, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                timeout=timeout + 120, check=False,
-            )
+            process.wait(timeout=timeout + 120)
         except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
             return "timeout", "wall-clock limit"
+
     if not results.exists():
-        status = (build / suite / "sim.rc").read_text().strip() if (build / suite / "sim.rc").exists() else ""
+        rc_file = build / suite / "sim.rc"
+        status = rc_file.read_text().strip() if rc_file.exists() else ""
         if status in ("124", "137"):
             return "timeout", "wall-clock limit"
-        return "no build", f"no results, see {build / 'make.log'}"
+        return "no build", f"no results, see {build.relative_to(ROOT) if build.is_relative_to(ROOT) else build}/make.log"
     try:
         cases = list(ElementTree.parse(results).getroot().iter("testcase"))
     except ElementTree.ParseError:
@@ -268,17 +284,40 @@ def run_test(test, build, rtl, timeout):
     return "survived", ""
 
 
-def run_row(row, out, timeout):
+def run_row(row, out, timeout, waived):
     work = out / row["id"]
     if work.exists():
         shutil.rmtree(work)
     shutil.copytree(ROOT / "rtl", work / "rtl")
     problem = apply_row(row, work)
     if problem:
-        return row, "not applied", problem, 0.0
+        return "not applied", problem
+    # A waived row is only applied, which shows that its line is still there.
+    if waived:
+        return "waived", "equivalent, see README.rst"
+    return run_test(row["test"], work, work / "rtl", timeout)
+
+
+def timed(function, *args):
     start = time.monotonic()
-    outcome, detail = run_test(row["test"], work, work / "rtl", timeout)
-    return row, outcome, detail, time.monotonic() - start
+    outcome, detail = function(*args)
+    return outcome, detail, time.monotonic() - start
+
+
+def read_waivers():
+    """Row numbers listed in the Waivers section of the README."""
+    waived = set()
+    section = ""
+    lines = README.read_text().splitlines() if README.exists() else []
+    for number, line in enumerate(lines):
+        following = lines[number + 1] if number + 1 < len(lines) else ""
+        if line.strip() and re.fullmatch(r"-{3,}", following.strip()):
+            section = line.strip()
+            continue
+        match = re.match(r"^(\d+)\s{2,}\S", line)
+        if section == "Waivers" and match:
+            waived.add(match.group(1))
+    return waived
 
 
 def command_run(args):
@@ -289,40 +328,63 @@ def command_run(args):
         print("mutants: no rows to run")
         return 1
     out = (ROOT / args.build).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    waived = read_waivers()
+    if len(waived) > MAX_WAIVERS:
+        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+        return 1
 
-    # A test that fails on the clean RTL can kill nothing.
-    baseline = {}
-    if not args.no_baseline:
-        for test in sorted({row["test"] for row in rows}):
-            build = out / "baseline" / re.sub(r"\W+", "_", test)
-            outcome, detail = run_test(test, build, ROOT / "rtl", args.timeout)
-            baseline[test] = (outcome, detail)
-            verdict = "passes" if outcome == "survived" else f"fails, {outcome}: {detail}"
-            print(f"baseline {test}: {verdict}")
-
-    results = []
-    runnable = [row for row in rows if baseline.get(row["test"], ("survived",))[0] == "survived"]
-    for row in rows:
-        if row not in runnable:
-            results.append((row, "baseline fails", baseline[row["test"]][1], 0.0))
+    # The clean runs go into the same pool as the mutants. A mutant counts
+    # only when the clean run of its test passed, because a test that fails
+    # on the clean RTL can kill nothing.
+    tests = sorted({row["test"] for row in rows if row["id"] not in waived})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results += pool.map(lambda row: run_row(row, out, args.timeout), runnable)
+        clean = {}
+        if not args.no_baseline:
+            for test in tests:
+                build = out / "baseline" / re.sub(r"\W+", "_", test)
+                clean[test] = pool.submit(timed, run_test, test, build, ROOT / "rtl", args.timeout)
+        mutant = {
+            row["id"]: pool.submit(timed, run_row, row, out, args.timeout, row["id"] in waived) for row in rows
+        }
 
-    results.sort(key=lambda item: int(item[0]["id"]))
+        baseline = {}
+        for test in tests:
+            if test in clean:
+                outcome, detail, seconds = clean[test].result()
+                baseline[test] = outcome == "survived"
+                verdict = "passes" if baseline[test] else f"fails, {outcome}: {detail}"
+                print(f"clean {test}: {verdict} ({seconds:.0f} s)")
+            else:
+                baseline[test] = True
+
+        results = []
+        for row in rows:
+            outcome, detail, seconds = mutant[row["id"]].result()
+            if not baseline.get(row["test"], True):
+                outcome, detail = "clean fails", f"{row['test']} fails on the clean RTL"
+            results.append((row, outcome, detail, seconds))
+
     for row, outcome, detail, seconds in results:
         place = f"{row['file']}:{row['line']}"
-        print(f"{row['id']:>4} {row['kind']:<7} {outcome:<14} {seconds:6.0f} s  {place}  {detail}".rstrip())
+        print(f"{row['id']:>4} {row['kind']:<7} {outcome:<12} {seconds:5.0f} s  {place}  {row['test']}  {detail}".rstrip())
 
     summary = out / "summary.csv"
     with summary.open("w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
-        writer.writerow(["id", "kind", "test", "outcome", "detail"])
-        for row, outcome, detail, _ in results:
-            writer.writerow([row["id"], row["kind"], row["test"], outcome, detail])
+        writer.writerow(["id", "kind", "test", "outcome", "seconds", "detail"])
+        for row, outcome, detail, seconds in results:
+            writer.writerow([row["id"], row["kind"], row["test"], outcome, f"{seconds:.0f}", detail])
 
-    killed = sum(1 for _, outcome, _, _ in results if outcome == "killed")
-    print(f"{killed} killed of {len(results)} ({summary.relative_to(ROOT)})")
-    return 0 if killed == len(results) else 1
+    counts = {}
+    for _, outcome, _, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    passed = counts.get("killed", 0) + counts.get("waived", 0)
+    listing = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+    verdict = "PASS" if passed == len(results) else "FAIL"
+    print(f"mutants: {verdict}, {len(results)} rows: {listing} ({time.monotonic() - start:.0f} s)")
+    return 0 if passed == len(results) else 1
 
 
 def main():
