@@ -12,6 +12,7 @@ ci: lint test elab mutants
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
+include tools/synth.mk
 include tools/elab.mk
 include $(wildcard dv/*/*.mk dv/*.mk)
 
