@@ -738,7 +738,7 @@ module sm_queue
     if (!rst_n) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= (sq_inflight_q == '0) && fetch_quiet && post_idle;
+      idle_q <= (sq_inflight_q == '0) && fetch_quiet && post_idle && !regs_queue_msi_valid;
     end
   end
 

@@ -464,6 +464,8 @@ module sm_regs
   assign table_start = (access_state_q == ACC_TABLE_START) && table_ready;
   assign table_word  = access_is_write_q ? aw_word_q[9:0] : ar_word_q[9:0];
 
+  logic msix_idle;  // no MSI-X message in flight
+
   sm_regs_msix u_msix (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -481,16 +483,21 @@ module sm_regs
       .regs_queue_irq_ready (regs_queue_irq_ready),
       .regs_queue_msi_valid (regs_queue_msi_valid),
       .regs_queue_msi       (regs_queue_msi),
-      .queue_regs_msi_ready (queue_regs_msi_ready)
+      .queue_regs_msi_ready (queue_regs_msi_ready),
+      .msg_idle             (msix_idle)
   );
 
   // UNIT IDLE
+  // A rebuild scan that has started always runs to its end, because the
+  // enable after a drain does not scan again and a half-built table would
+  // stay. sm_chunk has no idle output, so its scan done stands in for it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       all_idle_q <= 1'b0;
     end else begin
-      all_idle_q <= queue_regs_idle && admin_regs_idle && dma_regs_idle && vector_regs_idle
-                 && recover_regs_idle && sched_regs_idle && wbuf_regs_idle && (&chan_regs_idle);
+      all_idle_q <= msix_idle && queue_regs_idle && admin_regs_idle && dma_regs_idle && vector_regs_idle
+                 && recover_regs_idle && sched_regs_idle && wbuf_regs_idle && (&chan_regs_idle)
+                 && (chunk_regs_scan_done || !scanned_q);
     end
   end
 

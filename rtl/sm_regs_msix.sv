@@ -24,7 +24,8 @@ module sm_regs_msix
     output logic                regs_queue_irq_ready,
     output logic                regs_queue_msi_valid,
     output sm_msi_t             regs_queue_msi,
-    input  logic                queue_regs_msi_ready
+    input  logic                queue_regs_msi_ready,
+    output logic                msg_idle     // no message being looked up or offered
 );
 
   localparam int TABLE_W = 94;  // {data, addr high, addr low [31:2]}
@@ -235,6 +236,7 @@ module sm_regs_msix
   end
 
   assign regs_queue_msi_valid = (msg_state_q == MSG_SEND);
+  assign msg_idle = (msg_state_q == MSG_IDLE) && !unmask_any;
   assign regs_queue_msi       = msi_q;
 
 endmodule
