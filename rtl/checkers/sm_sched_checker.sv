@@ -1,0 +1,271 @@
+// Handshake and invariant checks for the die scheduler.
+module sm_sched_checker
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic cancel,          // as the queues see it
+    input logic sched_regs_idle,
+
+    input logic              sched_vector_opid_valid,
+    input logic   [OP_W-1:0] sched_vector_opid,
+    input logic              vector_sched_opid_ready,
+    input logic              vector_sched_op_valid,
+    input sm_op_t            vector_sched_op,
+    input logic              sched_vector_op_ready,
+
+    input logic          chunk_sched_scan_valid,
+    input sm_op_t        chunk_sched_scan,
+    input logic          sched_chunk_scan_ready,
+    input logic          wbuf_sched_fill_valid,
+    input sm_fill_done_t wbuf_sched_fill,
+    input logic          sched_wbuf_fill_ready,
+
+    input logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
+    input sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
+    input logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
+    input logic        [NUM_CHANNELS-1:0]                       chan_sched_done_valid,
+    input sm_op_done_t [NUM_CHANNELS-1:0]                       chan_sched_done,
+    input logic        [NUM_CHANNELS-1:0]                       sched_chan_done_ready,
+
+    input logic                  sched_recover_start_valid,
+    input sm_op_t                sched_recover_start,
+    input logic                  recover_sched_start_ready,
+    input logic                  sched_recover_end_valid,
+    input sm_op_end_t            sched_recover_end,
+    input logic                  recover_sched_end_ready,
+    input logic                  recover_sched_free_valid,
+    input logic       [OP_W-1:0] recover_sched_free,
+    input logic                  sched_recover_free_ready,
+    input logic                  recover_sched_retry_valid,
+    input sm_op_t                recover_sched_retry,
+    input logic                  sched_recover_retry_ready,
+
+    // internal state
+    input logic   [NUM_OPS-1:0] fill_done,
+    input logic   [NUM_OPS-1:0] fill_failed,
+    input logic   [NUM_OPS-1:0] held,
+    input logic   [     OP_W:0] allocated,
+    input logic                 drop_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sm_op_t               drop_op       // kind and id only
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // HANDSHAKES
+  sm_hs_checker #(
+      .WIDTH(OP_W),
+      .NAME ("sched_vector_opid")
+  ) u_opid (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sched_vector_opid_valid),
+      .ready  (vector_sched_opid_ready),
+      .payload(sched_vector_opid)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("vector_sched_op")
+  ) u_vector_op (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (vector_sched_op_valid),
+      .ready  (sched_vector_op_ready),
+      .payload(vector_sched_op)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("chunk_sched_scan")
+  ) u_scan (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (chunk_sched_scan_valid),
+      .ready  (sched_chunk_scan_ready),
+      .payload(chunk_sched_scan)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_fill_done_t)),
+      .NAME ("wbuf_sched_fill")
+  ) u_fill (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (wbuf_sched_fill_valid),
+      .ready  (sched_wbuf_fill_ready),
+      .payload(wbuf_sched_fill)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("sched_recover_start")
+  ) u_start (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sched_recover_start_valid),
+      .ready  (recover_sched_start_ready),
+      .payload(sched_recover_start)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_end_t)),
+      .NAME ("sched_recover_end")
+  ) u_end (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (sched_recover_end_valid),
+      .ready  (recover_sched_end_ready),
+      .payload(sched_recover_end)
+  );
+
+  sm_hs_checker #(
+      .WIDTH(OP_W),
+      .NAME ("recover_sched_free")
+  ) u_free (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (recover_sched_free_valid),
+      .ready  (sched_recover_free_ready),
+      .payload(recover_sched_free)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("recover_sched_retry")
+  ) u_retry (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (recover_sched_retry_valid),
+      .ready  (sched_recover_retry_ready),
+      .payload(recover_sched_retry)
+  );
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_chan
+    sm_hs_checker #(
+        .WIDTH($bits(sm_op_done_t)),
+        .NAME ("chan_sched_done")
+    ) u_done (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (chan_sched_done_valid[ch]),
+        .ready  (sched_chan_done_ready[ch]),
+        .payload(chan_sched_done[ch])
+    );
+
+    for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
+      sm_hs_checker #(
+          .WIDTH($bits(sm_op_t)),
+          .NAME ("sched_chan_op")
+      ) u_op (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .valid  (sched_chan_op_valid[ch][lun]),
+          .ready  (chan_sched_op_ready[ch][lun]),
+          .payload(sched_chan_op[ch][lun])
+      );
+
+      // An op goes only to its own idle die, and only a scan probe while
+      // cancelling.
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun] |-> chan_sched_op_ready[ch][lun])
+      else $error("sched: op offered to a busy die %0d/%0d", ch, lun);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun]
+                       |-> sched_chan_op[ch][lun].die == DIE_W'((ch << LUN_W) | lun))
+      else $error("sched: op for die %0h offered to %0d/%0d", sched_chan_op[ch][lun].die, ch, lun);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun] && cancel
+                       |-> sched_chan_op[ch][lun].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE})
+      else $error("sched: op other than a scan probe offered while cancelling");
+
+      // A program starts only with its data complete and not failed.
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun] && sched_chan_op[ch][lun].kind == OPK_PROGRAM
+                       |-> fill_done[sched_chan_op[ch][lun].id] && !fill_failed[sched_chan_op[ch][lun].id])
+      else $error("sched: program %0d started without its data", sched_chan_op[ch][lun].id);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_chan_op_valid[ch]))
+    else $error("sched: two ops taken on channel %0d in one cycle", ch);
+  end
+
+  // OP ACCOUNTING
+  assert property (@(posedge clk) disable iff (!rst_n) allocated <= (OP_W + 1)'(NUM_OPS))
+  else $error("sched: %0d ops allocated", allocated);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recover_sched_free_valid && sched_recover_free_ready |-> allocated != '0)
+  else $error("sched: free with no op allocated");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sched_regs_idle |-> $past(allocated) == '0)
+  else $error("sched: idle with ops allocated");
+
+  // A held id is a program whose fill notice is still due.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wbuf_sched_fill_valid |-> !(fill_done[wbuf_sched_fill.op] && !held[wbuf_sched_fill.op]))
+  else $error("sched: second fill notice for op %0d", wbuf_sched_fill.op);
+
+  // Outside a cancel only a program whose data failed is dropped, and a
+  // scan probe never is.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_valid
+                   |-> (cancel && !(drop_op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE}))
+                       || (drop_op.kind == OPK_PROGRAM && fill_failed[drop_op.id]))
+  else $error("sched: op %0d dropped without a cause", drop_op.id);
+
+  // COVER
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  recover_sched_retry_valid && sched_recover_retry_ready);
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  wbuf_sched_fill_valid && sched_wbuf_fill_ready && wbuf_sched_fill.failed);
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  sched_recover_end_valid && cancel && sched_recover_end.status == OPST_FAIL);
+
+endmodule
+
+bind sm_sched sm_sched_checker u_sched_checker (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .cancel                   (cancel_q),
+    .sched_regs_idle          (sched_regs_idle),
+    .sched_vector_opid_valid  (sched_vector_opid_valid),
+    .sched_vector_opid        (sched_vector_opid),
+    .vector_sched_opid_ready  (vector_sched_opid_ready),
+    .vector_sched_op_valid    (vector_sched_op_valid),
+    .vector_sched_op          (vector_sched_op),
+    .sched_vector_op_ready    (sched_vector_op_ready),
+    .chunk_sched_scan_valid   (chunk_sched_scan_valid),
+    .chunk_sched_scan         (chunk_sched_scan),
+    .sched_chunk_scan_ready   (sched_chunk_scan_ready),
+    .wbuf_sched_fill_valid    (wbuf_sched_fill_valid),
+    .wbuf_sched_fill          (wbuf_sched_fill),
+    .sched_wbuf_fill_ready    (sched_wbuf_fill_ready),
+    .sched_chan_op_valid      (sched_chan_op_valid),
+    .sched_chan_op            (sched_chan_op),
+    .chan_sched_op_ready      (chan_sched_op_ready),
+    .chan_sched_done_valid    (chan_sched_done_valid),
+    .chan_sched_done          (chan_sched_done),
+    .sched_chan_done_ready    (sched_chan_done_ready),
+    .sched_recover_start_valid(sched_recover_start_valid),
+    .sched_recover_start      (sched_recover_start),
+    .recover_sched_start_ready(recover_sched_start_ready),
+    .sched_recover_end_valid  (sched_recover_end_valid),
+    .sched_recover_end        (sched_recover_end),
+    .recover_sched_end_ready  (recover_sched_end_ready),
+    .recover_sched_free_valid (recover_sched_free_valid),
+    .recover_sched_free       (recover_sched_free),
+    .sched_recover_free_ready (sched_recover_free_ready),
+    .recover_sched_retry_valid(recover_sched_retry_valid),
+    .recover_sched_retry      (recover_sched_retry),
+    .sched_recover_retry_ready(sched_recover_retry_ready),
+    .fill_done                (u_alloc.fill_done_q),
+    .fill_failed              (u_alloc.fill_failed_q),
+    .held                     (u_alloc.held_q),
+    .allocated                (u_alloc.allocated_q),
+    .drop_valid               (drop_valid),
+    .drop_op                  (drop_op)
+);

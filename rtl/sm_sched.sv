@@ -1,0 +1,564 @@
+// Die operation scheduler: op table, per-die queues and channel offers.
+module sm_sched
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Only cancel and the read guard matter here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sm_ctrl_t       regs_all_ctrl,
+    input  sm_vendor_cfg_t regs_all_vendor,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           sched_regs_idle,
+
+    // OP IDS AND OPS FROM VECTOR
+    output logic              sched_vector_opid_valid,
+    output logic   [OP_W-1:0] sched_vector_opid,
+    input  logic              vector_sched_opid_ready,
+    output logic              sched_vector_credit,
+    input  logic              vector_sched_op_valid,
+    input  sm_op_t            vector_sched_op,
+    output logic              sched_vector_op_ready,
+
+    // SCAN OPS AND FILL NOTICES
+    input  logic          chunk_sched_scan_valid,
+    input  sm_op_t        chunk_sched_scan,
+    output logic          sched_chunk_scan_ready,
+    input  logic          wbuf_sched_fill_valid,
+    input  sm_fill_done_t wbuf_sched_fill,
+    output logic          sched_wbuf_fill_ready,
+
+    // CHANNELS
+    output logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
+    output sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
+    input  logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
+    input  logic        [NUM_CHANNELS-1:0]                       chan_sched_done_valid,
+    input  sm_op_done_t [NUM_CHANNELS-1:0]                       chan_sched_done,
+    output logic        [NUM_CHANNELS-1:0]                       sched_chan_done_ready,
+
+    // RECOVER
+    output logic                  sched_recover_start_valid,
+    output sm_op_t                sched_recover_start,
+    input  logic                  recover_sched_start_ready,
+    output logic                  sched_recover_end_valid,
+    output sm_op_end_t            sched_recover_end,
+    input  logic                  recover_sched_end_ready,
+    input  logic                  recover_sched_free_valid,
+    input  logic       [OP_W-1:0] recover_sched_free,
+    output logic                  sched_recover_free_ready,
+    input  logic                  recover_sched_retry_valid,
+    input  sm_op_t                recover_sched_retry,
+    output logic                  sched_recover_retry_ready
+);
+
+  localparam int D = DIES_PER_CHANNEL;
+  localparam int NUM_DIES = NUM_CHANNELS * D;
+  localparam int DIE_IDX_W = (NUM_DIES > 1) ? $clog2(NUM_DIES) : 1;
+  localparam int CH_IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int QSEL_W = $clog2(2 * D);
+  localparam int OP_BITS = $bits(sm_op_t);
+
+  // Dies are numbered densely here, channel major.
+  function automatic logic [DIE_IDX_W-1:0] die_index(input logic [DIE_W-1:0] die);
+    logic [ CH_W-1:0] channel;
+    logic [LUN_W-1:0] lun;
+    channel = die[DIE_W-1:LUN_W];
+    lun     = die[LUN_W-1:0];
+    if (D > 1) begin
+      return DIE_IDX_W'(channel) * DIE_IDX_W'(D) + DIE_IDX_W'(lun);
+    end
+    return DIE_IDX_W'(channel);
+  endfunction
+
+  function automatic logic is_read_kind(input sm_op_kind_e kind);
+    return kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
+  endfunction
+
+  // PER-DIE SIGNALS
+  logic   [ NUM_DIES-1:0]                     enq_valid;
+  logic   [ NUM_DIES-1:0]                     die_next_wr_valid;
+  logic   [ NUM_DIES-1:0][OP_W-1:0]           die_next_wr_addr;
+  logic   [ NUM_DIES-1:0][OP_W-1:0]           die_next_wr_data;
+  logic   [ NUM_DIES-1:0]                     die_bucket;
+  logic   [ NUM_DIES-1:0]                     read_free;
+  logic   [ NUM_DIES-1:0]                     hold;
+  logic   [ NUM_DIES-1:0]                     block;
+  logic   [ NUM_DIES-1:0][     1:0]           refill_req;
+  logic   [ NUM_DIES-1:0][     1:0][OP_W-1:0] refill_addr;
+  logic   [ NUM_DIES-1:0][     1:0]           drop_req;
+  sm_op_t [ NUM_DIES-1:0][     1:0]           pf_op;
+  logic   [ NUM_DIES-1:0][     1:0]           refill_issue;
+  logic   [ NUM_DIES-1:0][     1:0]           drop_issue;
+  logic   [ NUM_DIES-1:0]                     refill_done;
+  logic   [ NUM_DIES-1:0]                     read_pending;
+  logic   [ NUM_DIES-1:0]                     offer_valid;
+  sm_op_t [ NUM_DIES-1:0]                     offer_op;
+  logic   [ NUM_DIES-1:0]                     take;
+
+  // ID ALLOCATION
+  logic                                       scan_id_valid;
+  logic   [     OP_W-1:0]                     scan_id;
+  logic                                       read_free_valid;
+  logic   [DIE_IDX_W-1:0]                     read_free_die;
+  logic                                       read_free_bucket;
+  logic                                       fill_valid;
+  logic   [     OP_W-1:0]                     fill_id;
+  logic                                       fill_failed;
+  logic   [          1:0][OP_W-1:0]           lookup_id;
+  logic   [          1:0]                     lookup_done;
+  logic   [          1:0]                     lookup_failed;
+  logic                                       alloc_idle;
+
+  // CONTROL INPUTS
+  // Registered here, so the offer path starts from local flops.
+  logic                                       cancel_q;
+  logic   [          3:0]                     read_guard_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q     <= 1'b0;
+      read_guard_q <= '0;
+    end else begin
+      cancel_q     <= regs_all_ctrl.cancel;
+      read_guard_q <= regs_all_vendor.read_guard;
+    end
+  end
+
+  // RETRY INPUT
+  // A retry waits in a register, so the queue state it depends on is never
+  // on a path from recover's handshake.
+  logic                   retry_valid_q;
+  sm_op_t                 retry_q;
+  logic   [DIE_IDX_W-1:0] retry_die_q;
+  logic                   take_retry;
+
+  assign sched_recover_retry_ready = !retry_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_valid_q <= 1'b0;
+      retry_die_q   <= '0;
+    end else if (recover_sched_retry_valid && !retry_valid_q) begin
+      retry_valid_q <= 1'b1;
+      retry_die_q   <= die_index(recover_sched_retry.die);
+    end else if (take_retry) begin
+      retry_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (recover_sched_retry_valid && !retry_valid_q) begin
+      retry_q <= recover_sched_retry;
+    end
+  end
+
+  // ENQUEUE STAGE 0
+  // Retries first, then scan ops, then ops from vector. A retry waits while
+  // its die's read head is being refilled, so the insert never meets a refill.
+  logic   take_scan;
+  logic   take_vector;
+  sm_op_t scan_op;
+
+  assign take_retry = retry_valid_q && !read_pending[retry_die_q];
+  assign take_scan = !take_retry && chunk_sched_scan_valid && scan_id_valid;
+  assign take_vector = !take_retry && !take_scan && vector_sched_op_valid;
+
+  assign sched_chunk_scan_ready = take_scan;
+  assign sched_vector_op_ready = take_vector;
+
+  always_comb begin
+    scan_op    = chunk_sched_scan;
+    scan_op.id = scan_id;
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DIES; d++) begin
+      hold[d] = retry_valid_q && (retry_die_q == DIE_IDX_W'(d));
+    end
+  end
+
+  // ENQUEUE STAGE 1
+  logic                   e1_valid_q;
+  logic                   e1_retry_q;
+  logic                   e1_credit_q;
+  sm_op_t                 e1_op_q;
+  logic   [DIE_IDX_W-1:0] e1_die_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e1_valid_q  <= 1'b0;
+      e1_retry_q  <= 1'b0;
+      e1_credit_q <= 1'b0;
+      e1_die_q    <= '0;
+    end else begin
+      e1_valid_q  <= take_retry || take_scan || take_vector;
+      e1_retry_q  <= take_retry;
+      e1_credit_q <= take_vector;
+      if (take_retry) begin
+        e1_die_q <= retry_die_q;
+      end else if (take_scan) begin
+        e1_die_q <= die_index(chunk_sched_scan.die);
+      end else begin
+        e1_die_q <= die_index(vector_sched_op.die);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_retry) begin
+      e1_op_q <= retry_q;
+    end else if (take_scan) begin
+      e1_op_q <= scan_op;
+    end else if (take_vector) begin
+      e1_op_q <= vector_sched_op;
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NUM_DIES; d++) begin
+      enq_valid[d] = e1_valid_q && (e1_die_q == DIE_IDX_W'(d));
+      block[d]     = enq_valid[d] && e1_retry_q;
+      read_free[d] = read_free_valid && (read_free_die == DIE_IDX_W'(d));
+    end
+  end
+
+  // OP TABLE AND NEXT POINTERS
+  logic              table_rd_en;
+  logic   [OP_W-1:0] table_rd_addr;
+  sm_op_t            table_rd_data;
+  logic              report_rd_valid;
+  logic   [OP_W-1:0] report_rd_id;
+  logic              refill_issue_any;
+  logic   [OP_W-1:0] refill_issue_addr;
+  logic   [OP_W-1:0] next_rd_data;
+  logic              next_wr_en;
+  logic   [OP_W-1:0] next_wr_addr;
+  logic   [OP_W-1:0] next_wr_data;
+
+  assign table_rd_en   = report_rd_valid || refill_issue_any;
+  assign table_rd_addr = report_rd_valid ? report_rd_id : refill_issue_addr;
+
+  sm_ram_1r1w #(
+      .DEPTH(NUM_OPS),
+      .WIDTH(OP_BITS)
+  ) u_table (
+      .clk    (clk),
+      .rd_en  (table_rd_en),
+      .rd_addr(table_rd_addr),
+      .rd_data(table_rd_data),
+      .wr_en  (e1_valid_q),
+      .wr_addr(e1_op_q.id),
+      .wr_data(e1_op_q)
+  );
+
+  assign next_wr_en   = die_next_wr_valid[e1_die_q] && e1_valid_q;
+  assign next_wr_addr = die_next_wr_addr[e1_die_q];
+  assign next_wr_data = die_next_wr_data[e1_die_q];
+
+  sm_ram_1r1w #(
+      .DEPTH(NUM_OPS),
+      .WIDTH(OP_W)
+  ) u_next (
+      .clk    (clk),
+      .rd_en  (refill_issue_any),
+      .rd_addr(refill_issue_addr),
+      .rd_data(next_rd_data),
+      .wr_en  (next_wr_en),
+      .wr_addr(next_wr_addr),
+      .wr_data(next_wr_data)
+  );
+
+  // FREE LIST AND FILL FLAGS
+  sm_sched_alloc #(
+      .DIE_IDX_W(DIE_IDX_W)
+  ) u_alloc (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sched_vector_opid_valid (sched_vector_opid_valid),
+      .sched_vector_opid       (sched_vector_opid),
+      .vector_sched_opid_ready (vector_sched_opid_ready),
+      .sched_vector_credit     (sched_vector_credit),
+      .scan_id_valid           (scan_id_valid),
+      .scan_id                 (scan_id),
+      .scan_id_take            (take_scan),
+      .info_wr_valid           (e1_valid_q && !e1_retry_q),
+      .info_wr_id              (e1_op_q.id),
+      .info_wr_die             (e1_die_q),
+      .info_wr_read            (is_read_kind(e1_op_q.kind)),
+      .info_wr_program         (e1_op_q.kind == OPK_PROGRAM),
+      .info_wr_bucket          (die_bucket[e1_die_q]),
+      .info_wr_credit          (e1_credit_q),
+      .recover_sched_free_valid(recover_sched_free_valid),
+      .recover_sched_free      (recover_sched_free),
+      .sched_recover_free_ready(sched_recover_free_ready),
+      .wbuf_sched_fill_valid   (wbuf_sched_fill_valid),
+      .wbuf_sched_fill         (wbuf_sched_fill),
+      .sched_wbuf_fill_ready   (sched_wbuf_fill_ready),
+      .read_free_valid         (read_free_valid),
+      .read_free_die           (read_free_die),
+      .read_free_bucket        (read_free_bucket),
+      .fill_valid              (fill_valid),
+      .fill_id                 (fill_id),
+      .fill_failed             (fill_failed),
+      .lookup_id               (lookup_id),
+      .lookup_done             (lookup_done),
+      .lookup_failed           (lookup_failed),
+      .idle                    (alloc_idle)
+  );
+
+  // HEAD REFILL RETURN
+  logic                 refill_valid_q;
+  logic [DIE_IDX_W-1:0] refill_die_q;
+  logic                 refill_queue_q;
+  logic [     OP_W-1:0] refill_id_q;
+
+  assign lookup_id[0] = e1_op_q.id;
+  assign lookup_id[1] = refill_id_q;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DIES; d++) begin
+      refill_done[d] = refill_valid_q && (refill_die_q == DIE_IDX_W'(d));
+    end
+  end
+
+  // DIE QUEUES
+  for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
+    sm_sched_die u_die (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cancel            (cancel_q),
+        .read_guard        (read_guard_q),
+        .enq_valid         (enq_valid[d]),
+        .enq_retry         (e1_retry_q),
+        .enq_op            (e1_op_q),
+        .enq_fill_done     (lookup_done[0]),
+        .enq_fill_failed   (lookup_failed[0]),
+        .next_wr_valid     (die_next_wr_valid[d]),
+        .next_wr_addr      (die_next_wr_addr[d]),
+        .next_wr_data      (die_next_wr_data[d]),
+        .bucket            (die_bucket[d]),
+        .read_free_valid   (read_free[d]),
+        .read_free_bucket  (read_free_bucket),
+        .fill_valid        (fill_valid),
+        .fill_id           (fill_id),
+        .fill_failed       (fill_failed),
+        .hold              (hold[d]),
+        .refill_req        (refill_req[d]),
+        .refill_addr       (refill_addr[d]),
+        .drop_req          (drop_req[d]),
+        .pf_op             (pf_op[d]),
+        .refill_issue      (refill_issue[d]),
+        .drop_issue        (drop_issue[d]),
+        .refill_done       (refill_done[d]),
+        .refill_queue      (refill_queue_q),
+        .refill_op         (table_rd_data),
+        .refill_next       (next_rd_data),
+        .refill_fill_done  (lookup_done[1]),
+        .refill_fill_failed(lookup_failed[1]),
+        .read_pending      (read_pending[d]),
+        .block             (block[d]),
+        .offer_valid       (offer_valid[d]),
+        .offer_op          (offer_op[d]),
+        .take              (take[d])
+    );
+  end
+
+  // HEAD SERVICE
+  // Refills and drops of queue heads are picked in two registered steps:
+  // one queue per channel, then one channel. The pick is checked again when
+  // it issues, so a stale pick only costs a cycle.
+  logic   [NUM_CHANNELS-1:0][      2*D-1:0] svc_request;
+  logic   [NUM_CHANNELS-1:0][   QSEL_W-1:0] svc_index;
+  logic   [NUM_CHANNELS-1:0]                svc_any;
+  logic   [NUM_CHANNELS-1:0]                svc_valid_q;
+  logic   [NUM_CHANNELS-1:0][   QSEL_W-1:0] svc_index_q;
+  logic   [NUM_CHANNELS-1:0]                svc_ready;
+  logic   [NUM_CHANNELS-1:0]                svc_grant;
+  logic   [    CH_IDX_W-1:0]                svc_grant_index;
+  logic                                     svc_grant_any;
+  logic   [NUM_CHANNELS-1:0][DIE_IDX_W-1:0] svc_die;
+  logic   [NUM_CHANNELS-1:0]                svc_queue;
+  logic                                     drop_ok;
+  logic                                     drop_valid;
+  sm_op_t                                   drop_op;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [NUM_CHANNELS-1:0][      2*D-1:0] svc_onehot;  // the index output is used instead
+  logic   [NUM_CHANNELS-1:0]                svc_grant_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_svc
+    always_comb begin
+      for (int lun = 0; lun < D; lun++) begin
+        for (int q = 0; q < 2; q++) begin
+          svc_request[ch][2*lun+q] = refill_req[ch*D+lun][q] || drop_req[ch*D+lun][q];
+        end
+      end
+    end
+
+    sm_rr_arb #(
+        .N(2 * D)
+    ) u_arb (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (svc_request[ch]),
+        .advance    (svc_grant_any && (svc_grant_index == CH_IDX_W'(ch))),
+        .grant      (svc_onehot[ch]),
+        .grant_index(svc_index[ch]),
+        .grant_valid(svc_any[ch])
+    );
+
+    if (D > 1) begin : g_lun
+      assign svc_die[ch] = DIE_IDX_W'(ch * D) + DIE_IDX_W'(svc_index_q[ch][QSEL_W-1:1]);
+    end else begin : g_one
+      assign svc_die[ch] = DIE_IDX_W'(ch);
+    end
+    assign svc_queue[ch] = svc_index_q[ch][0];
+    assign svc_ready[ch] = svc_valid_q[ch]
+                        && ((refill_req[svc_die[ch]][svc_queue[ch]] && !report_rd_valid)
+                            || (drop_req[svc_die[ch]][svc_queue[ch]] && drop_ok));
+  end
+
+  assign svc_grant_unused = svc_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_valid_q <= '0;
+      svc_index_q <= '0;
+    end else begin
+      svc_valid_q <= svc_any;
+      svc_index_q <= svc_index;
+    end
+  end
+
+  sm_rr_arb #(
+      .N(NUM_CHANNELS)
+  ) u_svc_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (svc_ready),
+      .advance    (svc_grant_any),
+      .grant      (svc_grant),
+      .grant_index(svc_grant_index),
+      .grant_valid(svc_grant_any)
+  );
+
+  logic [DIE_IDX_W-1:0] issue_die;
+  logic                 issue_queue;
+  logic                 issue_refill;
+
+  assign issue_die         = svc_die[svc_grant_index];
+  assign issue_queue       = svc_queue[svc_grant_index];
+  assign issue_refill      = refill_req[issue_die][issue_queue];
+  assign refill_issue_any  = svc_grant_any && issue_refill;
+  assign refill_issue_addr = refill_addr[issue_die][issue_queue];
+  assign drop_valid        = svc_grant_any && !issue_refill;
+  assign drop_op           = pf_op[issue_die][issue_queue];
+
+  always_comb begin
+    refill_issue = '0;
+    drop_issue   = '0;
+    if (svc_grant_any) begin
+      if (issue_refill) begin
+        refill_issue[issue_die][issue_queue] = 1'b1;
+      end else begin
+        drop_issue[issue_die][issue_queue] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_valid_q <= 1'b0;
+      refill_die_q   <= '0;
+      refill_queue_q <= 1'b0;
+    end else begin
+      refill_valid_q <= refill_issue_any;
+      refill_die_q   <= issue_die;
+      refill_queue_q <= issue_queue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refill_issue_any) begin
+      refill_id_q <= refill_issue_addr;
+    end
+  end
+
+  // OFFERS TO THE CHANNELS
+  // One die of a channel is offered an op in a cycle, the lowest ready one,
+  // and only while the channel's start report register is free.
+  logic   [NUM_CHANNELS-1:0] take_valid;
+  sm_op_t [NUM_CHANNELS-1:0] take_op;
+  logic   [NUM_CHANNELS-1:0] start_busy;
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_offer
+    logic [D-1:0] candidate;
+    logic [D-1:0] pick;
+
+    always_comb begin
+      for (int lun = 0; lun < D; lun++) begin
+        candidate[lun] = offer_valid[ch*D+lun] && chan_sched_op_ready[ch][lun];
+      end
+      pick = candidate & ~(candidate - 1'b1);
+      if (start_busy[ch]) begin
+        pick = '0;
+      end
+    end
+
+    always_comb begin
+      take_op[ch] = offer_op[ch*D];
+      for (int lun = 0; lun < D; lun++) begin
+        sched_chan_op[ch][lun]       = offer_op[ch*D+lun];
+        sched_chan_op_valid[ch][lun] = pick[lun];
+        take[ch*D+lun]               = pick[lun];
+        if (pick[lun]) begin
+          take_op[ch] = offer_op[ch*D+lun];
+        end
+      end
+    end
+
+    assign take_valid[ch] = (pick != '0);
+  end
+
+  // REPORTS TO RECOVER
+  logic report_idle;
+
+  sm_sched_report u_report (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .take_valid               (take_valid),
+      .take_op                  (take_op),
+      .start_busy               (start_busy),
+      .sched_recover_start_valid(sched_recover_start_valid),
+      .sched_recover_start      (sched_recover_start),
+      .recover_sched_start_ready(recover_sched_start_ready),
+      .chan_sched_done_valid    (chan_sched_done_valid),
+      .chan_sched_done          (chan_sched_done),
+      .sched_chan_done_ready    (sched_chan_done_ready),
+      .table_rd_valid           (report_rd_valid),
+      .table_rd_id              (report_rd_id),
+      .table_rd_data            (table_rd_data),
+      .drop_ok                  (drop_ok),
+      .drop_valid               (drop_valid),
+      .drop_op                  (drop_op),
+      .sched_recover_end_valid  (sched_recover_end_valid),
+      .sched_recover_end        (sched_recover_end),
+      .recover_sched_end_ready  (recover_sched_end_ready),
+      .idle                     (report_idle)
+  );
+
+  // IDLE
+  logic idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_q <= 1'b0;
+    end else begin
+      idle_q <= alloc_idle && report_idle && !e1_valid_q;
+    end
+  end
+
+  assign sched_regs_idle = idle_q;
+
+endmodule

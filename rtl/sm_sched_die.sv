@@ -1,0 +1,289 @@
+// Queues of one die: read and program/erase lists, prefetched heads, offer and erase barrier.
+module sm_sched_die
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       cancel,
+    input logic [3:0] read_guard,
+
+    // ENQUEUE
+    input  logic              enq_valid,
+    input  logic              enq_retry,        // back to the head of the read queue
+    input  sm_op_t            enq_op,
+    input  logic              enq_fill_done,
+    input  logic              enq_fill_failed,
+    output logic              next_wr_valid,
+    output logic   [OP_W-1:0] next_wr_addr,
+    output logic   [OP_W-1:0] next_wr_data,
+    output logic              bucket,           // read bucket for ops entering now
+
+    // READ FREED
+    input logic read_free_valid,
+    input logic read_free_bucket,
+
+    // FILL NOTICE
+    input logic            fill_valid,
+    input logic [OP_W-1:0] fill_id,
+    input logic            fill_failed,
+
+    // HEAD REFILL AND DROP
+    input logic hold,  // a retry for this die is being accepted or inserted
+    output logic [1:0] refill_req,
+    output logic [1:0][OP_W-1:0] refill_addr,
+    output logic [1:0] drop_req,
+    output sm_op_t [1:0] pf_op,
+    input logic [1:0] refill_issue,
+    input logic [1:0] drop_issue,
+    input logic refill_done,
+    input logic refill_queue,
+    input sm_op_t refill_op,
+    input logic [OP_W-1:0] refill_next,
+    input logic refill_fill_done,
+    input logic refill_fill_failed,
+    output logic read_pending,  // read queue head refill in flight
+
+    // OFFER TO THE CHANNEL
+    input  logic   block,        // retry insert this cycle
+    output logic   offer_valid,
+    output sm_op_t offer_op,
+    input  logic   take
+);
+
+  localparam int QR = 0;  // reads, retries and scans
+  localparam int QP = 1;  // programs and erases
+  localparam int COUNT_W = OP_W + 1;
+
+  // LIST AND HEAD STATE
+  logic   [1:0][   OP_W-1:0] head_q;
+  logic   [1:0][   OP_W-1:0] tail_q;
+  logic   [1:0]              nonempty_q;
+  logic   [1:0]              pf_valid_q;
+  logic   [1:0]              pf_pending_q;
+  logic   [1:0]              pending_more_q;  // the list kept ops behind the one in flight
+  sm_op_t [1:0]              pf_op_q;
+  logic                      pf_fill_done_q;
+  logic                      pf_fill_failed_q;
+
+  // BARRIER AND GUARD STATE
+  logic   [1:0][COUNT_W-1:0] reads_q;  // reads entered and not yet freed, per bucket
+  logic                      cur_q;  // bucket of reads entering now
+  logic                      armed_q;  // head erase waits on the other bucket
+  logic                      barrier_ok_q;  // older reads all freed, a cycle late
+  logic   [3:0]              guard_q;  // reads taken while a program or erase was ready
+
+  logic                      enq_queue;
+  logic                      enq_read;
+  logic                      enq_new;
+  logic                      enq_insert;
+  logic                      pe_ready;
+  logic                      scan_head;
+  logic                      choose_pe;
+  logic   [3:0]              guard_limit;
+  logic                      arm;
+  logic   [1:0]              leave;
+
+  assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
+  assign enq_queue = enq_read ? 1'(QR) : 1'(QP);
+  assign enq_new = enq_valid && !enq_retry;
+  assign enq_insert = enq_valid && enq_retry;
+  assign bucket = cur_q;
+  assign pf_op = pf_op_q;
+  assign read_pending = pf_pending_q[QR];
+
+  // OFFER
+  // An erase is ready once the bucket of reads that entered before it has
+  // drained. A program is ready once its data is complete in the buffer.
+  always_comb begin
+    pe_ready = 1'b0;
+    if (pf_valid_q[QP] && !cancel) begin
+      case (pf_op_q[QP].kind)
+        OPK_PROGRAM: pe_ready = pf_fill_done_q && !pf_fill_failed_q;
+        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q;
+        default:     pe_ready = 1'b1;
+      endcase
+    end
+  end
+
+  assign guard_limit = (read_guard == '0) ? 4'd1 : read_guard;
+  assign choose_pe = pe_ready && (!pf_valid_q[QR] || (guard_q >= guard_limit));
+  // Scan probes keep running through a cancel, because the drain waits for
+  // the rebuild to finish. Everything else at a head is dropped instead.
+  assign scan_head   = pf_valid_q[QR] && (pf_op_q[QR].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE});
+  assign offer_valid = (choose_pe || pf_valid_q[QR]) && (!cancel || scan_head) && !block;
+  assign offer_op = choose_pe ? pf_op_q[QP] : pf_op_q[QR];
+
+  // REFILL AND DROP REQUESTS
+  always_comb begin
+    for (int q = 0; q < 2; q++) begin
+      refill_req[q]  = nonempty_q[q] && !pf_valid_q[q] && !pf_pending_q[q];
+      refill_addr[q] = head_q[q];
+    end
+    if (hold || block) begin
+      refill_req[QR] = 1'b0;
+    end
+    drop_req[QR] = pf_valid_q[QR] && cancel && !scan_head && !block;
+    drop_req[QP] = pf_valid_q[QP]
+                && (cancel
+                    || ((pf_op_q[QP].kind == OPK_PROGRAM) && pf_fill_done_q && pf_fill_failed_q));
+  end
+
+  assign leave[QR] = (take && !choose_pe) || drop_issue[QR];
+  assign leave[QP] = (take && choose_pe) || drop_issue[QP];
+
+  // NEXT POINTER WRITES
+  // An op joining a list links the old tail to it. A retry put ahead of the
+  // prefetched head pushes that head back onto the front of the list.
+  always_comb begin
+    next_wr_valid = 1'b0;
+    next_wr_addr  = tail_q[enq_queue];
+    next_wr_data  = enq_op.id;
+    if (enq_new && nonempty_q[enq_queue]) begin
+      next_wr_valid = 1'b1;
+    end else if (enq_insert && pf_valid_q[QR] && nonempty_q[QR]) begin
+      next_wr_valid = 1'b1;
+      next_wr_addr  = pf_op_q[QR].id;
+      next_wr_data  = head_q[QR];
+    end
+  end
+
+  // LISTS AND PREFETCHED HEADS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q         <= '0;
+      tail_q         <= '0;
+      nonempty_q     <= '0;
+      pf_valid_q     <= '0;
+      pf_pending_q   <= '0;
+      pending_more_q <= '0;
+    end else begin
+      for (int q = 0; q < 2; q++) begin
+        if (leave[q]) begin
+          pf_valid_q[q] <= 1'b0;
+        end
+
+        // head refill issued and returned
+        if (refill_issue[q]) begin
+          pf_pending_q[q]   <= 1'b1;
+          pending_more_q[q] <= (head_q[q] != tail_q[q]);
+          if (head_q[q] == tail_q[q]) begin
+            nonempty_q[q] <= 1'b0;
+          end
+        end
+        if (refill_done && (refill_queue == 1'(q))) begin
+          pf_valid_q[q]   <= 1'b1;
+          pf_pending_q[q] <= 1'b0;
+          if (pending_more_q[q]) begin
+            head_q[q] <= refill_next;
+          end
+        end
+
+        // new op: straight to the head when the queue is empty, else to the tail
+        if (enq_new && (enq_queue == 1'(q))) begin
+          if (!nonempty_q[q] && !pf_valid_q[q] && !pf_pending_q[q]) begin
+            pf_valid_q[q] <= 1'b1;
+          end else if (nonempty_q[q]) begin
+            tail_q[q] <= enq_op.id;
+            if (refill_issue[q] && (head_q[q] == tail_q[q])) begin
+              head_q[q]     <= enq_op.id;
+              nonempty_q[q] <= 1'b1;
+            end
+          end else begin
+            head_q[q]     <= enq_op.id;
+            tail_q[q]     <= enq_op.id;
+            nonempty_q[q] <= 1'b1;
+          end
+        end
+      end
+
+      // retry: the prefetched read goes back to the front of the list
+      if (enq_insert) begin
+        pf_valid_q[QR] <= 1'b1;
+        if (pf_valid_q[QR]) begin
+          head_q[QR]     <= pf_op_q[QR].id;
+          nonempty_q[QR] <= 1'b1;
+          if (!nonempty_q[QR]) begin
+            tail_q[QR] <= pf_op_q[QR].id;
+          end
+        end
+      end
+    end
+  end
+
+  // Prefetched op contents. A fill notice for the program at the head sets
+  // its flags here; one for an op being loaded comes with the load.
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < 2; q++) begin
+      if (refill_done && (refill_queue == 1'(q))) begin
+        pf_op_q[q] <= refill_op;
+      end
+      if (enq_valid && (enq_queue == 1'(q)) && !nonempty_q[q] && !pf_valid_q[q] && !pf_pending_q[q]) begin
+        pf_op_q[q] <= enq_op;
+      end
+    end
+    if (enq_insert) begin
+      pf_op_q[QR] <= enq_op;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_fill_done_q   <= 1'b0;
+      pf_fill_failed_q <= 1'b0;
+    end else if (refill_done && (refill_queue == 1'(QP))) begin
+      pf_fill_done_q   <= refill_fill_done;
+      pf_fill_failed_q <= refill_fill_failed;
+    end else if (enq_new && (enq_queue == 1'(QP)) && !nonempty_q[QP] && !pf_valid_q[QP] && !pf_pending_q[QP]) begin
+      pf_fill_done_q   <= enq_fill_done;
+      pf_fill_failed_q <= enq_fill_failed;
+    end else if (fill_valid && pf_valid_q[QP] && (pf_op_q[QP].id == fill_id)) begin
+      pf_fill_done_q   <= 1'b1;
+      pf_fill_failed_q <= fill_failed;
+    end
+  end
+
+  // ERASE BARRIER
+  // Reads are counted in one of two buckets. An erase reaching the head
+  // switches new reads to the other bucket once that one is empty, then
+  // waits until the bucket of older reads drains. No read ever waits on it.
+  assign arm = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_ERASE) && !armed_q
+            && (reads_q[!cur_q] == '0) && !drop_issue[QP];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reads_q      <= '0;
+      cur_q        <= 1'b0;
+      armed_q      <= 1'b0;
+      barrier_ok_q <= 1'b0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        reads_q[b] <= reads_q[b]
+                    + COUNT_W'(enq_new && enq_read && (cur_q == 1'(b)))
+                    - COUNT_W'(read_free_valid && (read_free_bucket == 1'(b)));
+      end
+      if (arm) begin
+        cur_q   <= !cur_q;
+        armed_q <= 1'b1;
+      end else if (leave[QP]) begin
+        armed_q <= 1'b0;
+      end
+      // registered off the offer path; lagging a cycle only delays the erase
+      barrier_ok_q <= armed_q && (reads_q[!cur_q] == '0);
+    end
+  end
+
+  // READ GUARD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guard_q <= '0;
+    end else if (take) begin
+      if (choose_pe) begin
+        guard_q <= '0;
+      end else if (pe_ready && (guard_q != 4'hF)) begin
+        guard_q <= guard_q + 1'b1;
+      end
+    end
+  end
+
+endmodule

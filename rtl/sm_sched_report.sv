@@ -1,0 +1,244 @@
+// Op start and end reports to recover: taken ops, channel dones and dropped ops.
+module sm_sched_report
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // OPS TAKEN BY THE CHANNELS
+    input logic [NUM_CHANNELS-1:0] take_valid,
+    input sm_op_t [NUM_CHANNELS-1:0] take_op,
+    output logic [NUM_CHANNELS-1:0] start_busy,  // no take on the channel this cycle
+    output logic sched_recover_start_valid,
+    output sm_op_t sched_recover_start,
+    input logic recover_sched_start_ready,
+
+    // CHANNEL DONES
+    input  logic        [NUM_CHANNELS-1:0] chan_sched_done_valid,
+    input  sm_op_done_t [NUM_CHANNELS-1:0] chan_sched_done,
+    output logic        [NUM_CHANNELS-1:0] sched_chan_done_ready,
+
+    // OP TABLE READ FOR A DONE
+    output logic              table_rd_valid,
+    output logic   [OP_W-1:0] table_rd_id,
+    input  sm_op_t            table_rd_data,
+
+    // OPS DROPPED FROM A QUEUE HEAD
+    output logic   drop_ok,
+    input  logic   drop_valid,
+    input  sm_op_t drop_op,
+
+    output logic       sched_recover_end_valid,
+    output sm_op_end_t sched_recover_end,
+    input  logic       recover_sched_end_ready,
+
+    output logic idle
+);
+
+  localparam int CH_IDX_W = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+  localparam int END_DEPTH = 4;
+  localparam int END_W = $bits(sm_op_end_t);
+  localparam int END_CNT_W = $clog2(END_DEPTH + 1);
+
+  // START REPORTS
+  // A taken op waits in its channel's register, one per channel, and a
+  // round robin over the channels moves one a cycle to the output.
+  logic   [NUM_CHANNELS-1:0] start_valid_q;
+  sm_op_t [NUM_CHANNELS-1:0] start_op_q;
+  logic                      out_valid_q;
+  sm_op_t                    out_op_q;
+  logic   [    CH_IDX_W-1:0] out_ch_q;
+  logic   [NUM_CHANNELS-1:0] start_grant;
+  logic   [    CH_IDX_W-1:0] start_index;
+  logic                      start_any;
+  logic                      out_load;
+
+  assign out_load = start_any && (!out_valid_q || recover_sched_start_ready);
+
+  sm_rr_arb #(
+      .N(NUM_CHANNELS)
+  ) u_start_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (start_valid_q),
+      .advance    (out_load),
+      .grant      (start_grant),
+      .grant_index(start_index),
+      .grant_valid(start_any)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_valid_q <= '0;
+      out_valid_q   <= 1'b0;
+      out_ch_q      <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (take_valid[ch]) begin
+          start_valid_q[ch] <= 1'b1;
+        end else if (out_load && start_grant[ch]) begin
+          start_valid_q[ch] <= 1'b0;
+        end
+      end
+      if (out_load) begin
+        out_valid_q <= 1'b1;
+        out_ch_q    <= start_index;
+      end else if (recover_sched_start_ready) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (take_valid[ch]) begin
+        start_op_q[ch] <= take_op[ch];
+      end
+    end
+    if (out_load) begin
+      out_op_q <= start_op_q[start_index];
+    end
+  end
+
+  assign start_busy                = start_valid_q;
+  assign sched_recover_start_valid = out_valid_q;
+  assign sched_recover_start       = out_op_q;
+
+  // END REPORTS
+  // A channel's done is taken only once the start of every op it took has
+  // left, so recover always sees an op's start before its end.
+  logic [NUM_CHANNELS-1:0] done_allowed;
+  logic [NUM_CHANNELS-1:0] done_request;
+  logic [NUM_CHANNELS-1:0] done_grant;
+  logic [CH_IDX_W-1:0] done_index;
+  logic done_any;
+  logic done_take;
+  logic room;
+  logic stage_valid_q;
+  logic stage_drop_q;
+  sm_op_status_e stage_status_q;
+  logic [PLANES-1:0] stage_planes_q;
+  logic stage_marker_q;
+  logic stage_programmed_q;
+  sm_op_t stage_drop_op_q;
+  sm_op_end_t stage_end;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic fifo_in_ready;  // room is checked before a report enters the stage
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [END_CNT_W-1:0] fifo_count;
+  logic [END_W-1:0] fifo_out;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      done_allowed[ch] = !start_valid_q[ch] && !(out_valid_q && (out_ch_q == CH_IDX_W'(ch)));
+    end
+  end
+
+  // Dones wait in one register per channel, so the channel's handshake
+  // never passes through the arbiter.
+  logic        [NUM_CHANNELS-1:0] held_valid_q;
+  sm_op_done_t [NUM_CHANNELS-1:0] held_q;
+
+  assign sched_chan_done_ready = ~held_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (chan_sched_done_valid[ch] && !held_valid_q[ch]) begin
+          held_valid_q[ch] <= 1'b1;
+        end else if (done_take && done_grant[ch]) begin
+          held_valid_q[ch] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (chan_sched_done_valid[ch] && !held_valid_q[ch]) begin
+        held_q[ch] <= chan_sched_done[ch];
+      end
+    end
+  end
+
+  assign done_request = held_valid_q & done_allowed;
+
+  sm_rr_arb #(
+      .N(NUM_CHANNELS)
+  ) u_done_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (done_request),
+      .advance    (done_take),
+      .grant      (done_grant),
+      .grant_index(done_index),
+      .grant_valid(done_any)
+  );
+
+  assign room           = (fifo_count + END_CNT_W'(stage_valid_q)) < END_CNT_W'(END_DEPTH);
+  assign done_take      = done_any && room;
+  assign drop_ok        = room && !done_any;
+
+  assign table_rd_valid = done_take;
+  assign table_rd_id    = held_q[done_index].id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+      stage_drop_q  <= 1'b0;
+    end else begin
+      stage_valid_q <= done_take || drop_valid;
+      stage_drop_q  <= drop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_take) begin
+      stage_status_q     <= held_q[done_index].status;
+      stage_planes_q     <= held_q[done_index].plane_fail;
+      stage_marker_q     <= held_q[done_index].marker_set;
+      stage_programmed_q <= held_q[done_index].programmed;
+    end
+    if (drop_valid) begin
+      stage_drop_op_q <= drop_op;
+    end
+  end
+
+  always_comb begin
+    if (stage_drop_q) begin
+      stage_end.op         = stage_drop_op_q;
+      stage_end.status     = OPST_FAIL;
+      stage_end.plane_fail = '0;
+      stage_end.marker_set = 1'b0;
+      stage_end.programmed = 1'b0;
+    end else begin
+      stage_end.op         = table_rd_data;
+      stage_end.status     = stage_status_q;
+      stage_end.plane_fail = stage_planes_q;
+      stage_end.marker_set = stage_marker_q;
+      stage_end.programmed = stage_programmed_q;
+    end
+  end
+
+  sm_fifo #(
+      .WIDTH(END_W),
+      .DEPTH(END_DEPTH)
+  ) u_end (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stage_valid_q),
+      .in_ready (fifo_in_ready),
+      .in_data  (stage_end),
+      .out_valid(sched_recover_end_valid),
+      .out_ready(recover_sched_end_ready),
+      .out_data (fifo_out),
+      .count    (fifo_count)
+  );
+
+  assign sched_recover_end = fifo_out;
+  assign idle = (start_valid_q == '0) && !out_valid_q && (held_valid_q == '0) && !stage_valid_q
+              && (fifo_count == '0);
+
+endmodule
