@@ -58,6 +58,7 @@ module sm_chunk
     logic [SECTOR_W-1:0] rp;             // reservation pointer while a window is attached
     logic [15:0]         wear;
     logic                win_valid;
+    logic                win_kept;       // released, held for the pending erase
     logic [WIN_W-1:0]    window;
     logic                reset_pending;
   } chunk_row_t;
@@ -230,7 +231,7 @@ module sm_chunk
   chunk_row_t                                 w_row_q;
   logic                                       w_dirty_q;
   sm_check_rsp_t                              w_rsp_q;
-  logic                                       w_attach_q;
+  logic                                       w_to_wbuf_q;  // attach or release request
   logic                                       w_final_q;
   logic                                       w_probe_q;
   sm_op_kind_e                                w_probe_kind_q;
@@ -253,18 +254,22 @@ module sm_chunk
   logic                                       s0_issue;
   logic          [$clog2(ATTACH_DEPTH+1)-1:0] attach_count;
   logic          [                       1:0] writes_in_flight;
+  logic                                       ev_eligible;
 
-  assign writes_in_flight = 2'(s1_valid_q && (s1_req_q.kind == REQ_CHECK))
-                          + 2'(e_valid_q && (e_req_q.kind == REQ_CHECK));
-  assign attach_room = (32'(attach_count) + 32'(writes_in_flight) + 32'(w_attach_q && w_valid_q))
+  // Write checks, resets of offline chunks and failed first word lines of
+  // free chunks can each push one message to sm_wbuf, so they issue only
+  // with room for it behind everything already in the pipeline.
+  assign writes_in_flight = 2'(s1_valid_q && ((s1_req_q.kind == REQ_CHECK) || (s1_req_q.kind == REQ_EVENT)))
+                          + 2'(e_valid_q && ((e_req_q.kind == REQ_CHECK) || (e_req_q.kind == REQ_EVENT)));
+  assign attach_room = (32'(attach_count) + 32'(writes_in_flight) + 32'(w_to_wbuf_q && w_valid_q))
                      < ATTACH_DEPTH;
-  assign chk_eligible = chk_valid
-                     && (((chk_head.kind != CHK_WRITE) && (chk_head.kind != CHK_COPY_DST)) || attach_room);
+  assign chk_eligible = chk_valid && ((chk_head.kind == CHK_READ) || attach_room);
+  assign ev_eligible = ev_valid && ((ev_head.kind != CEV_RP_RETURN) || attach_room);
 
   always_comb begin
     s0_req   = '0;
     s0_valid = 1'b1;
-    if (ev_valid) begin
+    if (ev_eligible) begin
       s0_req.kind  = REQ_EVENT;
       s0_req.chunk = ev_head.chunk;
       s0_req.cev   = ev_head;
@@ -371,11 +376,13 @@ module sm_chunk
   logic                       e_dirty;
   sm_check_rsp_t              e_rsp;
   logic                       e_attach;
+  logic                       e_request;  // ask sm_wbuf to release the row's window
+  logic                       e_pool;  // window back to the pool
+  logic          [ WIN_W-1:0] e_pool_window;
   logic                       e_final;
   logic                       e_probe;
   sm_op_kind_e                e_probe_kind;
   logic          [PAGE_W-1:0] e_probe_page;
-  logic                       e_release;
   logic                       can_alloc;
   logic          [ WIN_W-1:0] free_window;
 
@@ -398,11 +405,13 @@ module sm_chunk
     e_new               = e_row;
     e_dirty             = 1'b0;
     e_attach            = 1'b0;
+    e_request           = 1'b0;
+    e_pool              = 1'b0;
+    e_pool_window       = e_row.window;
     e_final             = 1'b0;
     e_probe             = 1'b0;
     e_probe_kind        = OPK_SCAN_PAGE;
     e_probe_page        = '0;
-    e_release           = 1'b0;
     rp_now              = e_row.win_valid ? e_row.rp : e_row.wp[SECTOR_W-1:0];
     probe_wl            = scratch.found | scratch.step;
     programmed          = (e_req_q.cev.scan != SCAN_ERASED);
@@ -437,6 +446,7 @@ module sm_chunk
               e_dirty  = 1'b1;
               if (!e_row.win_valid) begin
                 e_new.win_valid = 1'b1;
+                e_new.win_kept  = 1'b0;
                 e_new.window    = free_window;
                 e_attach        = 1'b1;
               end
@@ -445,6 +455,13 @@ module sm_chunk
           CHK_RESET: begin
             if (e_row.reset_pending || (e_row.state == CHUNK_OFFLINE)) begin
               e_rsp.status = ST_INVALID_RESET;
+              // The reset of an offline chunk fails but gives up its window.
+              // Its unsafe sectors are read from NAND from now on.
+              if (!e_row.reset_pending && e_row.win_valid) begin
+                e_new.win_valid = 1'b0;
+                e_request       = 1'b1;
+                e_dirty         = 1'b1;
+              end
             end else begin
               e_new.reset_pending = 1'b1;
               e_dirty             = 1'b1;
@@ -493,6 +510,12 @@ module sm_chunk
             // failed word lines come back one by one, so keep the lowest
             if (e_pre_q.wl_start[SECTOR_W-1:0] < e_row.rp) begin
               e_new.rp = e_pre_q.wl_start[SECTOR_W-1:0];
+            end
+            // A free chunk whose first word line failed holds nothing in its
+            // window, so the window goes back.
+            if ((e_row.state == CHUNK_FREE) && e_row.win_valid && !e_row.reset_pending && (e_new.rp == '0)) begin
+              e_new.win_valid = 1'b0;
+              e_request       = 1'b1;
             end
           end
           CEV_SCAN_RESULT: begin
@@ -545,6 +568,7 @@ module sm_chunk
               e_new.rp            = e_new.wp[SECTOR_W-1:0];
               e_new.wear          = '0;
               e_new.win_valid     = 1'b0;
+              e_new.win_kept      = 1'b0;
               e_new.window        = '0;
               e_new.reset_pending = 1'b0;
             end
@@ -553,13 +577,40 @@ module sm_chunk
             e_dirty = 1'b0;
           end
         endcase
+
+        // A window kept for an erase goes back once the reset is over. When
+        // the erase passed or failed before its start's release came back,
+        // that release returns the window instead.
+        if ((e_req_q.cev.kind == CEV_ERASE_PASS) || (e_req_q.cev.kind == CEV_ERASE_FAIL)
+            || (e_req_q.cev.kind == CEV_RESET_CANCEL)) begin
+          if (e_row.win_valid && e_row.win_kept) begin
+            e_new.win_valid = 1'b0;
+            e_new.win_kept  = 1'b0;
+            e_pool          = 1'b1;
+          end else if (e_req_q.cev.kind != CEV_RESET_CANCEL) begin
+            e_new.win_valid = 1'b0;
+          end
+        end
       end
 
+      // An erase names the window its chunk held at the reset check, so while
+      // the reset is pending the window stays out of the pool, even once
+      // sm_wbuf has released it, and the erase can never meet the window
+      // attached to another chunk. A release for a row that no longer holds
+      // the window answers a release request, and the pool takes it back
+      // only when the window is on its books for that unit.
       REQ_RELEASE: begin
-        e_release = 1'b1;
+        e_pool_window = e_req_q.window;
         if (e_row.win_valid && (e_row.window == e_req_q.window)) begin
-          e_new.win_valid = 1'b0;
-          e_dirty         = 1'b1;
+          e_dirty = 1'b1;
+          if (e_row.reset_pending) begin
+            e_new.win_kept = 1'b1;
+          end else begin
+            e_new.win_valid = 1'b0;
+            e_pool          = 1'b1;
+          end
+        end else begin
+          e_pool = 1'b1;
         end
       end
 
@@ -596,25 +647,25 @@ module sm_chunk
       .free_window    (free_window),
       .alloc_valid    (e_valid_q && e_attach),
       .alloc_pu       (e_pu_q),
-      .release_valid  (e_valid_q && e_release),
+      .release_valid  (e_valid_q && e_pool),
       .release_pu     (e_pu_q),
-      .release_window (e_req_q.window)
+      .release_window (e_pool_window)
   );
 
   // W: WRITE BACK AND ANSWERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_valid_q  <= 1'b0;
-      w_dirty_q  <= 1'b0;
-      w_attach_q <= 1'b0;
-      w_final_q  <= 1'b0;
-      w_probe_q  <= 1'b0;
+      w_valid_q   <= 1'b0;
+      w_dirty_q   <= 1'b0;
+      w_to_wbuf_q <= 1'b0;
+      w_final_q   <= 1'b0;
+      w_probe_q   <= 1'b0;
     end else begin
-      w_valid_q  <= e_valid_q;
-      w_dirty_q  <= e_valid_q && e_dirty;
-      w_attach_q <= e_valid_q && e_attach;
-      w_final_q  <= e_valid_q && e_final;
-      w_probe_q  <= e_valid_q && e_probe;
+      w_valid_q   <= e_valid_q;
+      w_dirty_q   <= e_valid_q && e_dirty;
+      w_to_wbuf_q <= e_valid_q && (e_attach || e_request);
+      w_final_q   <= e_valid_q && e_final;
+      w_probe_q   <= e_valid_q && e_probe;
     end
   end
 
@@ -643,8 +694,10 @@ module sm_chunk
   assign chunk_admin_rd.reset_pending = w_row_q.reset_pending;
 
   // ATTACH QUEUE
+  // An attach of a window to the chunk that already holds it asks sm_wbuf to
+  // release the window.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic attach_in_ready;  // room is reserved before a write check issues
+  logic attach_in_ready;  // room is reserved before a request issues
   /* verilator lint_on UNUSEDSIGNAL */
 
   sm_fifo #(
@@ -653,7 +706,7 @@ module sm_chunk
   ) u_attach (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (w_valid_q && w_attach_q),
+      .in_valid (w_valid_q && w_to_wbuf_q),
       .in_ready (attach_in_ready),
       .in_data  ({w_row_q.window, w_chunk_q}),
       .out_valid(chunk_wbuf_attach_valid),

@@ -27,6 +27,7 @@ module sm_chunk_pool
   logic [FILL_W-1:0] fill_q;  // windows pushed since reset
   logic filling;
   logic free_in_valid;
+  logic release_known;
   logic [WIN_W-1:0] free_in_data;
   logic free_out_valid;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -34,8 +35,10 @@ module sm_chunk_pool
   logic [$clog2(NUM_WINDOWS+1)-1:0] free_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A release only counts for a window that the unit holds, so a window can
+  // never enter the free list twice.
   assign filling       = (fill_q != FILL_W'(NUM_WINDOWS));
-  assign free_in_valid = filling || release_valid;
+  assign free_in_valid = filling || (release_valid && release_known);
   assign free_in_data  = filling ? WIN_W'(fill_q) : release_window;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -83,6 +86,8 @@ module sm_chunk_pool
       release_match[i] = set_valid_q[release_pu][i] && (set_window_q[release_pu][i] == release_window);
     end
   end
+
+  assign release_known = (release_match != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

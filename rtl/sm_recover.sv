@@ -44,15 +44,17 @@ module sm_recover
     input  logic                  sched_recover_retry_ready,
 
     // SM_CHUNK, SM_WBUF AND SM_QUEUE
-    output logic            recover_chunk_ev_valid,
-    output sm_chunk_event_t recover_chunk_ev,
-    input  logic            chunk_recover_ev_ready,
-    output logic            recover_wbuf_ev_valid,
-    output sm_wbuf_event_t  recover_wbuf_ev,
-    input  logic            wbuf_recover_ev_ready,
-    output logic            recover_queue_cqe_valid,
-    output sm_cqe_req_t     recover_queue_cqe,
-    input  logic            queue_recover_cqe_ready
+    output logic                       recover_chunk_ev_valid,
+    output sm_chunk_event_t            recover_chunk_ev,
+    input  logic                       chunk_recover_ev_ready,
+    output logic                       recover_wbuf_ev_valid,
+    output sm_wbuf_event_t             recover_wbuf_ev,
+    input  logic                       wbuf_recover_ev_ready,
+    input  logic                       wbuf_recover_op_done_valid,
+    input  logic            [OP_W-1:0] wbuf_recover_op_done,
+    output logic                       recover_queue_cqe_valid,
+    output sm_cqe_req_t                recover_queue_cqe,
+    input  logic                       queue_recover_cqe_ready
 );
 
   localparam int DELTA_W = 7;
@@ -67,6 +69,10 @@ module sm_recover
   logic        [STATUS_W-1:0] op_tag_status;
   logic                       op_tag_ready;
   logic                       op_busy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       op_done_stray;  // watched by the bound checker
+  logic                       op_cw_orphan;  // watched by the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sm_recover_op u_op (
       .clk           (clk),
@@ -95,13 +101,17 @@ module sm_recover
       .wbuf_ev_valid (recover_wbuf_ev_valid),
       .wbuf_ev       (recover_wbuf_ev),
       .wbuf_ev_ready (wbuf_recover_ev_ready),
+      .op_done_valid (wbuf_recover_op_done_valid),
+      .op_done       (wbuf_recover_op_done),
       .free_valid    (recover_sched_free_valid),
       .free_op       (recover_sched_free),
       .free_ready    (sched_recover_free_ready),
       .retry_valid   (recover_sched_retry_valid),
       .retry_op      (recover_sched_retry),
       .retry_ready   (sched_recover_retry_ready),
-      .busy          (op_busy)
+      .busy          (op_busy),
+      .op_done_stray (op_done_stray),
+      .cw_orphan     (op_cw_orphan)
   );
 
   // COMMANDS

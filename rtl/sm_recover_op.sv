@@ -8,7 +8,7 @@ module sm_recover_op
     input logic clk,
     input logic rst_n,
 
-    input logic             cancel,
+    input logic               cancel,
     input logic [RETRY_W-1:0] retry_levels,
 
     // SM_SCHED AND SM_BCH
@@ -39,6 +39,8 @@ module sm_recover_op
     output logic                       wbuf_ev_valid,
     output sm_wbuf_event_t             wbuf_ev,
     input  logic                       wbuf_ev_ready,
+    input  logic                       op_done_valid,   // program op records read
+    input  logic            [OP_W-1:0] op_done,
     output logic                       free_valid,
     output logic            [OP_W-1:0] free_op,
     input  logic                       free_ready,
@@ -46,7 +48,9 @@ module sm_recover_op
     output sm_op_t                     retry_op,
     input  logic                       retry_ready,
 
-    output logic busy
+    output logic busy,
+    output logic op_done_stray,  // for the checker
+    output logic cw_orphan       // for the checker
 );
 
   localparam int CW_SLOTS = SECTORS_PER_PAGE * CW_PER_SECTOR;  // codewords of one read op
@@ -54,6 +58,8 @@ module sm_recover_op
   localparam int CW_CNT_W = $clog2(CW_SLOTS + 1);
   localparam int OUT_DEPTH = 4;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int HELD_DEPTH = 8;  // program ops whose free waits on sm_wbuf
+  localparam int HELD_CNT_W = $clog2(HELD_DEPTH + 1);
   localparam int WL_RECIP = 171;  // floor(p * 171 / 512) = p / 3 for p = 3w
   localparam int WL_RECIP_SHIFT = 9;
   localparam logic [RETRY_W-1:0] RETRY_TOP = '1;
@@ -69,18 +75,19 @@ module sm_recover_op
   typedef struct packed {
     logic                started;  // taken by a channel
     logic                ended;    // end of the current read pass seen
+    logic                cut;      // the pass ended without pass status after its data began
     logic [CW_CNT_W-1:0] seen;     // codeword statuses of the current pass
-    logic [CW_SLOTS-1:0] good;     // delivered to sm_dma
     logic [CW_SLOTS-1:0] settled;  // delivered, or failed for good
     sm_scan_result_e     scan;
     sm_op_t              op;
   } op_rec_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TAG_NONE,
     TAG_FIXED,     // units, mask and status as given
     TAG_ADD_BACK,  // delivered codewords come again on a retry
-    TAG_OWED       // a started read ended without its codewords
+    TAG_OWED,      // a started read ended before its data came
+    TAG_UNSETTLED  // a cut pass has delivered what it could
   } tag_action_e;
 
   // INPUT SELECT
@@ -187,7 +194,8 @@ module sm_recover_op
 
   // codeword outcome
   logic    [CW_IDX_W-1:0] cw_index;
-  logic                   cw_was_good;
+  logic    [         1:0] cw_entry_offset;
+  logic                   cw_was_settled;
   logic                   cw_bad;
   logic                   cw_final_fail;
   logic                   cw_retry_allowed;
@@ -197,13 +205,14 @@ module sm_recover_op
   sm_op_t                 pass_op;
 
   assign cw_index = {modify_cw_q.meta.entry[1:0], modify_cw_q.meta.cw};
-  assign cw_was_good = rec.good[cw_index];
+  assign cw_entry_offset = modify_cw_q.meta.entry[1:0] - rec.op.entry[1:0];
+  assign cw_was_settled = rec.settled[cw_index];
   assign cw_retry_allowed = (modify_cw_q.meta.retry < retry_levels) && (modify_cw_q.meta.retry != RETRY_TOP)
                          && !modify_cw_q.meta.erased;
   // sm_dma drops the data of an erased codeword, so it fails here like an
   // uncorrectable one, and never goes round the retry ladder.
   assign cw_bad = modify_cw_q.uncorrectable || modify_cw_q.meta.erased;
-  assign cw_final_fail = cw_bad && !cw_was_good && !cw_retry_allowed;
+  assign cw_final_fail = cw_bad && !cw_retry_allowed;
   assign seen_next = rec.seen + 1'b1;
   assign pass_op = (modify_kind_q == EV_CW) ? rec.op : modify_op_q;
   assign expected         = (pass_op.kind == OPK_SCAN_DECODE) ? CW_CNT_W'(1)
@@ -224,7 +233,9 @@ module sm_recover_op
   logic                                        pass_done;
   logic                                        needs_retry;
   logic                                        do_free;
+  logic                                        free_later;
   logic                                        do_retry;
+  logic                                        do_requeue;
   tag_action_e                                 tag_action;
   logic            [                TAG_W-1:0] fixed_tag;
   logic            [              ENTRY_W-1:0] fixed_entry;
@@ -251,7 +262,9 @@ module sm_recover_op
     pass_rec     = rec;
     pass_done    = 1'b0;
     do_free      = 1'b0;
+    free_later   = 1'b0;
     do_retry     = 1'b0;
+    do_requeue   = 1'b0;
     tag_action   = TAG_NONE;
     fixed_tag    = pass_op.tag;
     fixed_entry  = pass_op.entry;
@@ -281,30 +294,36 @@ module sm_recover_op
         end
       end
 
+      // A codeword of an op that is not open is dropped, so it cannot write
+      // a record that was freed or given to another op. Its entry is flagged
+      // relative to the op's first entry, so the update can be merged with
+      // what the end of its pass adds.
       EV_CW: begin
-        pass_rec.seen = seen_next;
-        fixed_tag     = modify_cw_q.meta.tag;
-        fixed_entry   = modify_cw_q.meta.entry;
-        if (modify_cw_q.meta.dest == DEST_SCAN) begin
-          pass_rec.scan = modify_cw_q.meta.erased ? SCAN_ERASED
-                        : (modify_cw_q.uncorrectable ? SCAN_UNREADABLE : SCAN_GOOD);
-        end else if (cw_was_good) begin
-          // delivered before, its repeat was counted back in at the retry
-          if (cw_bad) begin
-            tag_action  = TAG_FIXED;
+        fixed_tag = modify_cw_q.meta.tag;
+        if (rec.started) begin
+          pass_rec.seen = seen_next;
+          if (modify_cw_q.meta.dest == DEST_SCAN) begin
+            pass_rec.scan = modify_cw_q.meta.erased ? SCAN_ERASED
+                          : (modify_cw_q.uncorrectable ? SCAN_UNREADABLE : SCAN_GOOD);
+          end else if (cw_was_settled) begin
+            // Settled on an earlier pass and counted back in at the retry. A
+            // repeat that decodes is reported by sm_dma, one that fails costs
+            // its unit here and flags nothing new.
+            if (cw_bad) begin
+              tag_action  = TAG_FIXED;
+              fixed_units = DELTA_W'(1);
+            end
+          end else if (!cw_bad) begin
+            pass_rec.settled[cw_index] = 1'b1;
+          end else if (cw_final_fail) begin
+            pass_rec.settled[cw_index] = 1'b1;
+            tag_action = TAG_FIXED;
             fixed_units = DELTA_W'(1);
+            fixed_mask = MASK_W'(1) << cw_entry_offset;
+            fixed_status = ST_UNRECOVERED_READ;
           end
-        end else if (!cw_bad) begin
-          pass_rec.good[cw_index]    = 1'b1;
-          pass_rec.settled[cw_index] = 1'b1;
-        end else if (cw_final_fail) begin
-          pass_rec.settled[cw_index] = 1'b1;
-          tag_action = TAG_FIXED;
-          fixed_units = DELTA_W'(1);
-          fixed_mask = MASK_W'(1);
-          fixed_status = ST_UNRECOVERED_READ;
+          pass_done = rec.ended && (seen_next == expected);
         end
-        pass_done = rec.ended && (seen_next == expected);
       end
 
       default: begin
@@ -320,6 +339,11 @@ module sm_recover_op
               fixed_status = dropped_status;
             end else if (modify_status_q == OPST_PASS) begin
               pass_done = (rec.seen == expected);
+            end else if (rec.seen != '0) begin
+              // The die timed out after the transfer, so the rest of this
+              // pass's codewords are still on their way.
+              pass_rec.cut = 1'b1;
+              pass_done    = (rec.seen == expected);
             end else begin
               do_free    = 1'b1;
               tag_action = TAG_OWED;
@@ -328,6 +352,7 @@ module sm_recover_op
 
           OPK_PROGRAM: begin
             do_free     = 1'b1;
+            free_later  = 1'b1;
             tag_action  = TAG_FIXED;
             fixed_units = DELTA_W'(SECTORS_PER_WL * CW_PER_SECTOR);
             chunk_valid = 1'b1;
@@ -370,8 +395,14 @@ module sm_recover_op
             end
           end
 
+          // A probe that never reached the die read nothing, so it goes back
+          // to the head of its die's read queue unchanged and the chunk keeps
+          // its scan state. A probe that reached the die but did not end with
+          // pass status never reads as erased.
           OPK_SCAN_DECODE: begin
-            if (rec.started && (modify_status_q == OPST_PASS)) begin
+            if (!rec.started) begin
+              do_requeue = 1'b1;
+            end else if (modify_status_q == OPST_PASS) begin
               pass_done = (rec.seen == expected);
             end else begin
               do_free     = 1'b1;
@@ -382,12 +413,18 @@ module sm_recover_op
 
           default: begin
             // marker and page probes answer from the end event alone
-            do_free     = 1'b1;
-            chunk_valid = 1'b1;
-            if ((modify_op_q.kind == OPK_SCAN_MARKER) && modify_marker_q) begin
-              chunk_scan = SCAN_MARKER_SET;
+            if (!rec.started) begin
+              do_requeue = 1'b1;
             end else begin
-              chunk_scan = modify_programmed_q ? SCAN_PROGRAMMED : SCAN_ERASED;
+              do_free     = 1'b1;
+              chunk_valid = 1'b1;
+              if (modify_status_q != OPST_PASS) begin
+                chunk_scan = SCAN_UNREADABLE;
+              end else if ((modify_op_q.kind == OPK_SCAN_MARKER) && modify_marker_q) begin
+                chunk_scan = SCAN_MARKER_SET;
+              end else begin
+                chunk_scan = modify_programmed_q ? SCAN_PROGRAMMED : SCAN_ERASED;
+              end
             end
           end
         endcase
@@ -400,6 +437,9 @@ module sm_recover_op
         do_free     = 1'b1;
         chunk_valid = 1'b1;
         chunk_scan  = pass_rec.scan;
+      end else if (pass_rec.cut) begin
+        do_free    = 1'b1;
+        tag_action = TAG_UNSETTLED;
       end else if (needs_retry) begin
         do_retry       = 1'b1;
         tag_action     = TAG_ADD_BACK;
@@ -423,7 +463,7 @@ module sm_recover_op
   logic signed     [         DELTA_W-1:0] out_units_q;
   logic            [          MASK_W-1:0] out_mask_q;
   logic            [        STATUS_W-1:0] out_status_q;
-  logic            [        CW_SLOTS-1:0] out_good_q;
+  logic            [        CW_SLOTS-1:0] out_settled_q;
   logic            [        CW_SLOTS-1:0] out_open_q;  // present codewords not settled
   logic            [SECTORS_PER_PAGE-1:0] out_open_entry_q;
   logic                                   out_chunk_q;
@@ -431,7 +471,9 @@ module sm_recover_op
   logic                                   out_wbuf_q;
   sm_wbuf_event_t                         out_wbuf_ev_q;
   logic                                   out_free_q;
+  logic                                   out_free_later_q;
   logic                                   out_retry_q;
+  logic                                   out_requeue_q;
 
   logic            [SECTORS_PER_PAGE-1:0] open_entry;
 
@@ -459,7 +501,7 @@ module sm_recover_op
       out_units_q <= fixed_units;
       out_mask_q <= fixed_mask;
       out_status_q <= fixed_status;
-      out_good_q <= pass_rec.good & cw_present;
+      out_settled_q <= pass_rec.settled & cw_present;
       out_open_q <= cw_present & ~pass_rec.settled;
       out_open_entry_q <= open_entry;
       out_chunk_q <= chunk_valid;
@@ -472,12 +514,14 @@ module sm_recover_op
       out_wbuf_q <= wbuf_valid;
       out_wbuf_ev_q <= '{kind: wbuf_kind, op: modify_id_q, window: pass_op.window};
       out_free_q <= do_free;
+      out_free_later_q <= free_later;
       out_retry_q <= do_retry;
+      out_requeue_q <= do_requeue;
     end
   end
 
   // unit counts and entry masks that need the codeword masks
-  logic        [CW_CNT_W-1:0] good_count;
+  logic        [CW_CNT_W-1:0] settled_count;
   logic        [CW_CNT_W-1:0] open_count;
   logic        [  MASK_W-1:0] open_mask;
   logic                       out_tag_valid;
@@ -486,10 +530,10 @@ module sm_recover_op
   logic        [STATUS_W-1:0] out_status;
 
   always_comb begin
-    good_count = '0;
+    settled_count = '0;
     open_count = '0;
     for (int i = 0; i < CW_SLOTS; i++) begin
-      good_count += CW_CNT_W'(out_good_q[i]);
+      settled_count += CW_CNT_W'(out_settled_q[i]);
       open_count += CW_CNT_W'(out_open_q[i]);
     end
     open_mask = '0;
@@ -503,10 +547,17 @@ module sm_recover_op
     out_mask   = out_mask_q;
     out_status = out_status_q;
     case (out_tag_action_q)
-      TAG_ADD_BACK: out_units = -DELTA_W'(good_count);
+      TAG_ADD_BACK: out_units = out_units_q - DELTA_W'(settled_count);
+      // Codewords settled on earlier passes were counted back in at the
+      // retry and will not come again.
       TAG_OWED: begin
-        out_units  = DELTA_W'(open_count);
+        out_units  = DELTA_W'(open_count) + DELTA_W'(settled_count);
         out_mask   = open_mask;
+        out_status = ST_UNRECOVERED_READ;
+      end
+      TAG_UNSETTLED: begin
+        out_units  = out_units_q + DELTA_W'(open_count);
+        out_mask   = out_mask_q | open_mask;
         out_status = ST_UNRECOVERED_READ;
       end
       default: ;
@@ -558,7 +609,7 @@ module sm_recover_op
           tag: out_op_q.tag,
           entry: out_op_q.entry,
           dest: out_op_q.dest,
-          retry: out_op_q.retry + 1'b1,
+          retry: out_requeue_q ? out_op_q.retry : out_op_q.retry + 1'b1,
           win_valid: out_op_q.win_valid,
           window: out_op_q.window
       };
@@ -614,20 +665,82 @@ module sm_recover_op
       .count    (wbuf_count)
   );
 
+  // Frees of reads, erases and scan probes leave in event order. A program's
+  // free waits for sm_wbuf's notice that it has read the op's records, and
+  // the notices go out ahead of the other frees.
+  logic                  other_free_valid;
+  logic [      OP_W-1:0] other_free_op;
+  logic                  other_free_pop;
+  logic                  held_free_valid;
+  logic [      OP_W-1:0] held_free_op;
+  logic                  held_free_pop;
+  logic                  held_in_ready;
+  logic [HELD_CNT_W-1:0] held_count;
+  logic [HELD_CNT_W-1:0] held_owed_q;  // program events sent, frees not yet given
+  logic                  pick_held;
+  logic                  free_wait_q;
+  logic                  free_wait_held_q;
+
   sm_fifo #(
       .WIDTH(OP_W),
       .DEPTH(OUT_DEPTH)
   ) u_free_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_valid_q && out_free_q),
+      .in_valid (out_valid_q && out_free_q && !out_free_later_q),
       .in_ready (out_in_ready[3]),
       .in_data  (out_id_q),
-      .out_valid(free_valid),
-      .out_ready(free_ready),
-      .out_data (free_op),
+      .out_valid(other_free_valid),
+      .out_ready(other_free_pop),
+      .out_data (other_free_op),
       .count    (free_count)
   );
+
+  sm_fifo #(
+      .WIDTH(OP_W),
+      .DEPTH(HELD_DEPTH)
+  ) u_held_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (op_done_valid),
+      .in_ready (held_in_ready),
+      .in_data  (op_done),
+      .out_valid(held_free_valid),
+      .out_ready(held_free_pop),
+      .out_data (held_free_op),
+      .count    (held_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_owed_q <= '0;
+    end else begin
+      held_owed_q <= held_owed_q + HELD_CNT_W'(out_valid_q && out_free_later_q) - HELD_CNT_W'(held_free_pop);
+    end
+  end
+
+  // A free that waits keeps its source, so the payload holds until taken.
+  assign pick_held      = free_wait_q ? free_wait_held_q : held_free_valid;
+  assign free_valid     = pick_held ? held_free_valid : other_free_valid;
+  assign free_op        = pick_held ? held_free_op : other_free_op;
+  assign held_free_pop  = pick_held && held_free_valid && free_ready;
+  assign other_free_pop = !pick_held && other_free_valid && free_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_wait_q      <= 1'b0;
+      free_wait_held_q <= 1'b0;
+    end else begin
+      free_wait_q      <= free_valid && !free_ready;
+      free_wait_held_q <= pick_held;
+    end
+  end
+
+  // The notice has no ready. Every notice answers a program event counted in
+  // held_owed_q, and the queue is as deep as that count may grow.
+  assign op_done_stray = op_done_valid && (!held_in_ready || (held_count >= held_owed_q));
+
+  assign cw_orphan = modify_valid_q && (modify_kind_q == EV_CW) && !rec.started;
 
   sm_fifo #(
       .WIDTH($bits(sm_op_t)),
@@ -635,7 +748,7 @@ module sm_recover_op
   ) u_retry_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (out_valid_q && out_retry_q),
+      .in_valid (out_valid_q && (out_retry_q || out_requeue_q)),
       .in_ready (out_in_ready[4]),
       .in_data  (retry_in),
       .out_valid(retry_valid),
@@ -653,9 +766,10 @@ module sm_recover_op
   end
 
   assign in_flight = OUT_CNT_W'(modify_valid_q) + OUT_CNT_W'(out_valid_q);
-  assign room = !init_active_q && ((fullest + in_flight) < OUT_CNT_W'(OUT_DEPTH));
+  assign room = !init_active_q && ((fullest + in_flight) < OUT_CNT_W'(OUT_DEPTH))
+             && ((held_owed_q + HELD_CNT_W'(in_flight)) < HELD_CNT_W'(HELD_DEPTH));
 
   assign busy = init_active_q || modify_valid_q || out_valid_q || tag_valid || chunk_ev_valid || wbuf_ev_valid
-             || free_valid || retry_valid;
+             || free_valid || retry_valid || (held_owed_q != '0);
 
 endmodule

@@ -87,18 +87,20 @@ module sm_wbuf
     input  logic        [NUM_ENCODERS-1:0]        bch_wbuf_data_ready,
 
     // SM_SCHED, SM_CHUNK AND SM_RECOVER
-    output logic           wbuf_sched_fill_valid,
-    output sm_fill_done_t  wbuf_sched_fill,
-    input  logic           sched_wbuf_fill_ready,
-    input  logic           chunk_wbuf_attach_valid,
-    input  sm_window_t     chunk_wbuf_attach,
-    output logic           wbuf_chunk_attach_ready,
-    output logic           wbuf_chunk_release_valid,
-    output sm_window_t     wbuf_chunk_release,
-    input  logic           chunk_wbuf_release_ready,
-    input  logic           recover_wbuf_ev_valid,
-    input  sm_wbuf_event_t recover_wbuf_ev,
-    output logic           wbuf_recover_ev_ready
+    output logic                      wbuf_sched_fill_valid,
+    output sm_fill_done_t             wbuf_sched_fill,
+    input  logic                      sched_wbuf_fill_ready,
+    input  logic                      chunk_wbuf_attach_valid,
+    input  sm_window_t                chunk_wbuf_attach,
+    output logic                      wbuf_chunk_attach_ready,
+    output logic                      wbuf_chunk_release_valid,
+    output sm_window_t                wbuf_chunk_release,
+    input  logic                      chunk_wbuf_release_ready,
+    input  logic                      recover_wbuf_ev_valid,
+    input  sm_wbuf_event_t            recover_wbuf_ev,
+    output logic                      wbuf_recover_ev_ready,
+    output logic                      wbuf_recover_op_done_valid,
+    output logic           [OP_W-1:0] wbuf_recover_op_done
 );
 
   localparam int DELTA_W = 3;
@@ -336,6 +338,8 @@ module sm_wbuf
       .enc_slot_ready    (enc_slot_ready),
       .enc_slot_rsp_valid(enc_slot_rsp_valid),
       .enc_slot_rsp      (enc_slot_rsp),
+      .op_done_valid     (wbuf_recover_op_done_valid),
+      .op_done           (wbuf_recover_op_done),
       .busy              (win_busy),
       .pass_out_of_order (win_pass_out_of_order)
   );

@@ -52,6 +52,10 @@ module sm_wbuf_win
     output logic                     enc_slot_rsp_valid,
     output logic [       SLOT_W-1:0] enc_slot_rsp,
 
+    // reservation records of an op read for the last time
+    output logic            op_done_valid,
+    output logic [OP_W-1:0] op_done,
+
     output logic busy,
     output logic pass_out_of_order  // for the checker
 );
@@ -78,7 +82,8 @@ module sm_wbuf_win
     UOP_PASS,
     UOP_ERASE,
     UOP_DROP_RING,
-    UOP_DROP_OP
+    UOP_DROP_OP,
+    UOP_PEEK
   } uop_kind_e;
 
   typedef struct packed {
@@ -195,6 +200,7 @@ module sm_wbuf_win
   logic       [       DROP_W-1:0] seq_count_q;  // micro-ops left in this step
   logic                           seq_release_q;
   logic       [  CHUNK_IDX_W-1:0] seq_chunk_q;
+  logic       [         OP_W-1:0] seq_op_q;
   logic                           seq_uop_valid;
   uop_t                           seq_uop;
 
@@ -211,7 +217,9 @@ module sm_wbuf_win
   localparam int SRC_EVENT = 1;
   localparam int SRC_LOOKUP = 2;
 
-  assign source_request[SRC_ATTACH] = attach_pending;
+  // An attach may turn out to be a release request, which needs the
+  // sequencer's drop steps, so it waits for an idle sequencer like an event.
+  assign source_request[SRC_ATTACH] = attach_pending && (seq_state_q == SEQ_IDLE);
   assign source_request[SRC_EVENT] = event_pending && (seq_state_q == SEQ_IDLE);
   assign source_request[SRC_LOOKUP] = lookup_pending;
 
@@ -263,6 +271,10 @@ module sm_wbuf_win
       issue_uop.kind   = UOP_ATTACH;
       issue_uop.window = attach_head.window;
       issue_uop.chunk  = attach_head.chunk;
+    end else if (event_pop && (event_head.kind == WEV_PROGRAM_PASS)) begin
+      issue_valid      = 1'b1;
+      issue_uop.kind   = UOP_PEEK;
+      issue_uop.window = event_head.window;
     end
   end
 
@@ -381,6 +393,7 @@ module sm_wbuf_win
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WL_COUNT_W-1:0] result_count;
   logic                  result_release;
+  logic                  release_request;
   logic                  lookup_hit;
 
   assign pass_base   = state.empty ? WL_COUNT_W'(modify_q.wl) : state.safe;
@@ -398,6 +411,12 @@ module sm_wbuf_win
     end
   end
 
+  // An attach of a window that is already attached to the same chunk is a
+  // release request from sm_chunk. A window only returns to sm_chunk's pool
+  // through a release, which clears it here, so a new attach always finds
+  // the window free.
+  assign release_request = state.valid && (state.chunk == modify_q.chunk);
+
   always_comb begin
     state_wr_en    = 1'b0;
     state_wr_addr  = modify_q.window;
@@ -408,11 +427,20 @@ module sm_wbuf_win
     if (modify_valid_q) begin
       case (modify_q.kind)
         UOP_ATTACH: begin
-          state_wr_en         = 1'b1;
-          state_wr_data       = '0;
-          state_wr_data.valid = 1'b1;
-          state_wr_data.empty = 1'b1;
-          state_wr_data.chunk = modify_q.chunk;
+          state_wr_en = 1'b1;
+          if (release_request) begin
+            state_wr_data.valid = 1'b0;
+            result_first        = state.safe;
+            result_count        = state.empty ? '0 : state.passed - state.safe;
+            result_release      = 1'b1;
+          end else begin
+            state_wr_data       = '0;
+            state_wr_data.valid = 1'b1;
+            state_wr_data.empty = 1'b1;
+            state_wr_data.chunk = modify_q.chunk;
+            result_count        = '0;
+            result_release      = 1'b0;
+          end
         end
         UOP_PASS: begin
           state_wr_en          = 1'b1;
@@ -421,12 +449,15 @@ module sm_wbuf_win
           state_wr_data.safe   = pass_safe;
           state_wr_data.passed = pass_passed;
         end
+        // An erase of a window that was already released (its chunk filled
+        // before the erase started) does nothing, so the window is never
+        // released twice.
         UOP_ERASE: begin
-          state_wr_en         = 1'b1;
+          state_wr_en         = state.valid;
           state_wr_data.valid = 1'b0;
           result_first        = state.safe;
           result_count        = (state.valid && !state.empty) ? state.passed - state.safe : '0;
-          result_release      = 1'b1;
+          result_release      = state.valid;
         end
         default: ;
       endcase
@@ -516,7 +547,12 @@ module sm_wbuf_win
   // SEQUENCER
   // A pass first copies the op's 12 slots into the ring, then moves WP and
   // the safe pointer, then drops residency of the word lines that became
-  // safe. An erase start clears the window and drops every ring slot.
+  // safe. An erase start or a release request clears the window and drops
+  // every ring slot.
+  //
+  // A pass can reach an already released window when the erase start of its
+  // chunk overtook it on the way here. Its slots then only drop residency,
+  // like a failed word line, and the window stays as it is.
   logic                  seq_issue;
   logic                  seq_result_valid;
   logic [RING_POS_W-1:0] header_ring_pos;
@@ -524,7 +560,8 @@ module sm_wbuf_win
   logic [    DROP_W-1:0] result_drops;
 
   assign seq_issue = !hold && !init_valid && seq_uop_valid;
-  assign seq_result_valid = modify_valid_q && ((modify_q.kind == UOP_PASS) || (modify_q.kind == UOP_ERASE));
+  assign seq_result_valid = modify_valid_q && ((modify_q.kind == UOP_PASS) || (modify_q.kind == UOP_ERASE)
+                                              || (modify_q.kind == UOP_ATTACH));
   assign header_ring_pos  = RING_POS_W'({header_rd_data[1:0], 3'b000}) + RING_POS_W'({header_rd_data[1:0], 2'b00});
   assign result_ring_pos  = RING_POS_W'({result_first[1:0], 3'b000}) + RING_POS_W'({result_first[1:0], 2'b00});
   assign result_drops = DROP_W'({result_count, 3'b000}) + DROP_W'({result_count, 2'b00});
@@ -566,7 +603,9 @@ module sm_wbuf_win
     end else begin
       case (seq_state_q)
         SEQ_IDLE: begin
-          if (event_pop) begin
+          if (attach_pop) begin
+            seq_state_q <= SEQ_WAIT;
+          end else if (event_pop) begin
             case (event_head.kind)
               WEV_PROGRAM_PASS: seq_state_q <= SEQ_HEADER;
               WEV_ERASE_START:  seq_state_q <= SEQ_ERASE;
@@ -574,7 +613,7 @@ module sm_wbuf_win
             endcase
           end
         end
-        SEQ_HEADER: seq_state_q <= SEQ_MOVE;
+        SEQ_HEADER: seq_state_q <= state.valid ? SEQ_MOVE : SEQ_DROP_OP;
         SEQ_MOVE: begin
           if (seq_issue && (seq_count_q == DROP_W'(1))) begin
             seq_state_q <= SEQ_PASS;
@@ -622,11 +661,16 @@ module sm_wbuf_win
   always_ff @(posedge clk) begin
     case (seq_state_q)
       SEQ_IDLE: begin
-        if (event_pop) begin
+        if (attach_pop) begin
+          seq_window_q <= attach_head.window;
+          seq_window_base_q <= RING_ADDR_W'({attach_head.window, 5'b00000})
+                             + RING_ADDR_W'({attach_head.window, 4'b0000});
+        end else if (event_pop) begin
           seq_window_q <= event_head.window;
           seq_window_base_q <= RING_ADDR_W'({event_head.window, 5'b00000})
                              + RING_ADDR_W'({event_head.window, 4'b0000});
           seq_opslot_addr_q <= OPSLOT_ADDR_W'({event_head.op, 3'b000}) + OPSLOT_ADDR_W'({event_head.op, 2'b00});
+          seq_op_q <= event_head.op;
           seq_count_q <= DROP_W'(SECTORS_PER_WL);
         end
       end
@@ -671,6 +715,21 @@ module sm_wbuf_win
   assign release_valid = (seq_state_q == SEQ_RELEASE);
   assign release_window.window = seq_window_q;
   assign release_window.chunk = seq_chunk_q;
+
+  // OP RECORDS DONE
+  // An op's records are read for the last time by its last move or drop.
+  // sm_recover gives the op id back only after this notice, because the id
+  // is reserved again at once under full write load.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_done_valid <= 1'b0;
+    end else begin
+      op_done_valid <= seq_issue && ((seq_state_q == SEQ_MOVE) || (seq_state_q == SEQ_DROP_OP))
+                    && (seq_count_q == DROP_W'(1));
+    end
+  end
+
+  assign op_done = seq_op_q;
 
   // IDLE
   assign busy = lookup_pending || attach_pending || event_pending

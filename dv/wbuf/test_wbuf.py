@@ -1,4 +1,8 @@
+import collections
+import random
+
 import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
 
 from wbuf_model import SECTORS_PER_WL, WL_PER_CHUNK
 from wbuf_tb import (SLOT_BEATS, WEV_ERASE_START, WEV_PROGRAM_FAIL, WEV_PROGRAM_PASS, WEV_RESERVE_CANCEL, WbufTb)
@@ -316,3 +320,272 @@ async def read_stream_rates(dut):
     codeword_rate = SECTORS_PER_WL * 4 * 64 / codeword_cycles
     dut._log.info("read beats per cycle: slots %.3f, codewords %.3f", slot_rate, codeword_rate)
     assert slot_rate > 0.9 and codeword_rate > 0.8, (slot_rate, codeword_rate)
+
+
+async def drop_hits(tb, count):
+    """Wait for `count` lookup answers and give back the references of the hits."""
+    await tb.wait_for(lambda: len(tb.answers) >= count, what="lookup answers")
+    hits = 0
+    for _ in range(count):
+        answer = tb.answers.popleft()
+        if answer["hit"]:
+            tb.drop.queue.append({"slot": answer["slot"]})
+            hits += 1
+    return hits
+
+
+@cocotb.test(timeout_time=3000, timeout_unit=WATCHDOG_UNIT)
+async def op_ids_reused_at_done(dut):
+    """Two op ids take turns over a whole chunk, each reserved again as soon as its done notice is out."""
+    tb = WbufTb(dut, seed=7)
+    await tb.start()
+    tb.set_backpressure(ready_rate=0.8, dram_pause=0.1)
+    await tb.wait_init()
+    window, chunk = 40, chunk_id(5, 300)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    events = collections.Counter()
+    free = [600, 601]
+    in_flight = collections.deque()
+    cancelled = set()
+    next_wl = 0
+    hits = 0
+
+    def reserve_free_ops():
+        nonlocal next_wl
+        while free and next_wl < WL_PER_CHUNK:
+            op = free.pop(0)
+            # every fifth word line fails its fill once and is reserved again
+            cancel = (next_wl % 5 == 4) and next_wl not in cancelled
+            # backwards, so the last record an event reads is the first one written again
+            for slot in tb.reserve_wl(op, window, next_wl, reverse=True):
+                if cancel:
+                    tb.fill(slot, [0, 1], cancel=True)
+                else:
+                    tb.short_fill(slot)
+            if cancel:
+                cancelled.add(next_wl)
+            in_flight.append((op, next_wl))
+            next_wl += 1
+
+    def send(kind, op):
+        tb.send_event(kind, op, window)
+        events[op] += 1
+
+    reserve_free_ops()
+    while in_flight:
+        op, wl = in_flight.popleft()
+        finished = [op]
+        passed = not await tb.wait_fill(op)
+        if passed:
+            send(WEV_PROGRAM_PASS, op)
+        else:
+            send(WEV_RESERVE_CANCEL, op)
+            for later_op, _ in in_flight:
+                await tb.wait_fill(later_op)
+                send(WEV_RESERVE_CANCEL, later_op)
+                finished.append(later_op)
+            in_flight.clear()
+            next_wl = wl
+        for done_op in finished:
+            await tb.wait_done(done_op, events[done_op])
+            free.append(done_op)
+            reserve_free_ops()
+        if passed and wl < WL_PER_CHUNK - 1:
+            # the word line just passed is in the ring with the slots reserved for it
+            for sector in tb.rng.sample(range(SECTORS_PER_WL), 3):
+                tb.send_lookup(window, chunk, 12 * wl + sector)
+            hits += await drop_hits(tb, 3)
+    await tb.wait_for(lambda: window in tb.releases, what="window release at WP 768")
+    await tb.finish()
+    assert hits > 50 and len(cancelled) > 5, (hits, cancelled)
+
+
+@cocotb.test(timeout_time=2500, timeout_unit=WATCHDOG_UNIT)
+async def erase_after_release(dut):
+    """An erase start behind the release at WP 768 does nothing, and a pass behind an erase start only drops."""
+    tb = WbufTb(dut, seed=8)
+    await tb.start()
+    await tb.wait_init()
+    window, chunk = 50, chunk_id(6, 500)
+    ops = list(range(700, 800))
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    await program_word_lines(tb, window, ops, 0, WL_PER_CHUNK)
+    await tb.wait_for(lambda: window in tb.releases, what="window release at WP 768")
+    tb.releases.remove(window)
+    tb.send_event(WEV_ERASE_START, 0, window)
+    await tb.cycles(400)
+    assert window not in tb.releases, "window released twice"
+
+    # the window serves the next chunk, whose erase overtakes its last pass
+    chunk = chunk_id(6, 501)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    await program_word_lines(tb, window, ops, 0, 3)
+    op = ops.pop(0)
+    for slot in tb.reserve_wl(op, window, 3):
+        tb.short_fill(slot)
+    assert not await tb.wait_fill(op)
+    await tb.cycles(100)
+    tb.send_event(WEV_ERASE_START, 0, window)
+    tb.send_event(WEV_PROGRAM_PASS, op, window)
+    await tb.wait_for(lambda: window in tb.releases, what="release after erase start")
+    tb.releases.remove(window)
+    await tb.wait_done(op)
+    for sector in range(0, 48, 5):
+        tb.send_lookup(window, chunk, sector)
+    assert await drop_hits(tb, 10) == 0
+    await tb.cycles(400)
+    assert window not in tb.releases, "window released twice"
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=2500, timeout_unit=WATCHDOG_UNIT)
+async def release_requests(dut):
+    """An attach to the chunk that holds the window releases it, whether it is empty or holds unsafe word lines."""
+    tb = WbufTb(dut, seed=9)
+    await tb.start()
+    await tb.wait_init()
+    ops = list(range(900, 950))
+
+    # a free chunk whose first word line failed: the window holds nothing
+    window, chunk = 60, chunk_id(0, 10)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    op = ops.pop(0)
+    for slot in tb.reserve_wl(op, window, 0):
+        tb.fill(slot, [0], cancel=True)
+    assert await tb.wait_fill(op)
+    tb.send_event(WEV_RESERVE_CANCEL, op, window)
+    await tb.wait_done(op)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    await tb.wait_for(lambda: window in tb.releases, what="release of the empty window")
+    tb.releases.remove(window)
+
+    # an offline chunk: three unsafe word lines stay pinned until its reset
+    window, chunk = 61, chunk_id(0, 11)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    await program_word_lines(tb, window, ops, 0, 5)
+    op = ops.pop(0)
+    for slot in tb.reserve_wl(op, window, 5):
+        tb.short_fill(slot)
+    assert not await tb.wait_fill(op)
+    tb.send_event(WEV_PROGRAM_FAIL, op, window)
+    await tb.wait_done(op)
+    for sector in (24, 40, 59):
+        tb.send_lookup(window, chunk, sector)
+    assert await drop_hits(tb, 3) == 3
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    await tb.wait_for(lambda: window in tb.releases, what="release of the offline chunk's window")
+    tb.releases.remove(window)
+    for sector in (24, 40, 59):
+        tb.send_lookup(window, chunk, sector)
+    assert await drop_hits(tb, 3) == 0
+
+    # the window then serves another chunk as usual
+    chunk = chunk_id(1, 12)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    await program_word_lines(tb, window, ops, 0, 2)
+    await tb.cycles(100)
+    tb.send_lookup(window, chunk, 13)
+    assert await drop_hits(tb, 1) == 1
+    tb.send_event(WEV_ERASE_START, 0, window)
+    await tb.wait_for(lambda: window in tb.releases, what="release after erase start")
+    await tb.finish()
+
+
+async def watch_idle_with_writes(tb, failures):
+    """Flag wbuf_regs_idle while a DRAM write burst is still without its response."""
+    dut = tb.dut
+    outstanding = 0
+    history = collections.deque([0, 0], maxlen=2)
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        # idle is registered, so it answers for the state of two samples back
+        if int(dut.wbuf_regs_idle.value) and history[0] and not failures:
+            failures.append(f"cycle {tb.cycle}: idle with {history[0]} write bursts unanswered")
+        if int(dut.m_dram_awvalid.value) and int(dut.m_dram_awready.value):
+            outstanding += 1
+        if int(dut.m_dram_bvalid.value) and int(dut.m_dram_bready.value):
+            outstanding -= 1
+        history.append(outstanding)
+
+
+@cocotb.test(timeout_time=1500, timeout_unit=WATCHDOG_UNIT)
+async def idle_waits_for_write_responses(dut):
+    """Idle stays low while a write burst waits for its response, with responses held back for long runs."""
+    tb = WbufTb(dut, seed=10)
+    await tb.start()
+    await tb.wait_init()
+    failures = []
+    watcher = cocotb.start_soon(watch_idle_with_writes(tb, failures))
+    rng = random.Random(10)
+
+    def response_pauses():
+        while True:
+            yield from [True] * rng.randrange(20, 80)
+            yield False
+
+    tb.ram.write_if.b_channel.set_pause_generator(response_pauses())
+    window, chunk = 70, chunk_id(1, 100)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    ops = list(range(200, 210))
+    await program_word_lines(tb, window, ops, 0, 2)
+    op = ops.pop(0)
+    for slot in tb.reserve_wl(op, window, 2):
+        tb.fill(slot, list(range(tb.rng.randrange(1, 40))))
+        await tb.wait_for(lambda: tb.dma_wr.idle, what="fill beats")
+        await tb.cycles(tb.rng.randrange(0, 100))
+    assert not await tb.wait_fill(op)
+    tb.send_event(WEV_PROGRAM_PASS, op, window)
+    tb.send_event(WEV_ERASE_START, 0, window)
+    await tb.finish()
+    watcher.cancel()
+    assert not failures, failures[0]
+
+
+@cocotb.test(timeout_time=1500, timeout_unit=WATCHDOG_UNIT)
+async def attaches_back_to_back(dut):
+    """Two window attaches in a row are taken at once, when the buffer is idle and behind a pass."""
+    tb = WbufTb(dut, seed=11)
+    await tb.start()
+    await tb.wait_init()
+    taken = []
+    forward = tb.attach.on_accept
+
+    def on_attach(cycle, item):
+        taken.append(cycle)
+        forward(cycle, item)
+
+    tb.attach.on_accept = on_attach
+    chunks = {80: chunk_id(2, 30), 81: chunk_id(2, 31), 82: chunk_id(3, 30), 83: chunk_id(3, 31)}
+    ops = list(range(300, 320))
+
+    # an idle buffer
+    for window in (80, 81):
+        tb.attach.queue.append({"window": window, "chunk": chunks[window]})
+    await tb.wait_for(lambda: tb.attach.idle, what="attaches")
+    assert taken[1] == taken[0] + 1, f"attaches taken in cycles {taken}"
+
+    # behind a pass, while the sequencer moves the word line into the ring
+    await program_word_lines(tb, 80, ops, 0, 1)
+    op = ops.pop(0)
+    for slot in tb.reserve_wl(op, 80, 1):
+        tb.short_fill(slot)
+    assert not await tb.wait_fill(op)
+    taken.clear()
+    tb.send_event(WEV_PROGRAM_PASS, op, 80)
+    await tb.wait_for(lambda: tb.event.idle, what="pass event")
+    for window in (82, 83):
+        tb.attach.queue.append({"window": window, "chunk": chunks[window]})
+    await tb.wait_for(lambda: tb.attach.idle, what="attaches behind the pass")
+    assert taken[1] == taken[0] + 1, f"attaches taken in cycles {taken}"
+
+    # every window serves its chunk afterwards
+    for window in (81, 82, 83):
+        await program_word_lines(tb, window, ops, 0, 1)
+    await tb.cycles(400)
+    for window in chunks:
+        tb.send_lookup(window, chunks[window], 5)
+    assert await drop_hits(tb, len(chunks)) == len(chunks)
+    for window in chunks:
+        tb.send_event(WEV_ERASE_START, 0, window)
+    await tb.finish()

@@ -54,6 +54,8 @@ class Op:
     slots: list
     ended: int = 0
     failed: bool = False
+    reported: bool = False   # fill report seen
+    done: bool = False       # done notice seen
 
 
 class WbufModel:
@@ -74,6 +76,7 @@ class WbufModel:
         self.ops = {}
         self.expect_fill = {}
         self.expect_release = {}
+        self.expect_done = []   # (op, cycle) in event order
         self.zero = set()
         self.next_initial = 0
         self.frees = 0
@@ -123,8 +126,28 @@ class WbufModel:
         state.op = op
         state.note(cycle, f"reserved op {op} wl {wl}")
 
-    def retire_op(self, op):
-        del self.ops[op]
+    def _owe_done(self, cycle, op):
+        if any(owed == op for owed, _ in self.expect_done):
+            raise ModelError(f"cycle {cycle}: second event for op {op} before its done notice")
+        self.expect_done.append((op, cycle))
+
+    def op_done(self, cycle, op):
+        """The buffer has read the op's records for the last time; the id may be reserved again."""
+        if not self.expect_done:
+            raise ModelError(f"cycle {cycle}: done notice for op {op} with no event open")
+        want, since = self.expect_done.pop(0)
+        if op != want:
+            raise ModelError(f"cycle {cycle}: done notice for op {op}, expected op {want}")
+        if cycle - since > self.latency:
+            raise ModelError(f"cycle {cycle}: op {op} done {cycle - since} cycles after its event")
+        self.ops[op].done = True
+        self._retire(op)
+
+    def _retire(self, op):
+        # The op id is free again once the buffer has read its records and its fills have ended.
+        record = self.ops[op]
+        if record.done and record.reported:
+            del self.ops[op]
 
     def _drop(self, cycle, slot, part):
         state = self.slots[slot]
@@ -150,6 +173,8 @@ class WbufModel:
         if op not in self.expect_fill:
             raise ModelError(f"cycle {cycle}: fill report for op {op} before its 12 fills ended")
         want, since = self.expect_fill.pop(op)
+        self.ops[op].reported = True
+        self._retire(op)
         if failed != want:
             raise ModelError(f"cycle {cycle}: op {op} fill reported failed={failed}, expected {want}")
         if cycle - since > self.latency:
@@ -160,16 +185,27 @@ class WbufModel:
         self.history.setdefault(window, []).append((cycle, copy.deepcopy(self.windows[window])))
 
     def attach(self, cycle, window, chunk):
-        if self.windows.get(window, Window()).attached:
+        state = self.windows.get(window, Window())
+        if state.attached and state.chunk == chunk:
+            # the chunk asks for its window back
+            self._release_ring(cycle, window)
+            return
+        if state.attached:
             raise ModelError(f"cycle {cycle}: window {window} attached twice")
         self.windows[window] = Window(attached=True, chunk=chunk)
         self._record(cycle, window)
 
     def program_pass(self, cycle, op, window):
+        self._owe_done(cycle, op)
         record = self.ops[op]
         state = self.windows[window]
-        if not state.attached or record.window != window:
-            raise ModelError(f"cycle {cycle}: pass of op {op} on window {window} not attached to it")
+        if record.window != window:
+            raise ModelError(f"cycle {cycle}: pass of op {op} on window {window}, reserved on {record.window}")
+        if not state.attached:
+            # the erase start of its chunk went first: the word line only drops residency
+            for slot in record.slots:
+                self._drop(cycle, slot, "residency")
+            return
         if state.empty:
             state.empty = False
             state.safe = record.wl
@@ -192,6 +228,10 @@ class WbufModel:
         self._record(cycle, window)
 
     def erase_start(self, cycle, window):
+        if self.windows.get(window, Window()).attached:
+            self._release_ring(cycle, window)
+
+    def _release_ring(self, cycle, window):
         state = self.windows[window]
         for wl in sorted(state.ring):
             for slot in state.ring.pop(wl):
@@ -201,6 +241,7 @@ class WbufModel:
         self._record(cycle, window)
 
     def drop_op(self, cycle, op):
+        self._owe_done(cycle, op)
         for slot in self.ops[op].slots:
             self._drop(cycle, slot, "residency")
 
@@ -260,3 +301,6 @@ class WbufModel:
         for window, (_, since) in self.expect_release.items():
             if cycle - since > self.latency:
                 raise ModelError(f"cycle {cycle}: window {window} not released")
+        for op, since in self.expect_done:
+            if cycle - since > self.latency:
+                raise ModelError(f"cycle {cycle}: no done notice for op {op}")

@@ -138,6 +138,7 @@ class WbufTb:
         self.lookups = collections.deque()
         self.fill_reports = {}
         self.releases = collections.deque()
+        self.done_ops = collections.Counter()   # done notices seen per op
         self.dma_reads = collections.deque()
         self.enc_reads = collections.deque()
         self.dma_beat = 0
@@ -242,6 +243,10 @@ class WbufTb:
                     self.lookups.popleft()["rsp"] = rsp
                     self.last_answer = rsp
                     self.answers.append(rsp)
+            if int(dut.wbuf_recover_op_done_valid.value):
+                op = int(dut.wbuf_recover_op_done.value)
+                self.done_ops[op] += 1
+                self.post(cycle, self.model.op_done, cycle, op)
             self._watch_writes(cycle)
             for source in self.sources:
                 source.sample(cycle)
@@ -394,11 +399,13 @@ class WbufTb:
     def take_slots(self, count):
         return [self.pool.popleft() for _ in range(count)]
 
-    def reserve_wl(self, op, window, wl):
+    def reserve_wl(self, op, window, wl, reverse=False):
+        """Reserve a word line, its sectors in index order or, to stress the op records, backwards."""
         slots = self.take_slots(SECTORS_PER_WL)
         self.awaiting_reserve.update(slots)
-        for index, slot in enumerate(slots):
-            self.reserve.queue.append({"op": op, "window": window, "wl": wl, "index": index, "slot": slot})
+        order = reversed(range(SECTORS_PER_WL)) if reverse else range(SECTORS_PER_WL)
+        for index in order:
+            self.reserve.queue.append({"op": op, "window": window, "wl": wl, "index": index, "slot": slots[index]})
         return slots
 
     def fill(self, slot, beats, cancel=False):
@@ -422,6 +429,10 @@ class WbufTb:
     async def wait_fill(self, op):
         await self.wait_for(lambda: op in self.fill_reports, what=f"fill of op {op}")
         return self.fill_reports.pop(op)
+
+    async def wait_done(self, op, count=1):
+        """Wait for the count-th done notice of an op since the start."""
+        await self.wait_for(lambda: self.done_ops[op] >= count, what=f"done notice of op {op}")
 
     def send_event(self, kind, op, window):
         self.event.queue.append({"kind": kind, "op": op, "window": window})

@@ -33,21 +33,25 @@ module sm_chunk_checker
     input logic                              chunk_admin_rd_valid,
 
     // pipeline
-    input logic              e_valid,
-    input logic              e_is_program_pass,
-    input logic              e_is_erase_pass,
-    input logic              e_is_scan,
-    input logic [SECTOR_W:0] e_wp_old,
-    input logic [SECTOR_W:0] e_wp_new,
-    input logic              e_alloc,
-    input logic              e_can_alloc,
-    input logic              e_release,
-    input logic [ WIN_W-1:0] e_release_window,
-    input logic [ WIN_W-1:0] e_alloc_window,
-    input logic              attach_push,
-    input logic              attach_room,
-    input logic              probe_push,
-    input logic              probe_room
+    input logic                   e_valid,
+    input logic                   e_is_program_pass,
+    input logic                   e_is_erase_pass,
+    input logic                   e_is_scan,
+    input logic [     SECTOR_W:0] e_wp_old,
+    input logic [     SECTOR_W:0] e_wp_new,
+    input logic                   e_alloc,
+    input logic                   e_can_alloc,
+    input logic                   e_release,
+    input logic [      WIN_W-1:0] e_release_window,
+    input logic                   e_reset_armed,
+    input logic [      WIN_W-1:0] e_armed_window,
+    input logic                   e_reset_end,
+    input logic [CHUNK_IDX_W-1:0] e_chunk,
+    input logic [      WIN_W-1:0] e_alloc_window,
+    input logic                   attach_push,
+    input logic                   attach_room,
+    input logic                   probe_push,
+    input logic                   probe_room
 );
 
   // HANDSHAKES
@@ -185,6 +189,38 @@ module sm_chunk_checker
   assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_release |-> window_used_q[e_release_window])
   else $error("window %0d released while free", e_release_window);
 
+  // An erase op carries the window its chunk held at the reset check and
+  // releases it when the erase starts. Until the reset is over that window
+  // must not be given to another chunk.
+  logic [NUM_WINDOWS-1:0]                  armed_q;
+  logic [NUM_WINDOWS-1:0][CHUNK_IDX_W-1:0] armed_chunk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WINDOWS; w++) begin
+        if (e_valid && e_reset_end && armed_q[w] && (armed_chunk_q[w] == e_chunk)) begin
+          armed_q[w] <= 1'b0;
+        end
+      end
+      if (e_valid && e_reset_armed) begin
+        armed_q[e_armed_window] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e_valid && e_reset_armed) begin
+      armed_chunk_q[e_armed_window] <= e_chunk;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_valid && e_release && armed_q[e_release_window]
+                   |-> e_reset_end && (armed_chunk_q[e_release_window] == e_chunk))
+  else $error("window %0d back in the pool while an erase still names it", e_release_window);
+
   // QUEUES
   assert property (@(posedge clk) disable iff (!rst_n) attach_push |-> attach_room)
   else $error("attach queue overflow");
@@ -243,10 +279,16 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .e_wp_new(e_new.wp),
     .e_alloc(e_attach),
     .e_can_alloc(can_alloc),
-    .e_release(e_release),
-    .e_release_window(e_req_q.window),
+    .e_release(e_pool),
+    .e_release_window(e_pool_window),
+    .e_reset_armed           ((e_req_q.kind == REQ_CHECK) && (e_req_q.check.kind == CHK_RESET)
+                            && (e_rsp.status == ST_SUCCESS) && e_new.win_valid),
+    .e_armed_window(e_new.window),
+    .e_reset_end             ((e_req_q.kind == REQ_EVENT) && ((e_req_q.cev.kind == CEV_ERASE_PASS)
+                            || (e_req_q.cev.kind == CEV_ERASE_FAIL) || (e_req_q.cev.kind == CEV_RESET_CANCEL))),
+    .e_chunk(e_req_q.chunk),
     .e_alloc_window(free_window),
-    .attach_push(w_valid_q && w_attach_q),
+    .attach_push(w_valid_q && w_to_wbuf_q),
     .attach_room(u_attach.in_ready),
     .probe_push(w_valid_q && w_probe_q),
     .probe_room(u_scan.u_probe.in_ready)

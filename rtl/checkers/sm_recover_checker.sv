@@ -39,10 +39,14 @@ module sm_recover_checker
     input logic                       recover_wbuf_ev_valid,
     input sm_wbuf_event_t             recover_wbuf_ev,
     input logic                       wbuf_recover_ev_ready,
+    input logic                       wbuf_recover_op_done_valid,
+    input logic            [OP_W-1:0] wbuf_recover_op_done,
     input logic                       recover_queue_cqe_valid,
     input sm_cqe_req_t                recover_queue_cqe,
     input logic                       queue_recover_cqe_ready,
-    input logic                       tag_unit_fault
+    input logic                       tag_unit_fault,
+    input logic                       op_done_stray,
+    input logic                       op_cw_orphan
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -178,6 +182,64 @@ module sm_recover_checker
                                                == ({recover_queue_cqe.dw1, recover_queue_cqe.dw0} == '0)))
   else $error("recover: completion status and bitmap disagree");
 
+  // OP FREES
+  // A program op is freed only after sm_wbuf has read its records, and a
+  // scan probe only once it has reached the die.
+  logic [NUM_OPS-1:0] wbuf_owed_q;
+  logic [NUM_OPS-1:0] started_q;
+  logic [NUM_OPS-1:0] probe_dropped_q;
+  logic               start_take;
+  logic               end_take;
+  logic               free_take;
+  logic               owed_take;
+
+  assign start_take = sched_recover_start_valid && recover_sched_start_ready;
+  assign end_take = sched_recover_end_valid && recover_sched_end_ready;
+  assign free_take = recover_sched_free_valid && sched_recover_free_ready;
+  assign owed_take  = recover_wbuf_ev_valid && wbuf_recover_ev_ready
+                   && (recover_wbuf_ev.kind != WEV_ERASE_START);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wbuf_owed_q     <= '0;
+      started_q       <= '0;
+      probe_dropped_q <= '0;
+    end else begin
+      if (wbuf_recover_op_done_valid) begin
+        wbuf_owed_q[wbuf_recover_op_done] <= 1'b0;
+      end
+      if (owed_take) begin
+        wbuf_owed_q[recover_wbuf_ev.op] <= 1'b1;
+      end
+      if (free_take) begin
+        started_q[recover_sched_free] <= 1'b0;
+      end
+      if (end_take && !started_q[sched_recover_end.op.id]
+          && (sched_recover_end.op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE})) begin
+        probe_dropped_q[sched_recover_end.op.id] <= 1'b1;
+      end
+      if (start_take) begin
+        started_q[sched_recover_start.id]       <= 1'b1;
+        probe_dropped_q[sched_recover_start.id] <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_take |-> !wbuf_owed_q[recover_sched_free])
+  else
+    $error("recover: op %0d freed before the buffer finished with its records", recover_sched_free);
+
+  assert property (@(posedge clk) disable iff (!rst_n) free_take |-> !probe_dropped_q[recover_sched_free])
+  else $error("recover: scan probe %0d freed without reaching the die", recover_sched_free);
+
+  assert property (@(posedge clk) disable iff (!rst_n) !op_done_stray)
+  else $error("recover: buffer done notice with no program op waiting for it");
+
+  // A read cut short by a timeout is freed only when none of its codewords
+  // can still come.
+  assert property (@(posedge clk) disable iff (!rst_n) !op_cw_orphan)
+  else $error("recover: codeword status for an op that is not open");
+
   // Retries stay within the configured ladder.
   assert property (@(posedge clk) disable iff (!rst_n)
                    recover_sched_retry_valid |-> (recover_sched_retry.retry <= regs_all_vendor.retry_levels))
@@ -186,43 +248,47 @@ module sm_recover_checker
 endmodule
 
 bind sm_recover sm_recover_checker u_recover_checker (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .regs_all_ctrl            (regs_all_ctrl),
-    .regs_all_vendor          (regs_all_vendor),
-    .recover_regs_idle        (recover_regs_idle),
-    .vector_recover_cmd_valid (vector_recover_cmd_valid),
-    .vector_recover_cmd       (vector_recover_cmd),
-    .recover_vector_cmd_ready (recover_vector_cmd_ready),
-    .vector_recover_err_valid (vector_recover_err_valid),
-    .vector_recover_err       (vector_recover_err),
-    .recover_vector_err_ready (recover_vector_err_ready),
-    .dma_recover_done_valid   (dma_recover_done_valid),
-    .dma_recover_done         (dma_recover_done),
-    .recover_dma_done_ready   (recover_dma_done_ready),
-    .bch_recover_valid        (bch_recover_valid),
-    .bch_recover_status       (bch_recover_status),
-    .recover_bch_ready        (recover_bch_ready),
-    .sched_recover_start_valid(sched_recover_start_valid),
-    .sched_recover_start      (sched_recover_start),
-    .recover_sched_start_ready(recover_sched_start_ready),
-    .sched_recover_end_valid  (sched_recover_end_valid),
-    .sched_recover_end        (sched_recover_end),
-    .recover_sched_end_ready  (recover_sched_end_ready),
-    .recover_sched_free_valid (recover_sched_free_valid),
-    .recover_sched_free       (recover_sched_free),
-    .sched_recover_free_ready (sched_recover_free_ready),
-    .recover_sched_retry_valid(recover_sched_retry_valid),
-    .recover_sched_retry      (recover_sched_retry),
-    .sched_recover_retry_ready(sched_recover_retry_ready),
-    .recover_chunk_ev_valid   (recover_chunk_ev_valid),
-    .recover_chunk_ev         (recover_chunk_ev),
-    .chunk_recover_ev_ready   (chunk_recover_ev_ready),
-    .recover_wbuf_ev_valid    (recover_wbuf_ev_valid),
-    .recover_wbuf_ev          (recover_wbuf_ev),
-    .wbuf_recover_ev_ready    (wbuf_recover_ev_ready),
-    .recover_queue_cqe_valid  (recover_queue_cqe_valid),
-    .recover_queue_cqe        (recover_queue_cqe),
-    .queue_recover_cqe_ready  (queue_recover_cqe_ready),
-    .tag_unit_fault           (tag_unit_fault)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .regs_all_ctrl             (regs_all_ctrl),
+    .regs_all_vendor           (regs_all_vendor),
+    .recover_regs_idle         (recover_regs_idle),
+    .vector_recover_cmd_valid  (vector_recover_cmd_valid),
+    .vector_recover_cmd        (vector_recover_cmd),
+    .recover_vector_cmd_ready  (recover_vector_cmd_ready),
+    .vector_recover_err_valid  (vector_recover_err_valid),
+    .vector_recover_err        (vector_recover_err),
+    .recover_vector_err_ready  (recover_vector_err_ready),
+    .dma_recover_done_valid    (dma_recover_done_valid),
+    .dma_recover_done          (dma_recover_done),
+    .recover_dma_done_ready    (recover_dma_done_ready),
+    .bch_recover_valid         (bch_recover_valid),
+    .bch_recover_status        (bch_recover_status),
+    .recover_bch_ready         (recover_bch_ready),
+    .sched_recover_start_valid (sched_recover_start_valid),
+    .sched_recover_start       (sched_recover_start),
+    .recover_sched_start_ready (recover_sched_start_ready),
+    .sched_recover_end_valid   (sched_recover_end_valid),
+    .sched_recover_end         (sched_recover_end),
+    .recover_sched_end_ready   (recover_sched_end_ready),
+    .recover_sched_free_valid  (recover_sched_free_valid),
+    .recover_sched_free        (recover_sched_free),
+    .sched_recover_free_ready  (sched_recover_free_ready),
+    .recover_sched_retry_valid (recover_sched_retry_valid),
+    .recover_sched_retry       (recover_sched_retry),
+    .sched_recover_retry_ready (sched_recover_retry_ready),
+    .recover_chunk_ev_valid    (recover_chunk_ev_valid),
+    .recover_chunk_ev          (recover_chunk_ev),
+    .chunk_recover_ev_ready    (chunk_recover_ev_ready),
+    .recover_wbuf_ev_valid     (recover_wbuf_ev_valid),
+    .recover_wbuf_ev           (recover_wbuf_ev),
+    .wbuf_recover_ev_ready     (wbuf_recover_ev_ready),
+    .wbuf_recover_op_done_valid(wbuf_recover_op_done_valid),
+    .wbuf_recover_op_done      (wbuf_recover_op_done),
+    .recover_queue_cqe_valid   (recover_queue_cqe_valid),
+    .recover_queue_cqe         (recover_queue_cqe),
+    .queue_recover_cqe_ready   (queue_recover_cqe_ready),
+    .tag_unit_fault            (tag_unit_fault),
+    .op_done_stray             (op_done_stray),
+    .op_cw_orphan              (op_cw_orphan)
 );

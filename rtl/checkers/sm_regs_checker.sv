@@ -37,7 +37,8 @@ module sm_regs_checker
     input logic                       table_start,
     input logic                       table_ready,
     input logic     [NUM_VECTORS-1:0] mask,
-    input logic     [NUM_VECTORS-1:0] pba
+    input logic     [NUM_VECTORS-1:0] pba,
+    input logic                       chunk_regs_scan_done
 );
 
   logic scan_started_q;
@@ -140,6 +141,21 @@ module sm_regs_checker
   assert property (@(posedge clk) disable iff (!rst_n) regs_all_ctrl.scan_start |-> !scan_started_q)
   else $error("regs: second scan start after reset");
 
+  // A drain never ends in the middle of the rebuild.
+  logic cancel_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q <= 1'b0;
+    end else begin
+      cancel_q <= regs_all_ctrl.cancel;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (cancel_q && !regs_all_ctrl.cancel) |-> (chunk_regs_scan_done || !scan_started_q))
+  else $error("regs: drain ended before the chunk table rebuild finished");
+
   // MSI-X
   assert property (@(posedge clk) disable iff (!rst_n) table_start |-> table_ready)
   else $error("regs: table access started while the table was busy or not yet cleared");
@@ -183,5 +199,6 @@ bind sm_regs sm_regs_checker u_regs_checker (
     .table_start          (table_start),
     .table_ready          (table_ready),
     .mask                 (u_msix.mask_q),
-    .pba                  (u_msix.pba_q)
+    .pba                  (u_msix.pba_q),
+    .chunk_regs_scan_done (chunk_regs_scan_done)
 );

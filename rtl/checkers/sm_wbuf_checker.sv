@@ -84,6 +84,8 @@ module sm_wbuf_checker
     input logic                                      recover_wbuf_ev_valid,
     input sm_wbuf_event_t                            recover_wbuf_ev,
     input logic                                      wbuf_recover_ev_ready,
+    input logic                                      wbuf_recover_op_done_valid,
+    input logic            [        OP_W-1:0]        wbuf_recover_op_done,
     input logic                                      ref_underflow,
     input logic                                      ref_overflow,
     input logic                                      fill_overflow,
@@ -319,6 +321,87 @@ module sm_wbuf_checker
   assert property (@(posedge clk) disable iff (!rst_n) !rd_stray_data)
   else $error("wbuf: read data with an unknown ID or no room");
 
+  // WINDOWS
+  // A window is attached once per use and released once. An attach to the
+  // chunk that already holds the window asks for its release.
+  logic [NUM_WINDOWS-1:0]                  attached_q;
+  logic [NUM_WINDOWS-1:0][CHUNK_IDX_W-1:0] owner_q;
+  logic                                    attach_take;
+  logic                                    release_take;
+
+  assign attach_take  = chunk_wbuf_attach_valid && wbuf_chunk_attach_ready;
+  assign release_take = wbuf_chunk_release_valid && chunk_wbuf_release_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      attached_q <= '0;
+    end else begin
+      if (release_take) begin
+        attached_q[wbuf_chunk_release.window] <= 1'b0;
+      end
+      if (attach_take) begin
+        attached_q[chunk_wbuf_attach.window] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (attach_take && !attached_q[chunk_wbuf_attach.window]) begin
+      owner_q[chunk_wbuf_attach.window] <= chunk_wbuf_attach.chunk;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   attach_take && attached_q[chunk_wbuf_attach.window]
+                   |-> (owner_q[chunk_wbuf_attach.window] == chunk_wbuf_attach.chunk))
+  else $error("wbuf: window %0d attached while it serves another chunk", chunk_wbuf_attach.window);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   release_take |-> attached_q[wbuf_chunk_release.window]
+                                    && (owner_q[wbuf_chunk_release.window] == wbuf_chunk_release.chunk))
+  else
+    $error(
+        "wbuf: window %0d released while not attached to chunk %0h",
+        wbuf_chunk_release.window,
+        wbuf_chunk_release.chunk
+    );
+
+  // OP RECORDS
+  // A program op's pass, failure or cancel is answered by one done notice,
+  // and its id is not reserved again before that.
+  logic [NUM_OPS-1:0] op_open_q;
+  logic               event_take;
+
+  assign event_take = recover_wbuf_ev_valid && wbuf_recover_ev_ready && (recover_wbuf_ev.kind != WEV_ERASE_START);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_open_q <= '0;
+    end else begin
+      if (wbuf_recover_op_done_valid) begin
+        op_open_q[wbuf_recover_op_done] <= 1'b0;
+      end
+      if (event_take) begin
+        op_open_q[recover_wbuf_ev.op] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   wbuf_recover_op_done_valid |-> op_open_q[wbuf_recover_op_done])
+  else $error("wbuf: done notice for op %0d with no event open", wbuf_recover_op_done);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   event_take |-> !op_open_q[recover_wbuf_ev.op])
+  else $error("wbuf: second event for op %0d before its done notice", recover_wbuf_ev.op);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (vector_wbuf_reserve_valid && wbuf_vector_reserve_ready) |-> !op_open_q[vector_wbuf_reserve.op])
+  else
+    $error(
+        "wbuf: op %0d reserved again while its records are still in use", vector_wbuf_reserve.op
+    );
+
   // LOOKUP ANSWERS
   // Every lookup is answered exactly once, in order, within the engine's depth.
   logic [3:0] lookups_open_q;
@@ -419,6 +502,8 @@ bind sm_wbuf sm_wbuf_checker u_wbuf_checker (
     .recover_wbuf_ev_valid        (recover_wbuf_ev_valid),
     .recover_wbuf_ev              (recover_wbuf_ev),
     .wbuf_recover_ev_ready        (wbuf_recover_ev_ready),
+    .wbuf_recover_op_done_valid   (wbuf_recover_op_done_valid),
+    .wbuf_recover_op_done         (wbuf_recover_op_done),
     .ref_underflow                (ref_underflow),
     .ref_overflow                 (ref_overflow),
     .fill_overflow                (fill_overflow),
