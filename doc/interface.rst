@@ -338,7 +338,14 @@ Geometry        0xE2    vendor, returns the 4 KiB geometry page
 
 Abort (0x08) and Asynchronous Event Request (0x0C) return Invalid Opcode until
 they are built. Other opcodes return Invalid Opcode, and an unsupported FID,
-LID or CNS returns Invalid Field. Queue commands check, in this
+LID or CNS returns Invalid Field, as does FUSE or PSDT not zero on a known
+opcode. Set Features with SV = 1 fails with Feature Identifier Not Saveable
+(0x10D), and Number of Queues with NSQR or NCQR of 0xFFFF with Invalid Field.
+Get Features returns the current value for SEL 0, the default for SEL 1 and 2
+(Arbitration 0), and 0x4 (changeable) for SEL 3. The Arbitration value
+returns to 0 when the controller is disabled. Identify CNS 02 lists namespace
+1 for NSID 0, returns an empty list for NSID 1 to 0xFFFFFFFD and fails with
+Invalid Namespace for the two highest values. Queue commands check, in this
 order: PC = 0 or CC.IOSQES/IOCQES not 6/4 (Invalid Field), queue ID 0, above
 NUM_IO_QUEUES, already in use for a create or missing for a delete (Invalid
 Queue Identifier), size 0 or above 1023 zero based (Invalid Queue Size), then
@@ -394,8 +401,10 @@ Chunk information log
 Log page 0xCA holds one 32-byte descriptor per chunk, NUM_CHANNELS x
 DIES_PER_CHANNEL x 1,024 in all. The descriptor of chunk ``c`` of unit ``pu``
 in group ``g`` has index ``(g * DIES_PER_CHANNEL + pu) * 1024 + c`` and starts
-at byte offset ``32`` times its index. The command's offset (LPOL, LPOU) must be a multiple of 32, and it
-returns up to 4 KiB.
+at byte offset ``32`` times its index. The command's offset (LPOL, LPOU)
+must be a multiple of 32 that lies inside the log, and its length a multiple
+of 32 bytes of at most 4 KiB; otherwise it fails with Invalid Field.
+Descriptors past the last chunk read as zero.
 
 ======  ====  =====================================================
 Offset  Size  Value
