@@ -48,6 +48,15 @@ module sm_dma_rd
     logic [15:0]          ctx;
   } order_t;
 
+  // a request with the lengths of its one or two reads
+  typedef struct packed {
+    sm_host_rd_req_t req;
+    logic            marker;
+    logic            split;
+    logic [3:0]      first_len;
+    logic [3:0]      second_len;
+  } staged_req_t;
+
   typedef enum logic [1:0] {
     AR_IDLE,
     AR_FIRST,
@@ -106,79 +115,111 @@ module sm_dma_rd
     end
   end
 
-  // REQUEST SHAPE
-  logic [NUM_RD_CLIENTS-1:0]      req_marker;
-  logic [NUM_RD_CLIENTS-1:0]      req_split;
-  logic [NUM_RD_CLIENTS-1:0][1:0] req_need;
-  logic [NUM_RD_CLIENTS-1:0]      order_room;
-  logic [NUM_RD_CLIENTS-1:0]      eligible;
+  // REQUEST STAGE
+  // Requests wait in a short queue per client with their shape worked out,
+  // so the readies are registered and arbitration starts from flops. Each
+  // read stays inside one 256-byte block.
+  staged_req_t [NUM_RD_CLIENTS-1:0]      staged_in;
+  staged_req_t [NUM_RD_CLIENTS-1:0]      staged;
+  logic        [NUM_RD_CLIENTS-1:0]      staged_valid;
+  logic        [NUM_RD_CLIENTS-1:0]      staged_pop;
+  logic        [NUM_RD_CLIENTS-1:0][1:0] req_need;
+  logic        [NUM_RD_CLIENTS-1:0]      order_room;
+  logic        [NUM_RD_CLIENTS-1:0]      eligible;
 
   always_comb begin
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
-      req_marker[c] = (req[c].nbytes == '0);
-      req_split[c] = ({2'b00, req[c].addr[7:0]} + {1'b0, req[c].nbytes}) > 10'd256;
-      req_need[c] = req_marker[c] ? 2'd0 : req_split[c] ? 2'd2 : 2'd1;
-      eligible[c]   = req_valid[c] && order_room[c]
+      logic [9:0] end_bytes;
+      logic [5:0] single_beats;
+      logic [5:0] second_beats;
+      end_bytes = {2'b00, req[c].addr[7:0]} + {1'b0, req[c].nbytes};
+      single_beats = 6'(({6'b0, req[c].addr[3:0]} + {1'b0, req[c].nbytes} + 10'd15) >> 4);
+      second_beats = 6'((end_bytes - 10'd256 + 10'd15) >> 4);
+      staged_in[c].req = req[c];
+      staged_in[c].marker = (req[c].nbytes == '0);
+      staged_in[c].split = (end_bytes > 10'd256);
+      staged_in[c].first_len = staged_in[c].split ? ~req[c].addr[7:4] : 4'(single_beats - 6'd1);
+      staged_in[c].second_len = 4'(second_beats - 6'd1);
+    end
+  end
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_stage
+    logic       room;
+    logic [1:0] count;
+
+    sm_fifo #(
+        .WIDTH($bits(staged_req_t)),
+        .DEPTH(2)
+    ) u_stage (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (req_valid[c] && live_q),
+        .in_ready (room),
+        .in_data  (staged_in[c]),
+        .out_valid(staged_valid[c]),
+        .out_ready(staged_pop[c]),
+        .out_data (staged[c]),
+        .count    (count)
+    );
+
+    assign req_ready[c] = room && live_q;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_count;
+    assign unused_count = ^count;  // room comes from in_ready
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      req_need[c] = staged[c].marker ? 2'd0 : staged[c].split ? 2'd2 : 2'd1;
+      eligible[c]   = staged_valid[c] && order_room[c]
                    && (free_count_q >= COUNT_W'(req_need[c])
                                        + ((c == RD_PRP) ? COUNT_W'(0) : COUNT_W'(RESERVED_IDS)));
     end
   end
 
   // AR ISSUE
-  ar_state_e                            ar_state_q;
-  logic                                 ar_valid_q;
-  logic            [     READ_ID_W-1:0] ar_id_q;
-  logic            [   HOST_ADDR_W-1:0] ar_addr_q;
-  logic            [               3:0] ar_len_q;
-  logic            [   HOST_ADDR_W-1:0] second_addr_q;
-  logic            [               3:0] second_len_q;
-  logic            [               1:0] ar_client_q;
-  logic                                 ar_two_q;
-  logic            [     READ_ID_W-1:0] ar_first_q;
-  logic            [              15:0] ar_ctx_q;
+  ar_state_e                        ar_state_q;
+  logic                             ar_valid_q;
+  logic        [     READ_ID_W-1:0] ar_id_q;
+  logic        [   HOST_ADDR_W-1:0] ar_addr_q;
+  logic        [               3:0] ar_len_q;
+  logic        [   HOST_ADDR_W-1:0] second_addr_q;
+  logic        [               3:0] second_len_q;
+  logic        [               1:0] ar_client_q;
+  logic                             ar_two_q;
+  logic        [     READ_ID_W-1:0] ar_first_q;
+  logic        [              15:0] ar_ctx_q;
 
-  logic            [NUM_RD_CLIENTS-1:0] ar_grant;
-  logic            [               1:0] ar_grant_index;
-  logic                                 ar_grant_valid;
-  logic                                 ar_pick;
-  sm_host_rd_req_t                      picked;
-  logic            [               5:0] single_beats;
-  logic            [               9:0] second_bytes;
-  logic            [               5:0] second_beats;
-  logic            [               3:0] single_len;
-  logic            [               3:0] first_len;
-  logic            [               3:0] second_len;
-  logic                                 ar_done;
+  logic        [NUM_RD_CLIENTS-1:0] ar_grant;
+  logic        [               1:0] ar_grant_index;
+  logic                             ar_grant_valid;
+  logic                             ar_pick;
+  staged_req_t                      picked;
+  logic                             ar_done;
 
-  logic                                 order_push;
-  logic            [               1:0] order_push_client;
-  order_t                               order_push_entry;
+  logic                             order_push;
+  logic        [               1:0] order_push_client;
+  order_t                           order_push_entry;
 
   sm_rr_arb #(
       .N(NUM_RD_CLIENTS)
   ) u_ar_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (eligible & {NUM_RD_CLIENTS{live_q && (ar_state_q == AR_IDLE)}}),
+      .request    (eligible & {NUM_RD_CLIENTS{ar_state_q == AR_IDLE}}),
       .advance    (ar_pick),
       .grant      (ar_grant),
       .grant_index(ar_grant_index),
       .grant_valid(ar_grant_valid)
   );
 
-  assign ar_pick   = ar_grant_valid;
-  assign req_ready = ar_grant & {NUM_RD_CLIENTS{ar_pick}};
-  assign picked    = req[ar_grant_index];
+  assign ar_pick    = ar_grant_valid;
+  assign staged_pop = ar_grant & {NUM_RD_CLIENTS{ar_pick}};
+  assign picked     = staged[ar_grant_index];
 
-  // Lengths of the one or two reads, each inside one 256-byte block.
-  assign single_beats = 6'(({6'b0, picked.addr[3:0]} + {1'b0, picked.nbytes} + 10'd15) >> 4);
-  assign single_len   = 4'(single_beats - 6'd1);
-  assign first_len    = ~picked.addr[7:4];
-  assign second_bytes = {2'b00, picked.addr[7:0]} + {1'b0, picked.nbytes} - 10'd256;
-  assign second_beats = 6'((second_bytes + 10'd15) >> 4);
-  assign second_len   = 4'(second_beats - 6'd1);
-
-  assign ar_done = ar_valid_q && m_host_arready;
+  assign ar_done    = ar_valid_q && m_host_arready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,7 +228,7 @@ module sm_dma_rd
     end else begin
       case (ar_state_q)
         AR_IDLE: begin
-          if (ar_pick && !req_marker[ar_grant_index]) begin
+          if (ar_pick && !picked.marker) begin
             ar_state_q <= AR_FIRST;
             ar_valid_q <= 1'b1;
           end
@@ -211,14 +252,14 @@ module sm_dma_rd
   always_ff @(posedge clk) begin
     if (ar_state_q == AR_IDLE && ar_pick) begin
       ar_client_q   <= ar_grant_index;
-      ar_two_q      <= req_split[ar_grant_index];
+      ar_two_q      <= picked.split;
       ar_first_q    <= alloc_id;
-      ar_ctx_q      <= picked.ctx;
+      ar_ctx_q      <= picked.req.ctx;
       ar_id_q       <= alloc_id;
-      ar_addr_q     <= {picked.addr[HOST_ADDR_W-1:4], 4'b0000};
-      ar_len_q      <= req_split[ar_grant_index] ? first_len : single_len;
-      second_addr_q <= {picked.addr[HOST_ADDR_W-1:12], picked.addr[11:8] + 4'd1, 8'h00};
-      second_len_q  <= second_len;
+      ar_addr_q     <= {picked.req.addr[HOST_ADDR_W-1:4], 4'b0000};
+      ar_len_q      <= picked.first_len;
+      second_addr_q <= {picked.req.addr[HOST_ADDR_W-1:12], picked.req.addr[11:8] + 4'd1, 8'h00};
+      second_len_q  <= picked.second_len;
     end else if (ar_state_q == AR_FIRST && ar_done && ar_two_q) begin
       ar_id_q   <= alloc_id;
       ar_addr_q <= second_addr_q;
@@ -226,7 +267,7 @@ module sm_dma_rd
     end
   end
 
-  assign alloc_valid = (ar_state_q == AR_IDLE && ar_pick && !req_marker[ar_grant_index])
+  assign alloc_valid = (ar_state_q == AR_IDLE && ar_pick && !picked.marker)
                     || (ar_state_q == AR_FIRST && ar_done && ar_two_q);
 
   assign m_host_arid = HOST_ID_W'(ar_id_q);
@@ -247,22 +288,41 @@ module sm_dma_rd
         id_second: ar_id_q,
         ctx: ar_ctx_q
     };
-    if (ar_state_q == AR_IDLE && ar_pick && req_marker[ar_grant_index]) begin
-      order_push        = 1'b1;
+    if (ar_state_q == AR_IDLE && ar_pick && picked.marker) begin
+      order_push = 1'b1;
       order_push_client = ar_grant_index;
-      order_push_entry  = '{marker: 1'b1, two: 1'b0, id_first: '0, id_second: '0, ctx: picked.ctx};
+      order_push_entry = '{
+          marker: 1'b1,
+          two: 1'b0,
+          id_first: '0,
+          id_second: '0,
+          ctx: picked.req.ctx
+      };
     end else if (ar_done && (ar_state_q == AR_SECOND || !ar_two_q)) begin
       order_push = 1'b1;
     end
   end
 
   logic   [NUM_RD_CLIENTS-1:0] order_valid;
+  logic   [NUM_RD_CLIENTS-1:0] order_queued;
   logic   [NUM_RD_CLIENTS-1:0] order_pop;
   order_t [NUM_RD_CLIENTS-1:0] order_head;
 
+  // Each client's oldest entry waits in registers in front of its FIFO, so
+  // the ID lookups at delivery start from flops. An entry that finds the
+  // queue empty goes straight into the head.
   for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_order
     localparam int DEPTH = order_depth(c);
-    logic [$clog2(DEPTH+1)-1:0] count;
+    logic                         push;
+    logic                         refill;
+    logic                         queued_valid;
+    order_t                       queued;
+    logic                         head_valid_q;
+    order_t                       head_q;
+    logic   [$clog2(DEPTH+1)-1:0] count;
+
+    assign push   = order_push && (order_push_client == 2'(c));
+    assign refill = !head_valid_q || order_pop[c];
 
     sm_fifo #(
         .WIDTH($bits(order_t)),
@@ -270,14 +330,32 @@ module sm_dma_rd
     ) u_order (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (order_push && (order_push_client == 2'(c))),
+        .in_valid (push && !(refill && !queued_valid)),
         .in_ready (order_room[c]),
         .in_data  (order_push_entry),
-        .out_valid(order_valid[c]),
-        .out_ready(order_pop[c]),
-        .out_data (order_head[c]),
+        .out_valid(queued_valid),
+        .out_ready(refill),
+        .out_data (queued),
         .count    (count)
     );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_valid_q <= 1'b0;
+      end else if (refill) begin
+        head_valid_q <= queued_valid || push;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (refill) begin
+        head_q <= queued_valid ? queued : order_push_entry;
+      end
+    end
+
+    assign order_valid[c]  = head_valid_q;
+    assign order_queued[c] = queued_valid;
+    assign order_head[c]   = head_q;
 
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_count;
@@ -513,7 +591,7 @@ module sm_dma_rd
   end
 
   // IDLE
-  assign idle = (free_count_q == COUNT_W'(NUM_READ_IDS)) && (ar_state_q == AR_IDLE)
+  assign idle = (staged_valid == '0) && (free_count_q == COUNT_W'(NUM_READ_IDS)) && (ar_state_q == AR_IDLE)
              && (cur_valid_q == '0) && !pipe_valid_q && !r_valid_q
              && (order_valid == '0) && (rsp_valid == '0);
 

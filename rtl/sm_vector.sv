@@ -154,9 +154,9 @@ module sm_vector
   sm_cmd_kind_e                cmd_kind;
   logic         [ ENTRY_W-1:0] cmd_last;
   logic         [STATUS_W-1:0] cmd_status;
-  logic         [NUM_TAGS-1:0] list_ready;
-  logic         [NUM_TAGS-1:0] list_error;
-  logic         [NUM_TAGS-1:0] aborted;
+  logic         [NUM_TAGS-1:0] list_ready_next;
+  logic         [NUM_TAGS-1:0] list_error_next;
+  logic         [NUM_TAGS-1:0] aborted_next;
   logic                        taken_valid;
   logic         [   TAG_W-1:0] taken_tag;
 
@@ -190,9 +190,9 @@ module sm_vector
       .cmd_kind                   (cmd_kind),
       .cmd_last                   (cmd_last),
       .cmd_status                 (cmd_status),
-      .list_ready                 (list_ready),
-      .list_error                 (list_error),
-      .aborted                    (aborted),
+      .list_ready_next            (list_ready_next),
+      .list_error_next            (list_error_next),
+      .aborted_next               (aborted_next),
       .admitted_valid             (taken_valid),
       .admitted_tag               (taken_tag),
       .lba_even_wr_en             (lba_even_wr_en),
@@ -229,9 +229,9 @@ module sm_vector
       .cmd_kind              (cmd_kind),
       .cmd_last              (cmd_last),
       .cmd_status            (cmd_status),
-      .list_ready            (list_ready),
-      .list_error            (list_error),
-      .aborted               (aborted),
+      .list_ready_next       (list_ready_next),
+      .list_error_next       (list_error_next),
+      .aborted_next          (aborted_next),
       .sched_vector_credit   (sched_vector_credit),
       .wbuf_vector_free_count(wbuf_vector_free_count),
       .credit_return         (credit_return),

@@ -14,9 +14,9 @@ module sm_vector_admit
     input  sm_cmd_kind_e                cmd_kind,
     input  logic         [ ENTRY_W-1:0] cmd_last,
     input  logic         [STATUS_W-1:0] cmd_status,
-    input  logic         [NUM_TAGS-1:0] list_ready,
-    input  logic         [NUM_TAGS-1:0] list_error,
-    input  logic         [NUM_TAGS-1:0] aborted,
+    input  logic         [NUM_TAGS-1:0] list_ready_next,  // next flags of queued tags
+    input  logic         [NUM_TAGS-1:0] list_error_next,
+    input  logic         [NUM_TAGS-1:0] aborted_next,
 
     // RESOURCES
     input logic sched_vector_credit,
@@ -39,14 +39,13 @@ module sm_vector_admit
 );
 
   localparam int SEQ_W = TAG_W + 1;
+  localparam int NEED_W = ENTRY_W + 1;
   localparam int CREDIT_W = OP_W + 1;
+  localparam int CREDIT_SUM_W = CREDIT_W + 2;
   localparam int SLOT_CNT_W = SLOT_W + 2;  // signed slot balance
+  localparam int SLOT_SPARE_W = SLOT_CNT_W + 1;
+  localparam int FILL_SPARE_W = FILL_CNT_W + 2;
   localparam int COUNT_W = $clog2(NUM_TAGS + 1);
-
-  typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic [SEQ_W-1:0] seq;
-  } queued_t;
 
   // command-level failures, kept in two bits
   typedef enum logic [1:0] {
@@ -55,11 +54,30 @@ module sm_vector_admit
     FAIL_FIELD
   } fail_e;
 
-  // COMMAND TABLE
-  logic  [NUM_TAGS-1:0][        1:0] kind_q;
-  logic  [NUM_TAGS-1:0][ENTRY_W-1:0] last_q;
-  logic  [NUM_TAGS-1:0][        1:0] fail_q;
-  fail_e                             cmd_fail;
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [SEQ_W-1:0]   seq;
+    logic [ENTRY_W-1:0] last;
+    sm_cmd_kind_e       kind;
+    fail_e              fail;
+  } read_cmd_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [SEQ_W-1:0]   seq;
+    logic [ENTRY_W-1:0] last;
+  } write_cmd_t;
+
+  // INTAKE
+  logic                   is_write;
+  logic                   read_push;
+  logic                   write_push;
+  logic                   read_in_ready;
+  logic                   write_in_ready;
+  logic       [SEQ_W-1:0] seq_q;
+  fail_e                  cmd_fail;
+  read_cmd_t              read_in;
+  write_cmd_t             write_in;
 
   always_comb begin
     case (cmd_status)
@@ -69,42 +87,12 @@ module sm_vector_admit
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (cmd_valid && cmd_ready) begin
-      kind_q[cmd_tag] <= cmd_kind;
-      last_q[cmd_tag] <= cmd_last;
-      fail_q[cmd_tag] <= cmd_fail;
-    end
-  end
-
-  // ADMISSION QUEUES
-  // Reads, resets and failed commands queue apart from writes, so a write
-  // that waits for slots never holds them back.
-  logic                       read_in_ready;
-  logic                       write_in_ready;
-  logic                       is_write;
-  logic         [  SEQ_W-1:0] seq_q;
-  queued_t                    in_entry;
-  logic                       read_valid;
-  queued_t                    read_head;
-  logic                       read_pop;
-  logic                       write_valid;
-  queued_t                    write_head;
-  logic                       write_pop;
-  sm_cmd_kind_e               read_kind;
-  logic         [ENTRY_W-1:0] read_last;
-  logic         [ENTRY_W-1:0] write_last;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [COUNT_W-1:0] read_count;
-  logic         [COUNT_W-1:0] write_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign is_write   = (cmd_kind == CMD_WRITE);
   assign cmd_ready  = is_write ? write_in_ready : read_in_ready;
-  assign in_entry   = '{tag: cmd_tag, seq: seq_q};
-  assign read_kind  = sm_cmd_kind_e'(kind_q[read_head.tag]);
-  assign read_last  = last_q[read_head.tag];
-  assign write_last = last_q[write_head.tag];
+  assign read_push  = cmd_valid && cmd_ready && !is_write;
+  assign write_push = cmd_valid && cmd_ready && is_write;
+  assign read_in    = '{tag: cmd_tag, seq: seq_q, last: cmd_last, kind: cmd_kind, fail: cmd_fail};
+  assign write_in   = '{tag: cmd_tag, seq: seq_q, last: cmd_last};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,137 +102,313 @@ module sm_vector_admit
     end
   end
 
+  // ADMISSION QUEUES
+  // Reads, resets and failed commands queue apart from writes, so a write
+  // that waits for slots never holds them back. Each queue keeps its head and
+  // the command behind it in registers in front of a FIFO. A new command goes
+  // to the first free place as the cycle starts, so a command that arrives
+  // as the last one leaves waits a cycle behind it. The head's tag flags are
+  // registered too, looked up in the flags' next values for the tag the head
+  // will hold.
+  logic                     take_read;
+  logic                     take_write;
+  logic                     read_refill;
+  logic                     read_second_refill;
+  logic                     read_to_head;
+  logic                     read_to_second;
+  logic                     read_body_valid;
+  read_cmd_t                read_body_head;
+  logic                     read_valid_q;
+  read_cmd_t                read_head_q;
+  logic                     read_second_valid_q;
+  read_cmd_t                read_second_q;
+  logic                     write_refill;
+  logic                     write_second_refill;
+  logic                     write_to_head;
+  logic                     write_to_second;
+  logic                     write_body_valid;
+  write_cmd_t               write_body_head;
+  logic                     write_valid_q;
+  write_cmd_t               write_head_q;
+  logic                     write_second_valid_q;
+  write_cmd_t               write_second_q;
+  logic                     read_listed_q;
+  logic                     read_aborted_q;
+  logic                     read_list_error_q;
+  logic                     write_listed_q;
+  logic                     write_aborted_q;
+  logic                     write_list_error_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [COUNT_W-1:0] read_count;
+  logic       [COUNT_W-1:0] write_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign read_refill = !read_valid_q || take_read;
+  assign read_second_refill = !read_second_valid_q || read_refill;
+  assign read_to_head = read_push && !read_valid_q && !read_second_valid_q;
+  assign read_to_second = read_push && read_valid_q && !read_second_valid_q && !read_body_valid;
+  assign write_refill = !write_valid_q || take_write;
+  assign write_second_refill = !write_second_valid_q || write_refill;
+  assign write_to_head = write_push && !write_valid_q && !write_second_valid_q;
+  assign write_to_second = write_push && write_valid_q && !write_second_valid_q && !write_body_valid;
+
   sm_fifo #(
-      .WIDTH($bits(queued_t)),
+      .WIDTH($bits(read_cmd_t)),
       .DEPTH(NUM_TAGS)
   ) u_read_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cmd_valid && !is_write),
+      .in_valid (read_push && (read_second_valid_q || read_body_valid)),
       .in_ready (read_in_ready),
-      .in_data  (in_entry),
-      .out_valid(read_valid),
-      .out_ready(read_pop),
-      .out_data (read_head),
+      .in_data  (read_in),
+      .out_valid(read_body_valid),
+      .out_ready(read_second_refill),
+      .out_data (read_body_head),
       .count    (read_count)
   );
 
   sm_fifo #(
-      .WIDTH($bits(queued_t)),
+      .WIDTH($bits(write_cmd_t)),
       .DEPTH(NUM_TAGS)
   ) u_write_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (cmd_valid && is_write),
+      .in_valid (write_push && (write_second_valid_q || write_body_valid)),
       .in_ready (write_in_ready),
-      .in_data  (in_entry),
-      .out_valid(write_valid),
-      .out_ready(write_pop),
-      .out_data (write_head),
+      .in_data  (write_in),
+      .out_valid(write_body_valid),
+      .out_ready(write_second_refill),
+      .out_data (write_body_head),
       .count    (write_count)
   );
 
-  // RESOURCE COUNTS
-  logic [  CREDIT_W-1:0] credits_q;
-  logic [SLOT_CNT_W-1:0] slots_promised_q;
-  logic [FILL_CNT_W-1:0] fill_promised_q;
-  logic [           1:0] slot_taken_q;  // pops not yet seen in the free count
-  logic [     ENTRY_W:0] read_need;
-  logic [     ENTRY_W:0] write_need;
-  logic                  take_read;
-  logic                  take_write;
-  logic                  take_reserved;
-  logic [     ENTRY_W:0] take_need;
-  logic [  CREDIT_W+1:0] credits_sum;
-
-  assign read_need = (ENTRY_W + 1)'(read_last) + 1'b1;
-  assign write_need = (ENTRY_W + 1)'(write_last) + 1'b1;
-  assign take_need = take_write ? write_need : read_need;
-
-  // Credits come back from the scheduler and from entries that made no op.
-  // The count never passes NUM_OPS.
-  assign credits_sum = (CREDIT_W + 2)'(credits_q)
-                     + (CREDIT_W + 2)'(sched_vector_credit)
-                     + (CREDIT_W + 2)'(credit_return)
-                     - ((take_read || take_write) && take_reserved ? (CREDIT_W + 2)'(take_need) : '0);
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credits_q        <= CREDIT_W'(NUM_OPS);
-      slots_promised_q <= '0;
-      fill_promised_q  <= '0;
-      slot_taken_q     <= '0;
+      read_valid_q         <= 1'b0;
+      read_second_valid_q  <= 1'b0;
+      write_valid_q        <= 1'b0;
+      write_second_valid_q <= 1'b0;
     end else begin
-      credits_q        <= (credits_sum > (CREDIT_W + 2)'(NUM_OPS)) ? CREDIT_W'(NUM_OPS)
-                                                                   : CREDIT_W'(credits_sum);
-      slot_taken_q <= {slot_taken_q[0], slot_taken};
-      slots_promised_q <= slots_promised_q
-                        + (take_write && take_reserved ? SLOT_CNT_W'(write_need) : '0)
-                        - SLOT_CNT_W'(write_entry_done);
-      fill_promised_q  <= fill_promised_q
-                        + (take_write && take_reserved ? FILL_CNT_W'(write_need) : '0)
-                        - FILL_CNT_W'(write_entry_done);
+      if (read_refill) begin
+        read_valid_q <= read_second_valid_q || read_to_head;
+      end
+      if (read_second_refill) begin
+        read_second_valid_q <= read_body_valid || read_to_second;
+      end
+      if (write_refill) begin
+        write_valid_q <= write_second_valid_q || write_to_head;
+      end
+      if (write_second_refill) begin
+        write_second_valid_q <= write_body_valid || write_to_second;
+      end
     end
   end
 
-  // free slots not yet promised, counting pops the free count may not show
-  logic signed [  SLOT_CNT_W:0] slots_spare;
-  logic signed [FILL_CNT_W+1:0] fill_spare;
+  always_ff @(posedge clk) begin
+    if (read_refill) begin
+      read_head_q <= read_second_valid_q ? read_second_q : read_in;
+    end
+    if (read_second_refill) begin
+      read_second_q <= read_body_valid ? read_body_head : read_in;
+    end
+    if (write_refill) begin
+      write_head_q <= write_second_valid_q ? write_second_q : write_in;
+    end
+    if (write_second_refill) begin
+      write_second_q <= write_body_valid ? write_body_head : write_in;
+    end
+  end
 
-  assign slots_spare = $signed(
-      (SLOT_CNT_W + 1)'(wbuf_vector_free_count)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_listed_q      <= 1'b0;
+      read_aborted_q     <= 1'b0;
+      read_list_error_q  <= 1'b0;
+      write_listed_q     <= 1'b0;
+      write_aborted_q    <= 1'b0;
+      write_list_error_q <= 1'b0;
+    end else begin
+      if (!read_refill) begin
+        read_listed_q     <= list_ready_next[read_head_q.tag];
+        read_aborted_q    <= aborted_next[read_head_q.tag];
+        read_list_error_q <= list_error_next[read_head_q.tag];
+      end else if (read_second_valid_q) begin
+        read_listed_q     <= list_ready_next[read_second_q.tag];
+        read_aborted_q    <= aborted_next[read_second_q.tag];
+        read_list_error_q <= list_error_next[read_second_q.tag];
+      end else begin
+        read_listed_q     <= list_ready_next[cmd_tag];
+        read_aborted_q    <= aborted_next[cmd_tag];
+        read_list_error_q <= list_error_next[cmd_tag];
+      end
+      if (!write_refill) begin
+        write_listed_q     <= list_ready_next[write_head_q.tag];
+        write_aborted_q    <= aborted_next[write_head_q.tag];
+        write_list_error_q <= list_error_next[write_head_q.tag];
+      end else if (write_second_valid_q) begin
+        write_listed_q     <= list_ready_next[write_second_q.tag];
+        write_aborted_q    <= aborted_next[write_second_q.tag];
+        write_list_error_q <= list_error_next[write_second_q.tag];
+      end else begin
+        write_listed_q     <= list_ready_next[cmd_tag];
+        write_aborted_q    <= aborted_next[cmd_tag];
+        write_list_error_q <= list_error_next[cmd_tag];
+      end
+    end
+  end
+
+  // HEAD NEEDS
+  logic [NEED_W-1:0] read_need;
+  logic [NEED_W-1:0] write_need;
+  logic              read_failed;
+  logic              write_listed;
+
+  assign read_need    = NEED_W'(read_head_q.last) + 1'b1;
+  assign write_need   = NEED_W'(write_head_q.last) + 1'b1;
+  assign read_failed  = (read_head_q.kind == CMD_FAIL);
+  assign write_listed = write_valid_q && write_listed_q;
+
+  // RESOURCE COUNTS
+  // A take is charged to the counts in the next cycle, and until then the
+  // decision adds it to the need, so the take drives no adder. Returns from
+  // dispatch and the free count reach the counts a cycle late, which can
+  // only hold a command back a cycle.
+  logic        [    CREDIT_W-1:0] credits_q;
+  logic        [  SLOT_CNT_W-1:0] slots_promised_q;
+  logic        [  FILL_CNT_W-1:0] fill_promised_q;
+  logic signed [SLOT_SPARE_W-1:0] slots_spare_q;
+  logic signed [FILL_SPARE_W-1:0] fill_spare_q;
+  logic        [      NEED_W-1:0] charge_q;  // entries of the last take
+  logic        [      NEED_W-1:0] write_charge_q;  // entries of the last take of a write
+  logic                           credit_return_q;
+  logic                           write_entry_done_q;
+  logic        [             1:0] slot_taken_q;  // pops the free count may not show yet
+  logic                           read_charged;
+  logic                           write_charged;
+
+  logic        [CREDIT_SUM_W-1:0] credits_sum;
+  logic        [    CREDIT_W-1:0] credits_next;
+  logic        [  SLOT_CNT_W-1:0] slots_promised_next;
+  logic        [  FILL_CNT_W-1:0] fill_promised_next;
+  logic signed [SLOT_SPARE_W-1:0] slots_spare_next;
+  logic signed [FILL_SPARE_W-1:0] fill_spare_next;
+
+  // Credits come back from the scheduler and from entries that made no op.
+  // The count never passes NUM_OPS.
+  assign credits_sum = CREDIT_SUM_W'(credits_q) + CREDIT_SUM_W'(sched_vector_credit)
+                     + CREDIT_SUM_W'(credit_return_q) - CREDIT_SUM_W'(charge_q);
+  assign credits_next = (credits_sum > CREDIT_SUM_W'(NUM_OPS)) ? CREDIT_W'(NUM_OPS)
+                                                               : CREDIT_W'(credits_sum);
+
+  // A slot pop and the end of its promise arrive together, and the promise
+  // ends a cycle later here, when the free count already shows the pop. The
+  // pops of the last two cycles are still taken off in case that count lags.
+  assign slots_promised_next = slots_promised_q - SLOT_CNT_W'(write_entry_done_q)
+                             + SLOT_CNT_W'(write_charge_q);
+  assign fill_promised_next = fill_promised_q - FILL_CNT_W'(write_entry_done_q)
+                            + FILL_CNT_W'(write_charge_q);
+
+  // The spare figures are summed from the registers rather than from the
+  // next promise counts, to keep one adder between flops.
+  assign slots_spare_next = $signed(
+      SLOT_SPARE_W'(wbuf_vector_free_count)
   ) - $signed(
-      (SLOT_CNT_W + 1)'(slots_promised_q)
+      SLOT_SPARE_W'(slots_promised_q)
+  ) + $signed(
+      SLOT_SPARE_W'(write_entry_done_q)
   ) - $signed(
-      (SLOT_CNT_W + 1)'(slot_taken_q[0])
+      SLOT_SPARE_W'(write_charge_q)
   ) - $signed(
-      (SLOT_CNT_W + 1)'(slot_taken_q[1])
+      SLOT_SPARE_W'(slot_taken_q[0])
   ) - $signed(
-      (SLOT_CNT_W + 1)'(slot_taken)
+      SLOT_SPARE_W'(slot_taken_q[1])
   );
-  assign fill_spare = $signed(
-      (FILL_CNT_W + 2)'(FILL_DEPTH)
+  assign fill_spare_next = $signed(
+      FILL_SPARE_W'(FILL_DEPTH)
   ) - $signed(
-      (FILL_CNT_W + 2)'(fill_used)
+      FILL_SPARE_W'(fill_used)
   ) - $signed(
-      (FILL_CNT_W + 2)'(fill_promised_q)
+      FILL_SPARE_W'(fill_promised_q)
+  ) + $signed(
+      FILL_SPARE_W'(write_entry_done_q)
+  ) - $signed(
+      FILL_SPARE_W'(write_charge_q)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credits_q          <= CREDIT_W'(NUM_OPS);
+      slots_promised_q   <= '0;
+      fill_promised_q    <= '0;
+      slots_spare_q      <= '0;
+      fill_spare_q       <= '0;
+      charge_q           <= '0;
+      write_charge_q     <= '0;
+      credit_return_q    <= 1'b0;
+      write_entry_done_q <= 1'b0;
+      slot_taken_q       <= '0;
+    end else begin
+      credits_q          <= credits_next;
+      slots_promised_q   <= slots_promised_next;
+      fill_promised_q    <= fill_promised_next;
+      slots_spare_q      <= slots_spare_next;
+      fill_spare_q       <= fill_spare_next;
+      charge_q           <= write_charged ? write_need : read_charged ? read_need : '0;
+      write_charge_q     <= write_charged ? write_need : '0;
+      credit_return_q    <= credit_return;
+      write_entry_done_q <= write_entry_done;
+      slot_taken_q       <= {slot_taken_q[0], slot_taken};
+    end
+  end
 
   // ADMISSION ORDER
   logic read_free;
+  logic read_credit_ok;
   logic read_ok;
-  logic write_listed;
   logic write_free;
   logic write_credit_ok;
-  logic write_room_ok;
+  logic write_slots_ok;
+  logic write_fill_ok;
   logic write_ok;
   logic write_older;
+  logic heads_full;
   logic out_ready;
 
-  assign read_free = (read_kind == CMD_FAIL) || aborted[read_head.tag]
-                  || list_error[read_head.tag] || cancel;
-  assign read_ok   = read_valid
-                  && ((read_kind == CMD_FAIL) || list_ready[read_head.tag])
-                  && (read_free || (credits_q >= CREDIT_W'(read_need)));
+  // A count covers a need when it is above the head's last entry plus the
+  // charge not yet in it.
+  logic [NEED_W-1:0] read_ask;
+  logic [NEED_W-1:0] write_ask;
+  logic [NEED_W-1:0] write_room_ask;
 
-  assign write_listed = write_valid && list_ready[write_head.tag];
-  assign write_free = aborted[write_head.tag] || list_error[write_head.tag] || cancel;
-  assign write_credit_ok = credits_q >= CREDIT_W'(write_need);
-  assign write_room_ok = (slots_spare >= $signed(
-      (SLOT_CNT_W + 1)'(write_need)
-  )) && (fill_spare >= $signed(
-      (FILL_CNT_W + 2)'(write_need)
-  ));
-  assign write_ok = write_listed && (write_free || (write_credit_ok && write_room_ok));
+  assign read_ask = NEED_W'(read_head_q.last) + charge_q;
+  assign write_ask = NEED_W'(write_head_q.last) + charge_q;
+  assign write_room_ask = NEED_W'(write_head_q.last) + write_charge_q;
+
+  assign read_free = read_failed || read_aborted_q || read_list_error_q || cancel;
+  assign read_credit_ok = (credits_q > CREDIT_W'(read_ask));
+  assign read_ok = read_valid_q && (read_failed || read_listed_q) && (read_free || read_credit_ok);
+
+  assign write_free = write_aborted_q || write_list_error_q || cancel;
+  assign write_credit_ok = (credits_q > CREDIT_W'(write_ask));
+  assign write_slots_ok = (slots_spare_q > $signed(SLOT_SPARE_W'(write_room_ask)));
+  assign write_fill_ok = (fill_spare_q > $signed(FILL_SPARE_W'(write_room_ask)));
+  assign write_ok = write_listed
+                 && (write_free || (write_credit_ok && write_slots_ok && write_fill_ok));
 
   // sequence numbers span at most NUM_TAGS commands, so the sign of the
   // difference tells which head was fetched first
-  assign write_older = write_valid && (!read_valid || (write_head.seq - read_head.seq) >= SEQ_W'(NUM_TAGS));
+  assign write_older = write_valid_q
+                    && (!read_valid_q || (write_head_q.seq - read_head_q.seq) >= SEQ_W'(NUM_TAGS));
+
+  // Nothing is taken while a queue's oldest command waits behind an empty
+  // head, because the other queue's head may be younger.
+  assign heads_full = !(!read_valid_q && read_second_valid_q)
+                   && !(!write_valid_q && write_second_valid_q);
 
   always_comb begin
     take_read  = 1'b0;
     take_write = 1'b0;
-    if (out_ready) begin
+    if (out_ready && heads_full) begin
       if (write_older) begin
         take_write = write_ok;
         take_read  = !write_ok && write_listed && !write_free && write_credit_ok && read_ok;
@@ -254,9 +418,8 @@ module sm_vector_admit
     end
   end
 
-  assign take_reserved = take_write ? !write_free : !read_free;
-  assign read_pop      = take_read;
-  assign write_pop     = take_write;
+  assign read_charged  = take_read && !read_free;
+  assign write_charged = take_write && !write_free;
 
   // ADMITTED COMMAND OUTPUT
   typedef struct packed {
@@ -267,29 +430,55 @@ module sm_vector_admit
     logic                reserved;
   } admitted_t;
 
-  admitted_t take;
-  admitted_t adm_out;
+  logic      [STATUS_W-1:0] read_status;
+  logic      [STATUS_W-1:0] write_status;
+  admitted_t                take;
+  admitted_t                adm_out;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] out_count;
+  logic      [         1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    take.tag      = take_write ? write_head.tag : read_head.tag;
-    take.kind     = take_write ? CMD_WRITE : read_kind;
-    take.last     = take_write ? write_last : read_last;
-    take.reserved = take_reserved;
-    if (take.kind == CMD_FAIL) begin
-      case (fail_e'(fail_q[read_head.tag]))
-        FAIL_NAMESPACE: take.status = ST_INVALID_NS;
-        FAIL_FIELD:     take.status = ST_INVALID_FIELD;
-        default:        take.status = ST_INVALID_OPCODE;
+    if (read_failed) begin
+      case (read_head_q.fail)
+        FAIL_NAMESPACE: read_status = ST_INVALID_NS;
+        FAIL_FIELD:     read_status = ST_INVALID_FIELD;
+        default:        read_status = ST_INVALID_OPCODE;
       endcase
-    end else if (aborted[take.tag] || cancel) begin
-      take.status = ST_ABORT_SQ_DELETED;
-    end else if (list_error[take.tag]) begin
-      take.status = ST_DATA_XFER_ERROR;
+    end else if (read_aborted_q || cancel) begin
+      read_status = ST_ABORT_SQ_DELETED;
+    end else if (read_list_error_q) begin
+      read_status = ST_DATA_XFER_ERROR;
     end else begin
-      take.status = ST_SUCCESS;
+      read_status = ST_SUCCESS;
+    end
+
+    if (write_aborted_q || cancel) begin
+      write_status = ST_ABORT_SQ_DELETED;
+    end else if (write_list_error_q) begin
+      write_status = ST_DATA_XFER_ERROR;
+    end else begin
+      write_status = ST_SUCCESS;
+    end
+  end
+
+  always_comb begin
+    if (take_write) begin
+      take = '{
+          tag: write_head_q.tag,
+          kind: CMD_WRITE,
+          last: write_head_q.last,
+          status: write_status,
+          reserved: !write_free
+      };
+    end else begin
+      take = '{
+          tag: read_head_q.tag,
+          kind: read_head_q.kind,
+          last: read_head_q.last,
+          status: read_status,
+          reserved: !read_free
+      };
     end
   end
 

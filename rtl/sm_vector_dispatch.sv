@@ -88,9 +88,9 @@ module sm_vector_dispatch
   // ENTRY QUEUE
   // Every entry waits here in check order. Its issue needed a free place, so
   // the answer queues below, which never hold more entries, never overflow.
-  logic                        head_valid;
-  sm_vec_entry_t               head;
-  logic                        head_pop;
+  logic                        queued_valid;
+  sm_vec_entry_t               queued;
+  logic                        queued_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   logic          [COUNT_W-1:0] entry_count;
   logic                        info_in_ready;
@@ -113,24 +113,24 @@ module sm_vector_dispatch
       .in_valid (entry_valid),
       .in_ready (entry_ready),
       .in_data  (entry),
-      .out_valid(head_valid),
-      .out_ready(head_pop),
-      .out_data (head),
+      .out_valid(queued_valid),
+      .out_ready(queued_pop),
+      .out_data (queued),
       .count    (entry_count)
   );
 
   // CHECK ANSWERS AND LOOKUPS
   check_info_t    info_in;
   check_info_t    info;
-  logic           rsp_valid;
+  logic           queued_rsp_valid;
   check_answer_t  rsp_in;
-  check_answer_t  rsp;
-  logic           rsp_pop;
+  check_answer_t  queued_rsp;
+  logic           queued_rsp_pop;
   logic           lookup_push;
   sm_lookup_req_t lookup_in;
-  logic           hit_valid;
-  sm_lookup_rsp_t hit;
-  logic           hit_pop;
+  logic           queued_hit_valid;
+  sm_lookup_rsp_t queued_hit;
+  logic           queued_hit_pop;
 
   assign info_in.read   = (entry.kind == CMD_READ);
   assign info_in.chunk  = {entry.die, entry.chunk};
@@ -164,9 +164,9 @@ module sm_vector_dispatch
       .in_valid (chunk_vector_rsp_valid),
       .in_ready (rsp_in_ready),
       .in_data  (rsp_in),
-      .out_valid(rsp_valid),
-      .out_ready(rsp_pop),
-      .out_data (rsp),
+      .out_valid(queued_rsp_valid),
+      .out_ready(queued_rsp_pop),
+      .out_data (queued_rsp),
       .count    (rsp_count)
   );
 
@@ -201,13 +201,60 @@ module sm_vector_dispatch
       .in_valid (wbuf_vector_lookup_rsp_valid),
       .in_ready (hit_in_ready),
       .in_data  (wbuf_vector_lookup_rsp),
-      .out_valid(hit_valid),
-      .out_ready(hit_pop),
-      .out_data (hit),
+      .out_valid(queued_hit_valid),
+      .out_ready(queued_hit_pop),
+      .out_data (queued_hit),
       .count    (hit_count)
   );
 
+  // HEAD STAGE
+  // The head entry waits in registers with its check answer and lookup
+  // answer, so the route and the readies to the scheduler and the buffer
+  // start from flops.
+  logic                       queued_lookup;
+  logic                       queued_ready;
+  logic                       head_load;
+  logic                       head_pop;
+  logic                       head_valid_q;
+  sm_vec_entry_t              head_q;
+  check_answer_t              rsp_q;
+  logic          [SLOT_W-1:0] hit_slot_q;
+
+  assign queued_lookup = queued.check && (queued.kind == CMD_READ) && queued_rsp.win_valid
+                      && (queued_rsp.status == ST_SUCCESS);
+  assign queued_ready = queued_valid && (!queued.check || queued_rsp_valid)
+                     && (!queued_lookup || queued_hit_valid);
+  assign head_load = queued_ready && (!head_valid_q || head_pop);
+  assign queued_pop = head_load;
+  assign queued_rsp_pop = head_load && queued.check;
+  assign queued_hit_pop = head_load && queued_lookup;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q <= 1'b1;
+    end else if (head_pop) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_q <= queued;
+    end
+    if (head_load && queued.check) begin
+      rsp_q <= queued_rsp;
+    end
+    if (head_load && queued_lookup) begin
+      hit_slot_q <= queued_hit.slot;
+    end
+  end
+
   // ROUTE OF THE HEAD ENTRY
+  // The route is found as an entry enters the head stage. A later entry of a
+  // write run takes the run's status, which the head's pop can set in that
+  // same cycle.
   logic                  pend_valid_q;
   logic                  pend_closed_q;
   logic   [   DIE_W-1:0] pend_die_q;
@@ -225,43 +272,52 @@ module sm_vector_dispatch
   logic   [    OP_W-1:0] wl_op_q;
   logic   [ ENTRY_W-1:0] wl_entry_q;
 
-  logic                  need_lookup;
-  logic                  head_ready;
+  logic   [STATUS_W-1:0] status_q;
+  route_e                route_q;
+
   logic   [STATUS_W-1:0] own_status;
-  logic   [STATUS_W-1:0] status;
+  logic   [STATUS_W-1:0] run_status_next;
+  logic   [STATUS_W-1:0] queued_status;
+  route_e                queued_route;
   logic   [   WIN_W-1:0] window;
-  route_e                route;
   logic                  merge;
   logic                  wl_first;
   logic                  wl_last;
 
-  assign need_lookup = head.check && (head.kind == CMD_READ) && rsp.win_valid
-                    && (rsp.status == ST_SUCCESS);
-  assign head_ready = head_valid && (!head.check || rsp_valid) && (!need_lookup || hit_valid);
-  assign own_status = head.check ? rsp.status : head.status;
-  assign status = head.follower ? run_status_q : own_status;
-  assign window = head.follower ? run_window_q : rsp.window;
-  assign wl_first = (head.page == 2'd0) && (head.slice == 2'd0);
-  assign wl_last = (head.page == 2'd2) && (head.slice == 2'd3);
+  assign own_status = head_q.check ? rsp_q.status : head_q.status;
+  assign run_status_next = (head_pop && (head_q.kind == CMD_WRITE) && !head_q.follower) ? own_status
+                                                                                       : run_status_q;
+  assign queued_status = queued.follower ? run_status_next
+                       : queued.check ? queued_rsp.status : queued.status;
+  assign window = head_q.follower ? run_window_q : rsp_q.window;
+  assign wl_first = (head_q.page == 2'd0) && (head_q.slice == 2'd0);
+  assign wl_last = (head_q.page == 2'd2) && (head_q.slice == 2'd3);
 
   always_comb begin
-    if (status != ST_SUCCESS) begin
-      route = ROUTE_ERROR;
+    if (queued_status != ST_SUCCESS) begin
+      queued_route = ROUTE_ERROR;
     end else begin
-      case (head.kind)
-        CMD_READ:  route = (need_lookup && hit.hit) ? ROUTE_BUFFER : ROUTE_NAND;
-        CMD_WRITE: route = ROUTE_WRITE;
-        CMD_RESET: route = ROUTE_ERASE;
-        default:   route = ROUTE_ERROR;
+      case (queued.kind)
+        CMD_READ:  queued_route = (queued_lookup && queued_hit.hit) ? ROUTE_BUFFER : ROUTE_NAND;
+        CMD_WRITE: queued_route = ROUTE_WRITE;
+        CMD_RESET: queued_route = ROUTE_ERASE;
+        default:   queued_route = ROUTE_ERROR;
       endcase
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      status_q <= queued_status;
+      route_q  <= queued_route;
+    end
+  end
+
   assign merge = pend_valid_q && !pend_closed_q
-              && (head.tag == pend_tag_q) && (head.entry == pend_last_q + 1'b1)
-              && (head.die == pend_die_q) && (head.chunk == pend_chunk_q)
-              && (head.wl == pend_wl_q) && (head.page == pend_page_q)
-              && (head.slice == pend_slice_q + 1'b1);
+              && (head_q.tag == pend_tag_q) && (head_q.entry == pend_last_q + 1'b1)
+              && (head_q.die == pend_die_q) && (head_q.chunk == pend_chunk_q)
+              && (head_q.wl == pend_wl_q) && (head_q.page == pend_page_q)
+              && (head_q.slice == pend_slice_q + 1'b1);
 
   // OUTPUT ROOM
   logic err_in_ready;
@@ -286,12 +342,12 @@ module sm_vector_dispatch
 
   assign flush_wanted = pend_valid_q
                      && (pend_closed_q
-                      || (head_ready && (((route == ROUTE_NAND) && !merge)
-                                         || (route == ROUTE_WRITE) || (route == ROUTE_ERASE))));
+                      || (head_valid_q && (((route_q == ROUTE_NAND) && !merge)
+                                         || (route_q == ROUTE_WRITE) || (route_q == ROUTE_ERASE))));
   assign flush = flush_wanted && opid_ok && op_in_ready;
 
   always_comb begin
-    case (route)
+    case (route_q)
       ROUTE_ERROR: go = err_in_ready;
       ROUTE_BUFFER: go = bufrd_in_ready;
       ROUTE_NAND: go = merge || !pend_valid_q || flush;
@@ -303,19 +359,17 @@ module sm_vector_dispatch
     endcase
   end
 
-  assign head_pop = head_ready && go;
-  assign rsp_pop = head_pop && head.check;
-  assign hit_pop = head_pop && need_lookup;
-  assign consumes_op = ((route == ROUTE_NAND) && !merge) || ((route == ROUTE_WRITE) && wl_first)
-                    || (route == ROUTE_ERASE);
-  assign take_opid   = flush || (head_pop && (((route == ROUTE_WRITE) && wl_first) || (route == ROUTE_ERASE)));
+  assign head_pop = head_valid_q && go;
+  assign consumes_op = ((route_q == ROUTE_NAND) && !merge) || ((route_q == ROUTE_WRITE) && wl_first)
+                    || (route_q == ROUTE_ERASE);
+  assign take_opid   = flush || (head_pop && (((route_q == ROUTE_WRITE) && wl_first) || (route_q == ROUTE_ERASE)));
 
   assign vector_sched_opid_ready = take_opid;
-  assign vector_wbuf_slot_ready = head_pop && (route == ROUTE_WRITE);
+  assign vector_wbuf_slot_ready = head_pop && (route_q == ROUTE_WRITE);
 
-  assign credit_return = head_pop && head.credit && !consumes_op;
-  assign write_entry_done = head_pop && head.slot;
-  assign slot_taken = head_pop && (route == ROUTE_WRITE);
+  assign credit_return = head_pop && head_q.credit && !consumes_op;
+  assign write_entry_done = head_pop && head_q.slot;
+  assign slot_taken = head_pop && (route_q == ROUTE_WRITE);
 
   // PENDING READ AND RUN STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -323,41 +377,41 @@ module sm_vector_dispatch
       pend_valid_q  <= 1'b0;
       pend_closed_q <= 1'b0;
     end else begin
-      if (head_pop && (route == ROUTE_NAND)) begin
+      if (head_pop && (route_q == ROUTE_NAND)) begin
         pend_valid_q  <= 1'b1;
-        pend_closed_q <= head.last || (head.slice == 2'd3);
+        pend_closed_q <= head_q.last || (head_q.slice == 2'd3);
       end else if (flush) begin
         pend_valid_q <= 1'b0;
-      end else if (head_pop && ((route == ROUTE_ERROR) || (route == ROUTE_BUFFER))) begin
+      end else if (head_pop && ((route_q == ROUTE_ERROR) || (route_q == ROUTE_BUFFER))) begin
         pend_closed_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (head_pop && (route == ROUTE_NAND)) begin
-      pend_slice_q <= head.slice;
-      pend_last_q  <= head.entry;
+    if (head_pop && (route_q == ROUTE_NAND)) begin
+      pend_slice_q <= head_q.slice;
+      pend_last_q  <= head_q.entry;
       if (merge) begin
         pend_count_q <= pend_count_q + 1'b1;
       end else begin
-        pend_die_q   <= head.die;
-        pend_chunk_q <= head.chunk;
-        pend_wl_q    <= head.wl;
-        pend_page_q  <= head.page;
-        pend_first_q <= head.slice;
+        pend_die_q   <= head_q.die;
+        pend_chunk_q <= head_q.chunk;
+        pend_wl_q    <= head_q.wl;
+        pend_page_q  <= head_q.page;
+        pend_first_q <= head_q.slice;
         pend_count_q <= 3'd1;
-        pend_tag_q   <= head.tag;
-        pend_entry_q <= head.entry;
+        pend_tag_q   <= head_q.tag;
+        pend_entry_q <= head_q.entry;
       end
     end
-    if (head_pop && (head.kind == CMD_WRITE) && !head.follower) begin
+    if (head_pop && (head_q.kind == CMD_WRITE) && !head_q.follower) begin
       run_status_q <= own_status;
-      run_window_q <= rsp.window;
+      run_window_q <= rsp_q.window;
     end
-    if (head_pop && (route == ROUTE_WRITE) && wl_first) begin
+    if (head_pop && (route_q == ROUTE_WRITE) && wl_first) begin
       wl_op_q    <= sched_vector_opid;
-      wl_entry_q <= head.entry;
+      wl_entry_q <= head_q.entry;
     end
   end
 
@@ -366,8 +420,8 @@ module sm_vector_dispatch
   logic op_push;
   logic [PAGE_W-1:0] wl_page;
 
-  assign wl_page = (PAGE_W'(head.wl) << 1) + PAGE_W'(head.wl);
-  assign op_push = flush || (head_pop && (((route == ROUTE_WRITE) && wl_last) || (route == ROUTE_ERASE)));
+  assign wl_page = (PAGE_W'(head_q.wl) << 1) + PAGE_W'(head_q.wl);
+  assign op_push = flush || (head_pop && (((route_q == ROUTE_WRITE) && wl_last) || (route_q == ROUTE_ERASE)));
 
   always_comb begin
     op      = '0;
@@ -382,25 +436,25 @@ module sm_vector_dispatch
       op.nsectors = pend_count_q;
       op.tag      = pend_tag_q;
       op.entry    = pend_entry_q;
-    end else if (route == ROUTE_WRITE) begin
+    end else if (route_q == ROUTE_WRITE) begin
       op.id        = wl_op_q;
       op.kind      = OPK_PROGRAM;
-      op.die       = head.die;
-      op.chunk     = head.chunk;
+      op.die       = head_q.die;
+      op.chunk     = head_q.chunk;
       op.page      = wl_page;
-      op.tag       = head.tag;
+      op.tag       = head_q.tag;
       op.entry     = wl_entry_q;
       op.win_valid = 1'b1;
       op.window    = window;
     end else begin
       op.id        = sched_vector_opid;
       op.kind      = OPK_ERASE;
-      op.die       = head.die;
-      op.chunk     = head.chunk;
-      op.tag       = head.tag;
-      op.entry     = head.entry;
-      op.win_valid = rsp.win_valid;
-      op.window    = rsp.window;
+      op.die       = head_q.die;
+      op.chunk     = head_q.chunk;
+      op.tag       = head_q.tag;
+      op.entry     = head_q.entry;
+      op.win_valid = rsp_q.win_valid;
+      op.window    = rsp_q.window;
     end
   end
 
@@ -430,12 +484,12 @@ module sm_vector_dispatch
   sm_entry_err_t err_in;
   sm_bufrd_req_t bufrd_in;
 
-  assign err_in.tag     = head.tag;
-  assign err_in.entry   = head.entry;
-  assign err_in.status  = status;
-  assign bufrd_in.tag   = head.tag;
-  assign bufrd_in.entry = head.entry;
-  assign bufrd_in.slot  = hit.slot;
+  assign err_in.tag     = head_q.tag;
+  assign err_in.entry   = head_q.entry;
+  assign err_in.status  = status_q;
+  assign bufrd_in.tag   = head_q.tag;
+  assign bufrd_in.entry = head_q.entry;
+  assign bufrd_in.slot  = hit_slot_q;
 
   sm_fifo #(
       .WIDTH($bits(sm_entry_err_t)),
@@ -443,7 +497,7 @@ module sm_vector_dispatch
   ) u_errors (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (head_pop && (route == ROUTE_ERROR)),
+      .in_valid (head_pop && (route_q == ROUTE_ERROR)),
       .in_ready (err_in_ready),
       .in_data  (err_in),
       .out_valid(vector_recover_err_valid),
@@ -458,7 +512,7 @@ module sm_vector_dispatch
   ) u_bufrd (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (head_pop && (route == ROUTE_BUFFER)),
+      .in_valid (head_pop && (route_q == ROUTE_BUFFER)),
       .in_ready (bufrd_in_ready),
       .in_data  (bufrd_in),
       .out_valid(vector_dma_bufrd_valid),
@@ -479,11 +533,11 @@ module sm_vector_dispatch
 
   assign reserve_in.reserve.op     = wl_first ? sched_vector_opid : wl_op_q;
   assign reserve_in.reserve.window = window;
-  assign reserve_in.reserve.wl     = head.wl;
-  assign reserve_in.reserve.index  = {head.page, head.slice};
+  assign reserve_in.reserve.wl     = head_q.wl;
+  assign reserve_in.reserve.index  = {head_q.page, head_q.slice};
   assign reserve_in.reserve.slot   = wbuf_vector_slot;
-  assign reserve_in.tag            = head.tag;
-  assign reserve_in.entry          = head.entry;
+  assign reserve_in.tag            = head_q.tag;
+  assign reserve_in.entry          = head_q.entry;
 
   sm_fifo #(
       .WIDTH($bits(reserve_fill_t)),
@@ -491,7 +545,7 @@ module sm_vector_dispatch
   ) u_reserve (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (head_pop && (route == ROUTE_WRITE)),
+      .in_valid (head_pop && (route_q == ROUTE_WRITE)),
       .in_ready (reserve_in_ready),
       .in_data  (reserve_in),
       .out_valid(reserve_out_valid),

@@ -40,9 +40,9 @@ module sm_vector_front
     output sm_cmd_kind_e                cmd_kind,
     output logic         [ ENTRY_W-1:0] cmd_last,
     output logic         [STATUS_W-1:0] cmd_status,
-    output logic         [NUM_TAGS-1:0] list_ready,
-    output logic         [NUM_TAGS-1:0] list_error,
-    output logic         [NUM_TAGS-1:0] aborted,
+    output logic         [NUM_TAGS-1:0] list_ready_next,  // next flags of queued tags
+    output logic         [NUM_TAGS-1:0] list_error_next,
+    output logic         [NUM_TAGS-1:0] aborted_next,
     input  logic                        admitted_valid,
     input  logic         [   TAG_W-1:0] admitted_tag,
 
@@ -73,25 +73,31 @@ module sm_vector_front
   // The lowest free tag is picked from the registered busy set. A command is
   // taken at most every other cycle, so the pick always sees the last one.
   logic [NUM_TAGS-1:0] busy_q;
-  logic [NUM_TAGS-1:0] lowest_free;
   logic [   TAG_W-1:0] lowest_free_index;
   logic                free_tag_valid_q;
   logic [   TAG_W-1:0] free_tag_q;
   logic                accept;
 
-  assign accept      = queue_vector_cmd_valid && vector_queue_cmd_ready;
-  assign lowest_free = ~busy_q & (busy_q + 1'b1);
-
-  always_comb begin
-    lowest_free_index = '0;
-    for (int bit_index = 0; bit_index < TAG_W; bit_index++) begin
-      for (int t = 0; t < NUM_TAGS; t++) begin
-        if (t[bit_index]) begin
-          lowest_free_index[bit_index] = lowest_free_index[bit_index] | lowest_free[t];
-        end
+  // The search is a tree over halves, so its depth grows with TAG_W rather
+  // than with NUM_TAGS. Each merged group keeps the index of its lower half
+  // when that half has a free tag.
+  function automatic logic [TAG_W-1:0] lowest_free_tag(input logic [NUM_TAGS-1:0] busy);
+    logic [NUM_TAGS-1:0]            free;
+    logic [NUM_TAGS-1:0][TAG_W-1:0] index;
+    free  = ~busy;
+    index = '0;
+    for (int level = 0; level < TAG_W; level++) begin
+      for (int group = 0; group < (NUM_TAGS >> (level + 1)); group++) begin
+        index[group]        = free[2*group] ? index[2*group] : index[2*group+1];
+        index[group][level] = !free[2*group];
+        free[group]         = free[2*group] || free[2*group+1];
       end
     end
-  end
+    return index[0];
+  endfunction
+
+  assign accept            = queue_vector_cmd_valid && vector_queue_cmd_ready;
+  assign lowest_free_index = lowest_free_tag(busy_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,6 +472,10 @@ module sm_vector_front
   end
 
   // TAG FLAGS
+  // Admission keeps the flags of its queue heads in registers, so it takes
+  // the flags' next values. A tag taken in this cycle is in no admission
+  // queue, so its clearing is left out of them to keep the SQE handshake off
+  // admission's paths.
   logic [NUM_TAGS-1:0]            list_ready_q;
   logic [NUM_TAGS-1:0]            list_error_q;
   logic [NUM_TAGS-1:0]            aborted_q;
@@ -474,6 +484,21 @@ module sm_vector_front
   logic                           abort_q;
   logic [   QID_W-1:0]            abort_sqid_q;
   logic                           abort_done_q;
+
+  always_comb begin
+    list_ready_next = list_ready_q;
+    list_error_next = list_error_q;
+    aborted_next    = aborted_q;
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      if (abort_q && busy_q[t] && !admitted_q[t] && (sqid_q[t] == abort_sqid_q)) begin
+        aborted_next[t] = 1'b1;
+      end
+    end
+    if (l1_valid_q && l1_final_q) begin
+      list_ready_next[l1_tag_q] = 1'b1;
+      list_error_next[l1_tag_q] = !l1_single_q && (error_acc_q || l1_error_q);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,22 +510,16 @@ module sm_vector_front
       abort_sqid_q <= '0;
       abort_done_q <= 1'b0;
     end else begin
+      list_ready_q <= list_ready_next;
+      list_error_q <= list_error_next;
+      aborted_q    <= aborted_next;
       abort_q      <= queue_vector_abort_sq_valid;
       abort_done_q <= abort_q;
       if (queue_vector_abort_sq_valid) begin
         abort_sqid_q <= queue_vector_abort_sq;
       end
-      for (int t = 0; t < NUM_TAGS; t++) begin
-        if (abort_q && busy_q[t] && !admitted_q[t] && (sqid_q[t] == abort_sqid_q)) begin
-          aborted_q[t] <= 1'b1;
-        end
-      end
       if (admitted_valid) begin
         admitted_q[admitted_tag] <= 1'b1;
-      end
-      if (l1_valid_q && l1_final_q) begin
-        list_ready_q[l1_tag_q] <= 1'b1;
-        list_error_q[l1_tag_q] <= !l1_single_q && (error_acc_q || l1_error_q);
       end
       if (accept) begin
         list_ready_q[free_tag_q] <= 1'b0;
@@ -517,9 +536,6 @@ module sm_vector_front
     end
   end
 
-  assign list_ready                 = list_ready_q;
-  assign list_error                 = list_error_q;
-  assign aborted                    = aborted_q;
   assign vector_queue_abort_sq_done = abort_done_q;
 
 endmodule

@@ -160,20 +160,22 @@ module sm_vector_walk
   assign w1_page = w1_quad[1:0] - 2'(w1_wl[1:0] * 2'd3);
 
   // run length: this entry and the unbroken run bits after it
-  logic [MAX_ENTRIES-1:0] w1_rest_end;  // one-hot: first entry after the run
-
-  assign w1_rest_end = ~{1'b0, w1_rest_q} & ({1'b0, w1_rest_q} + 1'b1);
-
-  always_comb begin
-    w1_run_len = '0;
-    for (int bit_index = 0; bit_index < RUN_W; bit_index++) begin
-      for (int i = 0; i < MAX_ENTRIES; i++) begin
-        if ((((i + 1) >> bit_index) & 1) != 0) begin
-          w1_run_len[bit_index] = w1_run_len[bit_index] | w1_rest_end[i];
-        end
+  function automatic logic [ENTRY_W-1:0] first_clear(input logic [MAX_ENTRIES-1:0] bits);
+    logic [MAX_ENTRIES-1:0]              clear;
+    logic [MAX_ENTRIES-1:0][ENTRY_W-1:0] index;
+    clear = ~bits;
+    index = '0;
+    for (int level = 0; level < ENTRY_W; level++) begin
+      for (int group = 0; group < (MAX_ENTRIES >> (level + 1)); group++) begin
+        index[group]        = clear[2*group] ? index[2*group] : index[2*group+1];
+        index[group][level] = !clear[2*group];
+        clear[group]        = clear[2*group] || clear[2*group+1];
       end
     end
-  end
+    return index[0];
+  endfunction
+
+  assign w1_run_len = RUN_W'(first_clear({1'b0, w1_rest_q})) + 1'b1;
 
   always_comb begin
     w1_entry          = '0;

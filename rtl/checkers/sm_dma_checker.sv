@@ -1,6 +1,7 @@
 // Protocol and invariant checks on the host DMA engine's ports.
 module sm_dma_checker
   import sm_pkg::*;
+  import sm_dma_pkg::*;
 (
     // The checker sees every port of the unit, and not every port has a rule.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -92,8 +93,12 @@ module sm_dma_checker
     input logic            [NUM_DECODERS-1:0]       dma_bch_ready,
     input logic                                     dma_recover_done_valid,
     input sm_xfer_done_t                            dma_recover_done,
-    input logic                                     recover_dma_done_ready
+    input logic                                     recover_dma_done_ready,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // internal
+    input logic [NUM_RD_CLIENTS-1:0] order_head_valid,
+    input logic [NUM_RD_CLIENTS-1:0] order_queued
 );
 
   // HANDSHAKES
@@ -479,6 +484,11 @@ module sm_dma_checker
                    dma_regs_idle |-> (reads_q == '0 && aw_count_q == '0))
   else $error("dma_regs_idle with work outstanding");
 
+  // READ ORDER QUEUES
+  // An entry waits in a client's order FIFO only behind the client's head register.
+  assert property (@(posedge clk) disable iff (!rst_n) (order_queued & ~order_head_valid) == '0)
+  else $error("read order queue holds entries with an empty head");
+
 endmodule
 
 bind sm_dma sm_dma_checker u_dma_checker (
@@ -570,5 +580,7 @@ bind sm_dma sm_dma_checker u_dma_checker (
     .dma_bch_ready         (dma_bch_ready),
     .dma_recover_done_valid(dma_recover_done_valid),
     .dma_recover_done      (dma_recover_done),
-    .recover_dma_done_ready(recover_dma_done_ready)
+    .recover_dma_done_ready(recover_dma_done_ready),
+    .order_head_valid      (u_rd.order_valid),
+    .order_queued          (u_rd.order_queued)
 );

@@ -1,6 +1,7 @@
 // Assertions on sm_vector's handshakes, tag life and dispatch order.
 module sm_vector_checker
   import sm_pkg::*;
+  import sm_vector_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -52,18 +53,26 @@ module sm_vector_checker
     input logic                         sched_vector_op_ready,
 
     // internal
-    input logic [NUM_TAGS-1:0] tag_busy,
-    input logic [    OP_W+2:0] credit_sum,
-    input logic                answer_push,
-    input logic                answer_expected,
-    input logic                answer_room,
-    input logic                hit_push,
-    input logic                hit_room,
-    input logic                lookup_push,
-    input logic                lookup_room,
-    input logic                fill_push,
-    input logic                fill_room,
-    input logic                entries_empty
+    input logic [  NUM_TAGS-1:0] tag_busy,
+    input logic [      OP_W+2:0] credit_sum,
+    input logic                  answer_push,
+    input logic                  answer_expected,
+    input logic                  answer_room,
+    input logic                  hit_push,
+    input logic                  hit_room,
+    input logic                  lookup_push,
+    input logic                  lookup_room,
+    input logic                  fill_push,
+    input logic                  fill_room,
+    input logic                  entries_empty,
+    input logic                  read_head_valid,
+    input logic                  read_second_valid,
+    input logic                  read_queued,
+    input logic                  write_head_valid,
+    input logic                  write_second_valid,
+    input logic                  write_queued,
+    input logic [    SLOT_W+1:0] slots_promised,
+    input logic [FILL_CNT_W-1:0] fill_promised
 );
 
   // HANDSHAKES
@@ -270,6 +279,31 @@ module sm_vector_checker
   assert property (@(posedge clk) disable iff (!rst_n) !credit_sum[OP_W+2])
   else $error("op credits taken that were not there");
 
+  // ADMISSION
+  // A command waits in a queue's FIFO only behind a full register, and the
+  // head register is never empty for two cycles while one is waiting.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   read_queued |-> read_head_valid || read_second_valid)
+  else $error("read queue holds commands with empty registers");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !read_head_valid && read_second_valid |=> read_head_valid)
+  else $error("read queue head stays empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   write_queued |-> write_head_valid || write_second_valid)
+  else $error("write queue holds commands with empty registers");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !write_head_valid && write_second_valid |=> write_head_valid)
+  else $error("write queue head stays empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n) slots_promised <= (SLOT_W + 2)'(NUM_SLOTS))
+  else $error("%0d slots promised", slots_promised);
+
+  assert property (@(posedge clk) disable iff (!rst_n) fill_promised <= FILL_CNT_W'(FILL_DEPTH))
+  else $error("%0d fills promised", fill_promised);
+
   // ANSWER QUEUES
   // The chunk table and the buffer answer without a ready, so their queues
   // must always have room.
@@ -382,5 +416,13 @@ bind sm_vector sm_vector_checker u_vector_checker (
     .lookup_room                (u_dispatch.lookup_in_ready),
     .fill_push                  (u_dispatch.reserve_out_valid && wbuf_vector_reserve_ready),
     .fill_room                  (u_dispatch.fill_in_ready),
-    .entries_empty              (u_dispatch.entry_count == '0)
+    .entries_empty              ((u_dispatch.entry_count == '0) && !u_dispatch.head_valid_q),
+    .read_head_valid            (u_admit.read_valid_q),
+    .read_second_valid          (u_admit.read_second_valid_q),
+    .read_queued                (u_admit.read_body_valid),
+    .write_head_valid           (u_admit.write_valid_q),
+    .write_second_valid         (u_admit.write_second_valid_q),
+    .write_queued               (u_admit.write_body_valid),
+    .slots_promised             (u_admit.slots_promised_q),
+    .fill_promised              (u_admit.fill_promised_q)
 );
