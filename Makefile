@@ -70,6 +70,33 @@ mutants:
 	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
 	  --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
 
+# FORMAL
+# Each harness in formal/ is linted at the small build its proofs use, with
+# and without the progress variant, then every task of its .sby must end
+# PASS. A failed or undecided proof, an unreached cover or a tool error fails
+# the target. The sources of a proof are the ones its .sby copies.
+FORMAL_NAMES   := $(patsubst formal/%.sby,%,$(wildcard formal/*.sby))
+FORMAL_DEFINES := -DSM_NUM_CHANNELS=2 -DSM_DIES_PER_CHANNEL=1 -DSM_NUM_IO_QUEUES=2
+
+formal_sources = $(abspath $(addprefix formal/,$(shell awk '/^\[files\]/ {f = 1; next} /^\[/ {f = 0} f && NF' formal/$(1).sby)))
+formal_lint    = verilator $(VERILATOR_LINT_FLAGS) formal/formal_lint.vlt $(FORMAL_DEFINES) $(2) \
+                   --top-module $(1)_formal $(call formal_sources,$(1)) && \
+                 slang $(SLANG_LINT_FLAGS) $(FORMAL_DEFINES) $(2) --top $(1)_formal $(call formal_sources,$(1))
+formal_log     = $(abspath $(BUILD))/formal/$(1).log
+
+.PHONY: formal
+
+formal: $(addprefix formal-,$(FORMAL_NAMES))
+	@test -n "$(FORMAL_NAMES)" || { echo "formal: no proofs in formal/"; exit 1; }
+
+formal-%: formal/%.sby
+	@mkdir -p $(BUILD)/formal
+	$(call formal_lint,$*,)
+	$(call formal_lint,$*,-DSM_FORMAL_PROGRESS)
+	cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby >$(call formal_log,$*) 2>&1 || \
+	  { grep -E 'summary|DONE' $(call formal_log,$*); exit 1; }
+	@grep -E 'DONE|successful proof|reached cover' $(call formal_log,$*) | sed 's/^SBY [0-9:]* //'
+
 # FORMAT
 RTL_SOURCES = $(shell find $(RTL_DIR) -name '*.sv')
 

@@ -11,3 +11,4 @@ checkers/sm_regs_checker.sv
 checkers/sm_sched_checker.sv
 checkers/sm_vector_checker.sv
 checkers/sm_wbuf_checker.sv
+checkers/sm_wbuf_count_checker.sv

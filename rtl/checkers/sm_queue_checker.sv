@@ -80,7 +80,13 @@ module sm_queue_checker
     input logic       ack_in_valid,
     input logic       ack_in_ready,
     input logic       ack_out_ready,
-    input logic [4:0] ack_count
+    input logic [4:0] ack_count,
+
+    // CQE SHADOW
+    input logic [NUM_QUEUES-1:0][QID_W-1:0] sq_cqid,
+    input logic                             cq_base_wr_en,
+    input logic [     QID_W-1:0]            cq_base_wr_addr,
+    input logic [          51:0]            cq_base_wr_data
 );
 
   localparam int ACK_DEPTH = 16;
@@ -338,6 +344,215 @@ module sm_queue_checker
   ))
   else $error("queue: queue operation done with none running");
 
+  // CQE SHADOW
+  // Each CQ has a shadow of the slot and phase its next CQE takes, and the
+  // completions taken for it in order. A CQE write must match the shadow.
+  // The write must also come within a bound of its request when no cycle in
+  // between broke the progress conditions: the host port took every write,
+  // the acknowledgement FIFO had room, no MSI-X message followed another,
+  // and no completion found its CQ full.
+  localparam int RECORD_DEPTH = 16;
+  localparam int RECORD_W = $clog2(RECORD_DEPTH);
+  localparam int PROGRESS_LIMIT = 15;  // cycles from the request handshake to the CQE write
+
+  typedef struct packed {
+    logic [QID_W-1:0]    sqid;
+    logic [15:0]         cid;
+    logic [STATUS_W-1:0] status;
+    logic [31:0]         dw0;
+    logic [31:0]         dw1;
+  } cqe_entry_t;
+
+  typedef struct packed {
+    cqe_entry_t  entry;
+    logic [31:0] taken_at;
+    logic [31:0] stalls_at;
+  } cqe_record_t;
+
+  logic        [NUM_QUEUES-1:0][         9:0] ring_tail_q;
+  logic        [NUM_QUEUES-1:0]               ring_phase_q;
+  logic        [NUM_QUEUES-1:0][        51:0] ring_base_q;
+  cqe_record_t                                records_q       [NUM_QUEUES][RECORD_DEPTH];
+  logic        [NUM_QUEUES-1:0][RECORD_W-1:0] record_rd_q;
+  logic        [NUM_QUEUES-1:0][RECORD_W-1:0] record_wr_q;
+  logic        [NUM_QUEUES-1:0][  RECORD_W:0] record_count_q;
+  logic        [          31:0]               cycle_q;
+  logic        [          31:0]               stalls_q;
+  logic                                       msi_taken_q;
+  logic                                       stall;
+  logic                                       admin_take;
+  logic                                       recover_take;
+  cqe_entry_t                                 admin_entry;
+  cqe_entry_t                                 recover_entry;
+  logic        [     QID_W-1:0]               admin_cq;
+  logic        [     QID_W-1:0]               recover_cq;
+  logic                                       cqe_write;
+  logic        [     QID_W-1:0]               write_sq;
+  logic        [     QID_W-1:0]               write_cq;
+  cqe_entry_t                                 write_entry;
+  cqe_record_t                                write_record;
+  logic        [          63:0]               write_slot_addr;
+  logic        [          10:0]               write_unread;
+
+  function automatic logic [QID_W-1:0] cq_of(input logic [QID_W-1:0] sqid);
+    return (sqid == '0) ? '0 : sq_cqid[sqid];
+  endfunction
+
+  assign stall = (queue_dma_wr_valid && !dma_queue_wr_ready) || !ack_in_ready || look_full
+              || (queue_regs_msi_ready && msi_taken_q);
+
+  assign admin_take = admin_queue_cqe_valid && queue_admin_cqe_ready;
+  assign recover_take = recover_queue_cqe_valid && queue_recover_cqe_ready;
+  assign admin_cq = cq_of(admin_queue_cqe.sqid);
+  assign recover_cq = cq_of(recover_queue_cqe.sqid);
+  assign admin_entry = '{
+          sqid: admin_queue_cqe.sqid,
+          cid: admin_queue_cqe.cid,
+          status: admin_queue_cqe.status,
+          dw0: admin_queue_cqe.dw0,
+          dw1: admin_queue_cqe.dw1
+      };
+  assign recover_entry = '{
+          sqid: recover_queue_cqe.sqid,
+          cid: recover_queue_cqe.cid,
+          status: recover_queue_cqe.status,
+          dw0: recover_queue_cqe.dw0,
+          dw1: recover_queue_cqe.dw1
+      };
+
+  assign cqe_write = queue_dma_wr_valid && dma_queue_wr_ready && !queue_dma_wr.is_msi;
+  assign write_sq = queue_dma_wr.data[80+:QID_W];
+  assign write_cq = cq_of(write_sq);
+  assign write_entry = '{
+          sqid: write_sq,
+          cid: queue_dma_wr.data[111:96],
+          status: queue_dma_wr.data[123:113],
+          dw0: queue_dma_wr.data[31:0],
+          dw1: queue_dma_wr.data[63:32]
+      };
+  assign write_record = records_q[write_cq][record_rd_q[write_cq]];
+  assign write_slot_addr = {ring_base_q[write_cq], 12'd0} + {50'd0, ring_tail_q[write_cq], 4'd0};
+  assign write_unread = (ring_tail_q[write_cq] >= cq_head[write_cq])
+                      ? 11'(ring_tail_q[write_cq] - cq_head[write_cq])
+                      : 11'(cq_size[write_cq]) + 1'b1 - 11'(cq_head[write_cq] - ring_tail_q[write_cq]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_tail_q    <= '0;
+      ring_phase_q   <= '1;
+      ring_base_q    <= '0;
+      record_rd_q    <= '0;
+      record_wr_q    <= '0;
+      record_count_q <= '0;
+      cycle_q        <= '0;
+      stalls_q       <= '0;
+      msi_taken_q    <= 1'b0;
+    end else begin
+      cycle_q     <= cycle_q + 1'b1;
+      stalls_q    <= stalls_q + 32'(stall);
+      msi_taken_q <= queue_regs_msi_ready;
+
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        record_count_q[q] <= record_count_q[q] + (RECORD_W + 1)'(admin_take && (admin_cq == QID_W'(q)))
+                           + (RECORD_W + 1)'(recover_take && (recover_cq == QID_W'(q)))
+                           - (RECORD_W + 1)'(cqe_write && (write_cq == QID_W'(q)) && (record_count_q[q] != '0));
+      end
+
+      if (admin_take) begin
+        records_q[admin_cq][record_wr_q[admin_cq]] <= '{
+            entry: admin_entry,
+            taken_at: cycle_q,
+            stalls_at: stalls_q
+        };
+        record_wr_q[admin_cq] <= record_wr_q[admin_cq] + 1'b1;
+      end
+      if (recover_take) begin
+        records_q[recover_cq][record_wr_q[recover_cq]] <= '{
+            entry: recover_entry,
+            taken_at: cycle_q,
+            stalls_at: stalls_q
+        };
+        record_wr_q[recover_cq] <= record_wr_q[recover_cq] + 1'b1;
+      end
+
+      if (cqe_write) begin
+        ring_tail_q[write_cq] <= (ring_tail_q[write_cq] == cq_size[write_cq]) ? '0 : ring_tail_q[write_cq] + 1'b1;
+        if (ring_tail_q[write_cq] == cq_size[write_cq]) begin
+          ring_phase_q[write_cq] <= !ring_phase_q[write_cq];
+        end
+        if (record_count_q[write_cq] != '0) begin
+          record_rd_q[write_cq] <= record_rd_q[write_cq] + 1'b1;
+        end
+      end
+
+      // A CQ starts at slot 0 with phase 1 when it is created or the
+      // controller is enabled.
+      if (cq_base_wr_en) begin
+        ring_tail_q[cq_base_wr_addr]  <= '0;
+        ring_phase_q[cq_base_wr_addr] <= 1'b1;
+        ring_base_q[cq_base_wr_addr]  <= cq_base_wr_data;
+      end
+    end
+  end
+
+  // Messages print sampled values, because the shadow has moved on by the
+  // time an action block runs.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cq_base_wr_en |-> (record_count_q[cq_base_wr_addr] == '0))
+  else
+    $error(
+        "queue: CQ %0d created again with completions still to write", $sampled(cq_base_wr_addr)
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (admin_take |-> (record_count_q[admin_cq] < (RECORD_W + 1)'(RECORD_DEPTH)))
+                   and (recover_take |-> (record_count_q[recover_cq] < (RECORD_W + 1)'(RECORD_DEPTH))))
+  else $error("queue: more completions in flight than the CQE shadow holds");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cqe_write |-> ({1'b0, write_sq} < (QID_W + 1)'(NUM_QUEUES)) && (record_count_q[write_cq] != '0))
+  else $error("queue: CQE written for SQ %0d with no completion taken", $sampled(write_sq));
+
+  assert property (@(posedge clk) disable iff (!rst_n) cqe_write |-> (queue_dma_wr.addr == write_slot_addr))
+  else
+    $error(
+        "queue: CQE at %h, but CQ %0d's next slot is %0d",
+        $sampled(
+            queue_dma_wr.addr
+        ),
+        $sampled(
+            write_cq
+        ),
+        $sampled(
+            ring_tail_q[write_cq]
+        )
+    );
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cqe_write |-> (queue_dma_wr.data[112] == ring_phase_q[write_cq]))
+  else $error("queue: CQE phase is not CQ %0d's current phase", $sampled(write_cq));
+
+  assert property (@(posedge clk) disable iff (!rst_n) cqe_write |-> (write_unread < 11'(cq_size[write_cq])))
+  else $error("queue: CQE written into full CQ %0d", $sampled(write_cq));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (cqe_write && (record_count_q[write_cq] != '0)) |-> (write_entry == write_record.entry))
+  else $error("queue: CQE of CQ %0d is not the completion taken next for it", $sampled(write_cq));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (cqe_write && (record_count_q[write_cq] != '0) && (write_record.stalls_at == stalls_q) && !stall)
+                   |-> ((cycle_q - write_record.taken_at) <= 32'(PROGRESS_LIMIT)))
+  else
+    $error(
+        "queue: CQE of CQ %0d written %0d cycles after its request",
+        $sampled(
+            write_cq
+        ),
+        $sampled(
+            cycle_q - write_record.taken_at
+        )
+    );
+
 endmodule
 
 bind sm_queue sm_queue_checker u_queue_checker (
@@ -413,5 +628,9 @@ bind sm_queue sm_queue_checker u_queue_checker (
     .ack_in_valid              (u_post.ack_push_valid),
     .ack_in_ready              (u_post.ack_room),
     .ack_out_ready             (dma_queue_wr_ack_valid),
-    .ack_count                 (u_post.ack_count)
+    .ack_count                 (u_post.ack_count),
+    .sq_cqid                   (sq_cqid_q),
+    .cq_base_wr_en             (cq_base_wr_en),
+    .cq_base_wr_addr           (cq_base_wr_addr),
+    .cq_base_wr_data           (cq_base_wr_data)
 );
