@@ -104,9 +104,10 @@ def main():
                     lines.append(f"  {suite}::{name} passes but is listed as a known failure")
 
         # An HDL error after the last test leaves every test passed but a
-        # nonzero simulator status, so count it against the suite.
+        # nonzero simulator status, so count it against the suite. A known
+        # failure that ended the simulation accounts for the status.
         status = simulator_status(path)
-        if status != 0 and counts["failed"] == 0:
+        if status != 0 and counts["failed"] == 0 and counts["known"] == 0:
             counts["failed"] += 1
             lines.append(f"  FAILED {suite}: simulator exited with status {status}")
 

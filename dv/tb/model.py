@@ -1,0 +1,516 @@
+import dataclasses
+
+from . import bch
+from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_STATE_NAMES, CODEWORD_BYTES,
+                     CODEWORDS_PER_SECTOR, MARK_COLUMN, MARKER_COLUMN, MAX_OPEN_PER_PU, MAX_OPEN_TOTAL,
+                     OPC_CHUNK_RESET, OPC_VECTOR_READ, OPC_VECTOR_WRITE, PAGES_PER_WORDLINE,
+                     SECTORS_PER_CHUNK, SECTORS_PER_PAGE, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED,
+                     ST_DATA_XFER_ERROR,
+                     ST_INVALID_NS, ST_INVALID_OPCODE, ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_OFFLINE_CHUNK,
+                     ST_SUCCESS, ST_TOO_MANY_OPEN, ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT,
+                     ST_WRITE_NEXT_UNIT, WORDLINES_PER_BLOCK, status_name)
+
+CORRECTABLE = 40
+
+
+class ModelError(AssertionError):
+    pass
+
+
+@dataclasses.dataclass
+class Chunk:
+    index: int
+    state: int = CHUNK_FREE
+    wp: int = 0
+    rp: int = 0
+    wear: int = 0
+    reset_pending: bool = False
+    window: bool = False
+    nand_floor: int = 0
+    data: dict = dataclasses.field(default_factory=dict)
+    pending: dict = dataclasses.field(default_factory=dict)
+    unreadable: set = dataclasses.field(default_factory=set)
+    busy_commands: int = 0
+
+    def describe(self):
+        return (f"chunk {self.index} {CHUNK_STATE_NAMES[self.state]} wp {self.wp} rp {self.rp}"
+                f"{' reset pending' if self.reset_pending else ''}{' window' if self.window else ''}")
+
+
+@dataclasses.dataclass
+class Entry:
+    index: int
+    lba: int
+    chunk: int = None
+    sector: int = 0
+    allowed: frozenset = frozenset()
+    data: bytes = None
+    source: str = None
+    bad_codewords: tuple = ()
+    wordline: int = None
+
+
+@dataclasses.dataclass
+class Expectation:
+    opcode: int
+    entries: list
+    command_status: int = None
+    notes: list = dataclasses.field(default_factory=list)
+    host_errors: set = dataclasses.field(default_factory=set)
+    abortable: bool = False
+
+
+class Model:
+    """Transaction-level model of the chunk table, data and completions.
+
+    Commands are checked in the order they are handed to predict(), which
+    the tests keep equal to the design's fetch order for every pair of
+    commands that meet on one chunk. Where the specification leaves the
+    outcome to timing, an entry allows every outcome that timing can give.
+    """
+
+    def __init__(self, build, nand, vendor):
+        self.build = build
+        self.nand = nand
+        self.vendor = vendor
+        self.chunks = {}
+        self.image = None
+        self.transitions = []
+
+    # CHUNKS
+    def chunk(self, index):
+        chunk = self.chunks.get(index)
+        if chunk is None:
+            chunk = Chunk(index)
+            self.chunks[index] = chunk
+        return chunk
+
+    def unit_of(self, index):
+        return index // 1024
+
+    def die_of(self, index):
+        group, pu, chunk = self.build.chunk_address(index)
+        return self.nand.die(group, pu), chunk // 2, chunk % 2
+
+    def windows(self, unit=None):
+        count = 0
+        for chunk in self.chunks.values():
+            if chunk.window and (unit is None or self.unit_of(chunk.index) == unit):
+                count += 1
+        return count
+
+    def set_state(self, chunk, state):
+        if chunk.state != state:
+            self.transitions.append((chunk.state, state))
+        chunk.state = state
+
+    def stored_data(self, chunk, sector):
+        data = chunk.data.get(sector)
+        if data is None and self.image is not None:
+            group, pu, number = self.build.chunk_address(chunk.index)
+            data = self.image.sector_data(group, pu, number, sector)
+        return data
+
+    # LBA CHECKS
+    def decode(self, lba):
+        group, pu, number, sector, upper = self.build.split_lba(lba)
+        if upper or group >= self.build.channels or pu >= self.build.dies or sector >= SECTORS_PER_CHUNK:
+            return None, sector
+        return self.build.chunk_index(group, pu, number), sector
+
+    # PREDICTION
+    def predict(self, opcode, lbas, datas=None, nsid=1, list_error=False, write_data_errors=(),
+                read_data_errors=()):
+        entries = [Entry(index, lba) for index, lba in enumerate(lbas)]
+        expectation = Expectation(opcode, entries)
+        if opcode not in (OPC_VECTOR_READ, OPC_VECTOR_WRITE, OPC_CHUNK_RESET):
+            return self._all_fail(expectation, ST_INVALID_OPCODE)
+        if nsid != 1:
+            return self._all_fail(expectation, ST_INVALID_NS)
+        if list_error:
+            return self._all_fail(expectation, ST_DATA_XFER_ERROR)
+        for entry in entries:
+            entry.chunk, entry.sector = self.decode(entry.lba)
+        if opcode == OPC_VECTOR_READ:
+            self._predict_read(expectation, set(read_data_errors))
+        elif opcode == OPC_VECTOR_WRITE:
+            self._predict_write(expectation, datas, set(write_data_errors))
+        else:
+            self._predict_reset(expectation)
+        return expectation
+
+    def _all_fail(self, expectation, status):
+        expectation.command_status = status
+        for entry in expectation.entries:
+            entry.allowed = frozenset({status})
+        return expectation
+
+    def _read_attempts(self):
+        offsets = [0]
+        levels = min(self.vendor.get("retry_levels", 0), 8)
+        offsets += [self.vendor.get("retry_offsets", [0] * 8)[level] for level in range(levels)]
+        return offsets
+
+    def _read_outcome(self, chunk, sector):
+        """Codewords of a NAND read that stay bad after the last retry."""
+        die, block, plane = self.die_of(chunk.index)
+        wordline_page = (sector // SECTORS_PER_WORDLINE) * PAGES_PER_WORDLINE + (sector % SECTORS_PER_WORDLINE) \
+            // SECTORS_PER_PAGE
+        slot = sector % SECTORS_PER_PAGE
+        bad = []
+        content = die.page_content(block, plane, wordline_page)
+        for codeword in range(CODEWORDS_PER_SECTOR):
+            index = slot * CODEWORDS_PER_SECTOR + codeword
+            if content is None:
+                bad.append(codeword)
+                continue
+            column = slot * 4376 + codeword * CODEWORD_BYTES
+            raw = bytes(content[column:column + CODEWORD_BYTES])
+            if bch.zero_bits(raw) <= self.vendor.get("erased_limit", 16):
+                bad.append(codeword)
+                continue
+            if not bch.is_codeword(raw):
+                bad.append(codeword)
+                continue
+            if all(len(die.errors_for(block, plane, wordline_page, index, offset)) > CORRECTABLE
+                   for offset in self._read_attempts()):
+                bad.append(codeword)
+        return tuple(bad)
+
+    def _predict_read(self, expectation, host_errors):
+        for entry in expectation.entries:
+            if entry.chunk is None:
+                entry.allowed = frozenset({ST_LBA_OUT_OF_RANGE})
+                continue
+            chunk = self.chunk(entry.chunk)
+            sector = entry.sector
+            if chunk.reset_pending or sector >= chunk.rp and sector >= chunk.wp:
+                entry.allowed = frozenset({ST_UNWRITTEN})
+                continue
+            if sector >= chunk.wp:
+                entry.allowed = frozenset({ST_UNWRITTEN, ST_SUCCESS})
+                entry.data = chunk.pending.get(sector)
+                continue
+            if sector in chunk.unreadable:
+                entry.allowed = frozenset({ST_UNRECOVERED_READ})
+                entry.bad_codewords = tuple(range(CODEWORDS_PER_SECTOR))
+                continue
+            entry.data = self.stored_data(chunk, sector)
+            source = self._source(chunk, sector)
+            entry.source = source
+            bad = () if source == "buffer" else self._read_outcome(chunk, sector)
+            if bad:
+                entry.allowed = frozenset({ST_UNRECOVERED_READ})
+                entry.bad_codewords = bad
+            else:
+                entry.allowed = frozenset({ST_SUCCESS})
+            if entry.index in host_errors:
+                entry.allowed = frozenset({ST_DATA_XFER_ERROR})
+            elif host_errors:
+                entry.allowed = entry.allowed | {ST_DATA_XFER_ERROR}
+        expectation.host_errors = host_errors
+
+    def _source(self, chunk, sector):
+        if chunk.pending or chunk.state == CHUNK_OFFLINE:
+            return None
+        if sector < chunk.nand_floor:
+            return "nand"
+        wordline = sector // SECTORS_PER_WORDLINE
+        if chunk.wp >= SECTORS_PER_CHUNK or chunk.wp >= SECTORS_PER_WORDLINE * (wordline + 4):
+            return "nand"
+        return "buffer"
+
+    def _predict_write(self, expectation, datas, host_errors):
+        entries = expectation.entries
+        position = 0
+        runs = []
+        while position < len(entries):
+            entry = entries[position]
+            if entry.chunk is None:
+                entry.allowed = frozenset({ST_LBA_OUT_OF_RANGE})
+                position += 1
+                continue
+            end = position + 1
+            while end < len(entries) and entries[end].chunk == entry.chunk \
+                    and entries[end].sector == entries[end - 1].sector + 1:
+                end += 1
+            runs.append(entries[position:end])
+            position = end
+        failed_wordlines = {}
+        for run in runs:
+            chunk = self.chunk(run[0].chunk)
+            statuses = self._check_run(chunk, run[0].sector, len(run))
+            if statuses != {ST_SUCCESS}:
+                for entry in run:
+                    entry.allowed = frozenset(statuses)
+                continue
+            chunk.busy_commands += 1
+            die, block, plane = self.die_of(chunk.index)
+            for entry in run:
+                entry.wordline = entry.sector // SECTORS_PER_WORDLINE
+                chunk.pending[entry.sector] = datas[entry.index]
+                entry.data = datas[entry.index]
+                failed = failed_wordlines.get(chunk.index)
+                if failed is None and ((block, plane, entry.wordline) in die.program_failures
+                                       or "program" in die.stuck_kinds):
+                    failed_wordlines[chunk.index] = entry.wordline
+                    failed = entry.wordline
+                if failed is not None and entry.wordline >= failed:
+                    entry.allowed = frozenset({ST_WRITE_FAULT})
+                else:
+                    entry.allowed = frozenset({ST_SUCCESS})
+            chunk.rp += len(run)
+        if host_errors:
+            for entry in entries:
+                if entry.wordline is None:
+                    continue
+                if entry.index in host_errors:
+                    entry.allowed = frozenset({ST_DATA_XFER_ERROR})
+                else:
+                    entry.allowed = entry.allowed | {ST_DATA_XFER_ERROR}
+        expectation.host_errors = host_errors
+
+    def _check_run(self, chunk, start, length):
+        if chunk.state == CHUNK_OFFLINE:
+            return {ST_OFFLINE_CHUNK}
+        if chunk.state == CHUNK_CLOSED or chunk.reset_pending:
+            return {ST_WRITE_NEXT_UNIT}
+        malformed = start != chunk.rp or length % SECTORS_PER_WORDLINE != 0
+        if not chunk.window:
+            unit = self.unit_of(chunk.index)
+            full = self.windows(unit) >= MAX_OPEN_PER_PU or self.windows() >= MAX_OPEN_TOTAL
+            if full and malformed:
+                return {ST_WRITE_NEXT_UNIT, ST_TOO_MANY_OPEN}
+            if full:
+                return {ST_TOO_MANY_OPEN}
+            if malformed:
+                return {ST_WRITE_NEXT_UNIT}
+            chunk.window = True
+            return {ST_SUCCESS}
+        if malformed:
+            return {ST_WRITE_NEXT_UNIT}
+        return {ST_SUCCESS}
+
+    def _predict_reset(self, expectation):
+        for entry in expectation.entries:
+            if entry.chunk is None or entry.sector != 0:
+                entry.allowed = frozenset({ST_LBA_OUT_OF_RANGE})
+                continue
+            chunk = self.chunk(entry.chunk)
+            if chunk.reset_pending or chunk.state == CHUNK_OFFLINE:
+                entry.allowed = frozenset({ST_INVALID_RESET})
+                continue
+            chunk.reset_pending = True
+            chunk.busy_commands += 1
+            die, block, plane = self.die_of(chunk.index)
+            if (block, plane) in die.erase_failures or "erase" in die.stuck_kinds:
+                entry.allowed = frozenset({ST_WRITE_FAULT})
+            else:
+                entry.allowed = frozenset({ST_SUCCESS})
+
+    # RESOLUTION
+    def resolve(self, expectation, status, bitmap):
+        """Check a completion against the expectation, then apply it."""
+        errors = []
+        entries = expectation.entries
+        count = len(entries)
+        if bitmap >> count:
+            errors.append(f"bitmap 0x{bitmap:016x} has bits past entry {count - 1}")
+        outcome = {}
+        lowest = None
+        for entry in entries:
+            failed = bool(bitmap >> entry.index & 1)
+            if failed:
+                if lowest is None:
+                    lowest = entry
+                if not (entry.allowed - {ST_SUCCESS}):
+                    errors.append(f"entry {entry.index} (lba 0x{entry.lba:x}) failed, expected success")
+                outcome[entry.index] = None
+            else:
+                if ST_SUCCESS not in entry.allowed:
+                    names = ", ".join(status_name(value) for value in sorted(entry.allowed))
+                    errors.append(f"entry {entry.index} (lba 0x{entry.lba:x}) succeeded, expected {names}")
+                outcome[entry.index] = ST_SUCCESS
+        if lowest is None:
+            if status != ST_SUCCESS:
+                errors.append(f"status {status_name(status)} with an empty bitmap")
+        else:
+            allowed = lowest.allowed - {ST_SUCCESS}
+            if status not in allowed:
+                names = ", ".join(status_name(value) for value in sorted(allowed))
+                errors.append(f"status {status_name(status)}, lowest failed entry {lowest.index} expects {names}")
+            outcome[lowest.index] = status
+        if expectation.command_status is not None:
+            return errors
+        if expectation.opcode == OPC_VECTOR_WRITE:
+            errors += self._apply_write(expectation, outcome)
+        elif expectation.opcode == OPC_CHUNK_RESET:
+            self._apply_reset(expectation, outcome)
+        return errors
+
+    def _apply_write(self, expectation, outcome):
+        errors = []
+        touched = {}
+        for entry in expectation.entries:
+            if entry.wordline is None:
+                continue
+            touched.setdefault(entry.chunk, []).append(entry)
+        for index, group in touched.items():
+            chunk = self.chunk(index)
+            chunk.busy_commands -= 1
+            was_empty = chunk.wp == 0 and not chunk.data
+            first_failed = None
+            for entry in group:
+                if outcome[entry.index] != ST_SUCCESS:
+                    first_failed = entry.wordline if first_failed is None else min(first_failed, entry.wordline)
+            for entry in group:
+                succeeded = outcome[entry.index] == ST_SUCCESS
+                if first_failed is not None and entry.wordline >= first_failed and succeeded:
+                    errors.append(f"entry {entry.index} succeeded on word line {entry.wordline} of chunk {index}, "
+                                  f"after failed word line {first_failed}")
+            program_fault = any(outcome.get(entry.index) in (None, ST_WRITE_FAULT) and ST_WRITE_FAULT in entry.allowed
+                                and ST_SUCCESS not in entry.allowed and ST_DATA_XFER_ERROR not in entry.allowed
+                                and ST_ABORT_SQ_DELETED not in entry.allowed for entry in group)
+            for entry in group:
+                data = chunk.pending.pop(entry.sector, None)
+                if first_failed is None or entry.wordline < first_failed:
+                    chunk.data[entry.sector] = data
+                    chunk.unreadable.discard(entry.sector)
+            if first_failed is None:
+                chunk.wp = max(chunk.wp, group[-1].sector + 1)
+            else:
+                chunk.wp = max(chunk.wp, first_failed * SECTORS_PER_WORDLINE)
+                chunk.rp = chunk.wp
+            if program_fault:
+                self.set_state(chunk, CHUNK_OFFLINE)
+                chunk.rp = chunk.wp
+            elif chunk.wp >= SECTORS_PER_CHUNK:
+                self.set_state(chunk, CHUNK_CLOSED)
+                chunk.window = False
+            elif chunk.wp > 0:
+                self.set_state(chunk, CHUNK_OPEN)
+            elif was_empty and not chunk.pending:
+                chunk.window = False
+        return errors
+
+    def _apply_reset(self, expectation, outcome):
+        for entry in expectation.entries:
+            if entry.chunk is None or entry.allowed == frozenset({ST_LBA_OUT_OF_RANGE}):
+                continue
+            chunk = self.chunk(entry.chunk)
+            if entry.allowed - {ST_ABORT_SQ_DELETED} == frozenset({ST_INVALID_RESET}):
+                if chunk.state == CHUNK_OFFLINE:
+                    chunk.window = False
+                continue
+            chunk.reset_pending = False
+            chunk.busy_commands -= 1
+            aborted = outcome[entry.index] == ST_ABORT_SQ_DELETED or (
+                outcome[entry.index] is None and not entry.allowed - {ST_SUCCESS, ST_ABORT_SQ_DELETED})
+            if aborted:
+                continue
+            chunk.window = False
+            if outcome[entry.index] == ST_SUCCESS:
+                self.set_state(chunk, CHUNK_FREE)
+                chunk.wp = chunk.rp = 0
+                chunk.wear += 1
+                chunk.data.clear()
+                chunk.pending.clear()
+                chunk.unreadable.clear()
+                chunk.nand_floor = 0
+            else:
+                self.set_state(chunk, CHUNK_OFFLINE)
+
+    def allow_abort(self, expectation):
+        """A controller reset may end any entry that has not finished."""
+        expectation.abortable = True
+        for entry in expectation.entries:
+            entry.allowed = entry.allowed | {ST_ABORT_SQ_DELETED}
+
+    # CONTROLLER RESET
+    def controller_reset(self):
+        for chunk in self.chunks.values():
+            chunk.rp = chunk.wp
+            chunk.pending.clear()
+            chunk.reset_pending = False
+            chunk.busy_commands = 0
+
+    def power_on_scan(self):
+        """Chunk table that the scan must rebuild from the media, per chunk."""
+        previous = self.chunks
+        self.chunks = {}
+        indices = set(previous)
+        for channel in range(self.build.channels):
+            for lun in range(self.build.dies):
+                die = self.nand.die(channel, lun)
+                unit = channel * self.build.dies + lun
+                for block, plane in die.bad_blocks:
+                    indices.add(unit * 1024 + 2 * block + plane)
+                for block, plane, page in die.pages:
+                    indices.add(unit * 1024 + 2 * block + plane)
+                if self.image is not None:
+                    for number in self.image.chunks_of(channel, lun):
+                        indices.add(unit * 1024 + number)
+        for index in sorted(indices):
+            old = previous.get(index)
+            chunk = self.chunk(index)
+            state, wp, unreadable = self.scan_chunk(index)
+            chunk.state = state
+            chunk.wp = chunk.rp = wp
+            chunk.nand_floor = wp
+            chunk.unreadable = unreadable
+            if old is not None:
+                for sector in range(wp):
+                    data = old.data.get(sector, old.pending.get(sector))
+                    if data is not None:
+                        chunk.data[sector] = data
+        return sorted(indices)
+
+    def scan_chunk(self, index):
+        die, block, plane = self.die_of(index)
+        if (block, plane) in die.bad_blocks:
+            return CHUNK_OFFLINE, 0, set()
+        page0 = die.page_content(block, plane, 0)
+        if page0 is not None and page0[MARKER_COLUMN:MARKER_COLUMN + 2] != b"\xff\xff":
+            return CHUNK_OFFLINE, 0, set()
+        if not self._mark_set(page0):
+            return CHUNK_FREE, 0, set()
+        programmed = [self._mark_set(die.page_content(block, plane, PAGES_PER_WORDLINE * wordline))
+                      for wordline in range(WORDLINES_PER_BLOCK)]
+        first_erased = programmed.index(False) if False in programmed else WORDLINES_PER_BLOCK
+        if any(programmed[first_erased:]):
+            raise ModelError(f"chunk {index}: programmed marks are not a prefix, the scan result is undefined")
+        wp = first_erased * SECTORS_PER_WORDLINE
+        last = die.page_content(block, plane, PAGES_PER_WORDLINE * (first_erased - 1))
+        decodes = self._decodes(bytes(last[:CODEWORD_BYTES]), die, block, plane,
+                                PAGES_PER_WORDLINE * (first_erased - 1))
+        unreadable = set()
+        for wordline in range(first_erased):
+            for page_index in range(PAGES_PER_WORDLINE):
+                if (block, plane, PAGES_PER_WORDLINE * wordline + page_index) in die.torn_pages:
+                    first = wordline * SECTORS_PER_WORDLINE + page_index * SECTORS_PER_PAGE
+                    unreadable.update(range(first, first + SECTORS_PER_PAGE))
+        if wp >= SECTORS_PER_CHUNK or not decodes:
+            return CHUNK_CLOSED, wp, unreadable
+        return CHUNK_OPEN, wp, unreadable
+
+    @staticmethod
+    def _mark_set(content):
+        if content is None:
+            return False
+        mark = content[MARK_COLUMN] | (content[MARK_COLUMN + 1] << 8)
+        return 16 - bin(mark).count("1") >= 8
+
+    def _decodes(self, raw, die, block, plane, page):
+        if bch.zero_bits(raw) <= self.vendor.get("erased_limit", 16):
+            return False
+        if not bch.is_codeword(raw):
+            return False
+        return len(die.errors_for(block, plane, page, 0, 0)) <= CORRECTABLE
+
+    # EXPECTED LOG DESCRIPTOR
+    def descriptor(self, index):
+        chunk = self.chunks.get(index) or Chunk(index)
+        group, pu, number = self.build.chunk_address(index)
+        start = self.build.lba(group, pu, number, 0)
+        return {"state": chunk.state, "type": 0x01, "wear": chunk.wear & 0xFF, "slba": start,
+                "sectors": SECTORS_PER_CHUNK, "wp": start + chunk.wp}

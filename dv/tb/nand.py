@@ -1,0 +1,588 @@
+import collections
+import dataclasses
+
+from . import bch
+from .config import (BLOCKS_PER_PLANE, CODEWORD_BYTES, CODEWORDS_PER_SECTOR, MARK_COLUMN, MARKER_COLUMN,
+                     NAND_CHANGE_COLUMN_1, NAND_CHANGE_COLUMN_2, NAND_ERASE_1, NAND_ERASE_2,
+                     NAND_FEATURE_READ_OFFSET, NAND_PROGRAM_1, NAND_PROGRAM_2, NAND_PROGRAM_PAGE_NEXT,
+                     NAND_PROGRAM_PLANE_NEXT, NAND_READ_1, NAND_READ_2, NAND_SET_FEATURES, NAND_STATUS_ENHANCED,
+                     PAGE_BYTES, PAGE_PROGRAM_BYTES, PAGES_PER_BLOCK, PAGES_PER_WORDLINE, SECTOR_RAW_BYTES,
+                     SECTORS_PER_PAGE)
+from .ticker import Port
+
+FOREVER = 1 << 62
+STATUS_FAIL = 0x01
+STATUS_PLANE0_FAIL = 0x04
+STATUS_PLANE1_FAIL = 0x08
+STATUS_ARDY = 0x20
+STATUS_RDY = 0x40
+PROGRAM_WORDS = PAGE_PROGRAM_BYTES // 2
+ERASED_PAGE = bytes([0xFF]) * PAGE_BYTES
+STROBES = (1 << 26) | (1 << 27)
+OUTPUT_ENABLE = 1 << 28
+
+
+@dataclasses.dataclass
+class DieTiming:
+    read: int = 100          # tR
+    program: int = 400       # tPROG
+    erase: int = 600         # tBERS
+    feature: int = 8         # tFEAT
+
+
+def codeword_column(sector, codeword):
+    return SECTOR_RAW_BYTES * sector + CODEWORD_BYTES * codeword
+
+
+def decode_row(row):
+    page = row & 0xFF
+    plane = (row >> 8) & 1
+    block = (row >> 9) & 0x1FF
+    return block, plane, page, row >> 18
+
+
+class Die:
+    """One NAND die: page storage, array timing, status and failures."""
+
+    def __init__(self, channel, lun, timing, rng, fail, events):
+        self.channel = channel
+        self.lun = lun
+        self.timing = timing
+        self.rng = rng
+        self.fail = fail
+        self.events = events
+        self.pages = {}
+        self.erased_blocks = set()
+        self.image = None
+        self.bad_blocks = set()
+        self.program_failures = set()
+        self.erase_failures = set()
+        self.bit_errors = {}
+        self.stuck_kinds = set()
+        self.torn_pages = set()
+        self.tear_mode = "erased"
+        self.power_on()
+
+    @property
+    def name(self):
+        return f"die {self.channel}.{self.lun}"
+
+    def power_on(self):
+        self.busy_until = 0
+        self.busy_kind = None
+        self.in_progress = None
+        self.status_fail = 0
+        self.read_offset = 0
+        self.registers = {0: None, 1: None}
+        self.output = None
+        self.column = 0
+        self.state = "idle"
+        self.address = []
+        self.program_pages = []
+        self.program_data = None
+        self.program_row = None
+        self.feature_data = []
+
+    # MEDIA
+    def page_content(self, block, plane, page):
+        content = self.pages.get((block, plane, page))
+        if content is not None:
+            return content
+        if (block, plane) in self.erased_blocks:
+            return None
+        if self.image is not None:
+            return self.image(self.channel, self.lun, block, plane, page)
+        return None
+
+    def page_bytes(self, block, plane, page):
+        content = self.page_content(block, plane, page)
+        if content is None:
+            content = ERASED_PAGE
+        if page == 0 and (block, plane) in self.bad_blocks:
+            content = bytearray(content)
+            content[MARKER_COLUMN] = 0x00
+            content[MARKER_COLUMN + 1] = 0x00
+        return content
+
+    def wordline_programmed(self, block, plane, wordline):
+        return self.page_content(block, plane, PAGES_PER_WORDLINE * wordline) is not None
+
+    def errors_for(self, block, plane, page, codeword, offset):
+        spec = self.bit_errors.get((block, plane, page, codeword))
+        if spec is None:
+            return ()
+        if offset in spec:
+            return spec[offset]
+        return spec.get(None, ())
+
+    def set_bit_errors(self, block, plane, page, codeword, positions, offset=None):
+        self.bit_errors.setdefault((block, plane, page, codeword), {})[offset] = tuple(positions)
+
+    def erase_media(self, block, plane):
+        for page in range(PAGES_PER_BLOCK):
+            self.pages.pop((block, plane, page), None)
+            self.torn_pages.discard((block, plane, page))
+        self.erased_blocks.add((block, plane))
+
+    # STATUS
+    def ready(self, cycle):
+        return cycle >= self.busy_until
+
+    def status(self, cycle):
+        value = self.status_fail
+        if self.ready(cycle):
+            value |= STATUS_RDY | STATUS_ARDY
+        return value
+
+    def _go_busy(self, cycle, kind, duration):
+        if kind in self.stuck_kinds:
+            self.busy_until = FOREVER
+        else:
+            self.busy_until = cycle + max(1, duration)
+        self.busy_kind = kind
+
+    # POWER CUT
+    def power_cut(self, cycle):
+        if self.in_progress is not None and cycle < self.busy_until:
+            kind, detail = self.in_progress
+            if kind == "program":
+                for (block, plane, page), data in detail:
+                    if self.tear_mode == "erased":
+                        self.pages.pop((block, plane, page), None)
+                    elif self.tear_mode == "garbage":
+                        torn = bytearray(self.rng.randbytes(PAGE_BYTES))
+                        torn[MARK_COLUMN:MARK_COLUMN + 2] = b"\x00\x00"
+                        torn[PAGE_PROGRAM_BYTES:] = bytes([0xFF]) * (PAGE_BYTES - PAGE_PROGRAM_BYTES)
+                        self.pages[(block, plane, page)] = torn
+                        self.torn_pages.add((block, plane, page))
+                self.events.torn(self, detail, self.tear_mode)
+            elif kind == "erase":
+                block, plane, saved, was_erased = detail
+                if self.tear_mode != "complete":
+                    self.pages.update(saved)
+                    if not was_erased:
+                        self.erased_blocks.discard((block, plane))
+        self.power_on()
+
+    # BUS CYCLES
+    def command(self, cycle, byte):
+        if not self.ready(cycle) and byte != NAND_STATUS_ENHANCED:
+            self.fail(f"{self.name}: command 0x{byte:02x} while busy")
+        self.output = None
+        if byte == NAND_READ_1:
+            self._expect("read", 5)
+        elif byte == NAND_READ_2:
+            self._require("read", 5, byte)
+            self._start_read(cycle)
+        elif byte == NAND_CHANGE_COLUMN_1:
+            self._expect("column", 5)
+        elif byte == NAND_CHANGE_COLUMN_2:
+            self._require("column", 5, byte)
+            self._change_column()
+        elif byte == NAND_PROGRAM_1:
+            if self.state != "program_next":
+                self.program_pages = []
+            self._expect("program", 5, keep_pages=True)
+        elif byte in (NAND_PROGRAM_PAGE_NEXT, NAND_PROGRAM_PLANE_NEXT, NAND_PROGRAM_2):
+            self._end_program_page(cycle, byte)
+        elif byte == NAND_ERASE_1:
+            self._expect("erase", 3)
+        elif byte == NAND_ERASE_2:
+            self._require("erase", 3, byte)
+            self._start_erase(cycle)
+        elif byte == NAND_STATUS_ENHANCED:
+            self._expect("status", 3)
+        elif byte == NAND_SET_FEATURES:
+            self._expect("feature", 1)
+        else:
+            self.fail(f"{self.name}: unknown command 0x{byte:02x}")
+
+    def _expect(self, state, count, keep_pages=False):
+        if not keep_pages and self.state in ("program_data", "program_next"):
+            self.program_pages = []
+        self.state = state
+        self.address_count = count
+        self.address = []
+
+    def _require(self, state, count, byte):
+        if self.state != state or len(self.address) != count:
+            self.fail(f"{self.name}: 0x{byte:02x} after {self.state} with {len(self.address)} address cycles")
+
+    def address_cycle(self, cycle, byte):
+        if self.state not in ("read", "column", "program", "erase", "status", "feature"):
+            self.fail(f"{self.name}: address cycle in state {self.state}")
+            return
+        if len(self.address) >= self.address_count:
+            self.fail(f"{self.name}: more than {self.address_count} address cycles after {self.state}")
+            return
+        if not self.ready(cycle) and self.state != "status":
+            self.fail(f"{self.name}: address cycle while busy")
+        self.address.append(byte)
+        if len(self.address) == self.address_count:
+            if self.state == "status":
+                self.state = "status_out"
+            elif self.state == "program":
+                self._begin_program_page()
+            elif self.state == "feature":
+                if byte != NAND_FEATURE_READ_OFFSET:
+                    self.fail(f"{self.name}: feature address 0x{byte:02x}")
+                self.state = "feature_data"
+                self.feature_data = []
+
+    def _five(self):
+        column = self.address[0] | (self.address[1] << 8)
+        row = self.address[2] | (self.address[3] << 8) | (self.address[4] << 16)
+        return column, row
+
+    def _row_checked(self, row):
+        block, plane, page, upper = decode_row(row)
+        if upper or block >= BLOCKS_PER_PLANE or page >= PAGES_PER_BLOCK:
+            self.fail(f"{self.name}: row 0x{row:06x} out of range")
+        return block, plane, page
+
+    def _start_read(self, cycle):
+        column, row = self._five()
+        if column != 0:
+            self.fail(f"{self.name}: page read with column {column}, expected 0")
+        block, plane, page = self._row_checked(row)
+        content = bytearray(self.page_bytes(block, plane, page))
+        for sector in range(SECTORS_PER_PAGE):
+            for codeword in range(CODEWORDS_PER_SECTOR):
+                positions = self.errors_for(block, plane, page, sector * CODEWORDS_PER_SECTOR + codeword,
+                                            self.read_offset)
+                if positions:
+                    bch.flip_bits(content, codeword_column(sector, codeword), positions)
+        self.registers[plane] = (block, page, content)
+        self.state = "idle"
+        self.in_progress = None
+        self._go_busy(cycle, "read", self.timing.read)
+        self.events.page_read(self, block, plane, page, cycle)
+
+    def _change_column(self):
+        column, row = self._five()
+        block, plane, page = self._row_checked(row)
+        register = self.registers[plane]
+        if register is None or register[0] != block or register[1] != page:
+            self.fail(f"{self.name}: data out of block {block} plane {plane} page {page}, not read")
+            self.state = "idle"
+            return
+        if column >= PAGE_BYTES:
+            self.fail(f"{self.name}: column {column} past the page")
+        self.output = register[2]
+        self.column = column
+        self.state = "data_out"
+        self.events.transfer_start(self, block, plane, page, column)
+
+    def _begin_program_page(self):
+        column, row = self._five()
+        if column != 0:
+            self.fail(f"{self.name}: program with column {column}, expected 0")
+        self.program_row = self._row_checked(row)
+        self.program_data = bytearray([0xFF]) * PAGE_BYTES
+        self.column = 0
+        self.state = "program_data"
+
+    def data_cycle(self, cycle, word):
+        if self.state == "program_data":
+            if not self.ready(cycle):
+                self.fail(f"{self.name}: data cycle while busy")
+            if self.column + 2 > PAGE_PROGRAM_BYTES:
+                self.fail(f"{self.name}: data written at column {self.column}, past {PAGE_PROGRAM_BYTES - 1}")
+                return
+            self.program_data[self.column] = word & 0xFF
+            self.program_data[self.column + 1] = word >> 8
+            self.column += 2
+        elif self.state == "feature_data":
+            self.feature_data.append(word)
+            if len(self.feature_data) == 2:
+                self.read_offset = self.feature_data[0] & 0xFF
+                self.state = "idle"
+                self.in_progress = None
+                self._go_busy(cycle, "feature", self.timing.feature)
+                self.events.feature(self, self.read_offset, cycle)
+        else:
+            self.fail(f"{self.name}: data cycle in state {self.state}")
+
+    def _end_program_page(self, cycle, byte):
+        if self.state != "program_data":
+            self.fail(f"{self.name}: 0x{byte:02x} in state {self.state}")
+            self.state = "idle"
+            return
+        if self.column != PAGE_PROGRAM_BYTES:
+            self.fail(f"{self.name}: page program of {self.column // 2} data cycles, expected {PROGRAM_WORDS}")
+        self.program_pages.append((self.program_row, self.program_data))
+        self.program_data = None
+        if byte != NAND_PROGRAM_2:
+            self.state = "program_next"
+            return
+        self.state = "idle"
+        self._commit_program(cycle)
+
+    def _commit_program(self, cycle):
+        pages = self.program_pages
+        self.program_pages = []
+        by_plane = collections.defaultdict(list)
+        for (block, plane, page), data in pages:
+            by_plane[plane].append((block, page, data))
+        wordlines = []
+        for plane, entries in sorted(by_plane.items()):
+            blocks = {block for block, _, _ in entries}
+            numbers = [page for _, page, _ in entries]
+            first = numbers[0]
+            if len(entries) != PAGES_PER_WORDLINE or len(blocks) != 1 or first % PAGES_PER_WORDLINE \
+                    or numbers != [first, first + 1, first + 2]:
+                self.fail(f"{self.name}: program of pages {numbers} in blocks {sorted(blocks)} plane {plane}, "
+                          f"not the three pages of one word line")
+                continue
+            block = entries[0][0]
+            wordline = first // PAGES_PER_WORDLINE
+            if (block, plane) in self.bad_blocks:
+                self.fail(f"{self.name}: program of factory bad block {block} plane {plane}")
+            if self.wordline_programmed(block, plane, wordline):
+                self.fail(f"{self.name}: program of word line {wordline} of block {block} plane {plane}, "
+                          f"which is not erased")
+            if wordline > 0 and not self.wordline_programmed(block, plane, wordline - 1):
+                self.fail(f"{self.name}: program of word line {wordline} of block {block} plane {plane} "
+                          f"before word line {wordline - 1}")
+            wordlines.append((block, plane, wordline, [data for _, _, data in entries]))
+        failed_planes = 0
+        committed = []
+        for block, plane, wordline, datas in wordlines:
+            failed = (block, plane, wordline) in self.program_failures
+            if failed:
+                failed_planes |= STATUS_PLANE0_FAIL if plane == 0 else STATUS_PLANE1_FAIL
+            else:
+                for index, data in enumerate(datas):
+                    key = (block, plane, PAGES_PER_WORDLINE * wordline + index)
+                    self.pages[key] = data
+                    committed.append((key, data))
+            self.events.program(self, block, plane, wordline, datas, not failed, cycle)
+        self.status_fail = (STATUS_FAIL | failed_planes) if failed_planes else 0
+        self._go_busy(cycle, "program", self.timing.program)
+        self.in_progress = ("program", committed)
+
+    def _start_erase(self, cycle):
+        row = self.address[0] | (self.address[1] << 8) | (self.address[2] << 16)
+        block, plane, page = self._row_checked(row)
+        if page != 0:
+            self.fail(f"{self.name}: erase row names page {page}, expected 0")
+        if (block, plane) in self.bad_blocks:
+            self.fail(f"{self.name}: erase of factory bad block {block} plane {plane}")
+        failed = (block, plane) in self.erase_failures
+        saved = {}
+        was_erased = (block, plane) in self.erased_blocks
+        if not failed:
+            for page_number in range(PAGES_PER_BLOCK):
+                content = self.page_content(block, plane, page_number)
+                if content is not None:
+                    saved[(block, plane, page_number)] = content
+            self.erase_media(block, plane)
+        self.status_fail = (STATUS_FAIL | (STATUS_PLANE0_FAIL if plane == 0 else STATUS_PLANE1_FAIL)) \
+            if failed else 0
+        self.state = "idle"
+        self._go_busy(cycle, "erase", self.timing.erase)
+        self.in_progress = ("erase", (block, plane, saved, was_erased))
+        self.events.erase(self, block, plane, not failed, cycle)
+
+    def read_word(self, cycle):
+        """The word for a read cycle, or None for a protocol error."""
+        if self.state == "status_out":
+            value = self.status(cycle)
+            return value | (value << 8), False
+        if self.state == "data_out":
+            if not self.ready(cycle):
+                self.fail(f"{self.name}: data read while busy")
+            column = self.column
+            if column + 2 > PAGE_BYTES:
+                self.fail(f"{self.name}: data read past the page at column {column}")
+                return 0xFFFF, True
+            self.column = column + 2
+            output = self.output
+            return output[column] | (output[column + 1] << 8), True
+        self.fail(f"{self.name}: read cycle in state {self.state}")
+        return 0xFFFF, False
+
+
+class Pacing:
+    """Which read cycles a channel answers: all, 7 in 10, or at random."""
+
+    def __init__(self, mode="full", rng=None, probability=0.7):
+        self.mode = mode
+        self.rng = rng
+        self.probability = probability
+        self.credit = 0.0
+
+    def answer(self):
+        if self.mode == "full":
+            return True
+        if self.mode == "onfi800":
+            self.credit += 0.7
+            if self.credit >= 1.0 - 1e-9:
+                self.credit -= 1.0
+                return True
+            return False
+        return self.rng.random() < self.probability
+
+
+class Channel:
+    """Bus decoder, protocol checker and busy counter of one channel."""
+
+    def __init__(self, tb, index, dies, fail, events):
+        self.index = index
+        self.dies = dies
+        self.fail = fail
+        self.events = events
+        self.bus = Port(tb.nand_bus[index])
+        self.drive = Port(tb.nand_drive[index])
+        self.pacing = Pacing()
+        self.selection = {}
+        self.command_listeners = []
+        self.reset_counters()
+
+    def reset_counters(self):
+        self.busy_cycles = 0
+        self.burst = None          # ("program"|"read", die, last cycle)
+        self.driven = 0
+        self.answered_last = False
+        self.latch_cycles = 0
+        self.drive.force_put(0)
+
+    def _end_burst(self):
+        self.burst = None
+
+    def _count(self, kind, die, cycle):
+        burst = self.burst
+        if burst is not None and burst[0] == kind and burst[1] is die:
+            self.busy_cycles += cycle - burst[2]
+        else:
+            self.busy_cycles += 1
+        self.burst = (kind, die, cycle)
+
+    def selected(self, ce_n):
+        low = self.selection.get(ce_n)
+        if low is None:
+            low = [die for die in self.dies if not (ce_n >> die.lun) & 1]
+            self.selection[ce_n] = low
+        return low
+
+    def step(self, cycle, word):
+        # word holds the values of cycle - 1
+        if word & STROBES == STROBES:
+            # no latch or read cycle: only the answer of the cycle before ends
+            if self.answered_last and word & OUTPUT_ENABLE:
+                self.fail(f"channel {self.index}: controller drives DQ in cycle {cycle - 1} while a die answers")
+            if self.driven:
+                self.answered_last = False
+                self.driven = 0
+                self.drive.put(0)
+            return
+        sampled = cycle - 1
+        dq = word & 0xFFFF
+        ce_n = (word >> 16) & 0xFF
+        cle = (word >> 24) & 1
+        ale = (word >> 25) & 1
+        we_n = (word >> 26) & 1
+        re_n = (word >> 27) & 1
+        oe = (word >> 28) & 1
+        answer = 0
+
+        if self.answered_last and oe:
+            self.fail(f"channel {self.index}: controller drives DQ in cycle {sampled} while a die answers")
+
+        low = self.selected(ce_n)
+        if not we_n and not re_n:
+            self.fail(f"channel {self.index}: we_n and re_n low together in cycle {sampled}")
+        if len(low) != 1:
+            kind = "latch" if not we_n else "read"
+            what = "no die selected" if not low else f"dies {[die.lun for die in low]} selected"
+            self.fail(f"channel {self.index}: {kind} cycle with {what} in cycle {sampled}")
+        die = low[0]
+        if not we_n:
+            if not oe:
+                self.fail(f"channel {self.index}: latch cycle with dq_oe low in cycle {sampled}")
+            if cle:
+                if ale:
+                    self.fail(f"channel {self.index}: cle and ale high together in cycle {sampled}")
+                self.burst = None
+                if self.command_listeners:
+                    for listener in self.command_listeners:
+                        listener(self, die, dq & 0xFF, sampled)
+                die.command(sampled, dq & 0xFF)
+            elif ale:
+                self.burst = None
+                die.address_cycle(sampled, dq & 0xFF)
+            else:
+                if die.state == "program_data":
+                    self._count("program", die, sampled)
+                die.data_cycle(sampled, dq)
+        elif die.state == "data_out":
+            if self.pacing.answer():
+                value, data = die.read_word(sampled)
+                answer = 0x10000 | value
+                self._count("read", die, cycle)
+        else:
+            value, data = die.read_word(sampled)
+            answer = 0x10000 | value
+        self.answered_last = bool(answer)
+        if answer or self.driven:
+            self.drive.put(answer)
+        self.driven = answer
+
+
+class NandArray:
+    """Every die of the build and the per-channel bus models."""
+
+    def __init__(self, tb, build, timing, rng, fail, events):
+        self.build = build
+        self.tb = tb
+        self.events = events
+        self.active = Port(tb.nand_active)
+        self.dies = [[Die(channel, lun, dataclasses.replace(timing), rng, fail, events)
+                      for lun in range(build.dies)] for channel in range(build.channels)]
+        self.channels = [Channel(tb, channel, self.dies[channel], fail, events) for channel in range(build.channels)]
+        self.driving = 0
+        self.active_get = self.active.raw.get_signal_val_long
+        for channel in self.channels:
+            channel.bus_get = channel.bus.raw.get_signal_val_long
+
+    def die(self, channel, lun):
+        return self.dies[channel][lun]
+
+    def all_dies(self):
+        for row in self.dies:
+            yield from row
+
+    def set_pacing(self, mode, rng=None, probability=0.7):
+        for channel in self.channels:
+            channel.pacing = Pacing(mode, rng, probability)
+
+    def set_timing(self, **values):
+        for die in self.all_dies():
+            die.timing = dataclasses.replace(die.timing, **values)
+
+    def busy(self):
+        return self.driving != 0
+
+    def deadline(self):
+        return None
+
+    def step(self, cycle):
+        active = self.active_get() | self.driving
+        if not active:
+            return
+        driving = 0
+        for channel in self.channels:
+            if active >> channel.index & 1:
+                channel.step(cycle, channel.bus_get())
+                if channel.driven:
+                    driving |= 1 << channel.index
+        self.driving = driving
+
+    def power_cut(self, cycle):
+        for die in self.all_dies():
+            die.power_cut(cycle)
+
+    def reset_counters(self):
+        for channel in self.channels:
+            channel.reset_counters()
+        self.driving = 0

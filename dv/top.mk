@@ -1,0 +1,52 @@
+# TOP-LEVEL SUITES
+# Every suite runs the harness sm_tb around sm_top. The default build has
+# several suites so that they run in parallel under make -j.
+TOP_HARNESS := dv/tb/sm_tb.sv
+TOP_PATH    := dv dv/tests
+
+TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_perf top_queues top_host \
+                      top_powercut top_review
+TOP_BUILD_SUITES   := top_min top_max
+TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
+
+top_bringup_MODULES  := test_bringup
+top_io_MODULES       := test_io
+top_traffic_MODULES  := test_traffic
+top_chunks_MODULES   := test_chunks
+top_media_MODULES    := test_media test_failures
+top_perf_MODULES     := test_perf
+top_queues_MODULES   := test_queues
+top_host_MODULES     := test_host
+top_powercut_MODULES := test_powercut
+top_review_MODULES   := test_review
+top_min_MODULES      := test_builds
+top_max_MODULES      := test_builds
+
+$(foreach suite,$(TOP_DEFAULT_SUITES),$(eval $(suite)_BUILD := default))
+top_min_BUILD := min
+top_max_BUILD := max
+
+# The testbench reads the build from plusargs and checks them against the
+# port widths.
+TOP_PLUSARGS_default := +channels=8 +dies=4 +io_queues=16
+TOP_PLUSARGS_min     := +channels=2 +dies=1 +io_queues=2
+TOP_PLUSARGS_max     := +channels=16 +dies=8 +io_queues=64
+
+$(foreach suite,$(TOP_SUITES),$(eval \
+  $(call cocotb_suite,$(suite),$(RTL_DIR)/build_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),,$(TOP_HARNESS))))
+
+$(foreach suite,$(TOP_SUITES),$(eval $(suite)_DUT := sm_top))
+$(foreach suite,$(TOP_SUITES),$(eval $(suite)_PLUSARGS := $(TOP_PLUSARGS_$($(suite)_BUILD))))
+
+# The harness makes its own clock with a delay, which Verilator needs
+# timing support for.
+$(foreach suite,$(TOP_SUITES),$(eval $(suite)_VERILATOR_FLAGS := --timing))
+
+# A suite of the default build scans the media once or a few times, at
+# about 190,000 cycles a scan, so the limit is well above the usual run.
+$(foreach suite,$(TOP_SUITES),$(eval $(suite)_TIMEOUT := 2400))
+top_review_TIMEOUT := 3600
+
+.PHONY: test-top
+test-top: $(foreach suite,$(TOP_SUITES),$(BUILD)/$(suite)/results.xml)
+	$(PYTHON) dv/scripts/check_results.py $^
