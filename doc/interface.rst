@@ -244,7 +244,7 @@ Offset         Name               Reset       Meaning
                                               many zero bits reads as erased
 0x4024         RETRY_LEVELS       0           [3:0] read offsets tried after the
                                               first read, 0 to 8
-0x4028         DRAIN_LIMIT        0x0800_0000 [31:0] cycles after CC.EN is cleared
+0x4028         DRAIN_LIMIT        0x8000000   [31:0] cycles after CC.EN is cleared
                                               before completions with no room are
                                               dropped
 0x4040 + 4k    RETRY_OFFSET k     0           [7:0] read-offset value of retry level
