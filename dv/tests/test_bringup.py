@@ -294,7 +294,8 @@ class AdminIdentify(BringupTest):
         # NAMESPACE
         command, data = await host.identify(0, nsid=1)
         env.expect_status(command, ST_SUCCESS)
-        size = build.units * 1024 * 768
+        # the namespace covers every LBA the packed address format can name
+        size = 1 << build.lba_bits
         for offset, name in ((0, "NSZE"), (8, "NCAP"), (16, "NUSE")):
             seen = int.from_bytes(data[offset:offset + 8], "little")
             if seen != size:
