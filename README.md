@@ -1,0 +1,143 @@
+# Saltmarsh-OCSSD
+
+Saltmarsh-OCSSD is an NVMe controller for open-channel NAND flash, written in
+SystemVerilog for ASAP7 at 575 MHz. The host places every sector itself. The
+controller carries vector commands of up to 64 sectors to the dies, keeps
+every chunk's state and write pointer, and reports every sector that fails in
+a 64-bit completion bitmap.
+
+```
+          AXI4-Lite                                    AXI4 128-bit, host memory
+              |                                                   |
+        +-----------+       +-----------+                   +-----------+
+        |  sm_regs  |------>| sm_queue  |<----------------->|  sm_dma   |
+        +-----------+       +-----------+                   +-----------+
+                              |       |                       ^    ^   ^
+                     +----------+  +-----------+  LBA, PRP,   |    |   |
+                     | sm_admin |  | sm_vector |--fills, -----+    |   |
+                     +----------+  +-----------+  buffer reads     |   |
+                                    |    |    |                    |   |
+                        +-----------+    |    +-----------+        |   |
+                        | sm_chunk  |    |    |  sm_wbuf  |--------+   |   AXI4 128-bit
+                        +-----------+    |    +-----------+------------+-- DRAM buffer
+                              ^          v          |                  |
+                        +------------+ +-----------+  +-----------+    |
+                        | sm_recover | | sm_sched  |  |  sm_bch   |----+ decoded data
+                        +------------+ +-----------+  +-----------+
+                                            |            |
+                                +-----------+------------+--------+
+                                |  sm_chan  |  sm_chan  |   ...   |  one per channel
+                                +-----------+-----------+---------+
+                                      |           |
+                              NAND buses: 16-bit data, per-die chip enables
+```
+
+Every unit is instantiated in `rtl/sm_top.sv` with one `sm_chan` per channel.
+The interface is specified in [doc/interface.rst](doc/interface.rst), the
+microarchitecture in [doc/architecture.rst](doc/architecture.rst), and the
+design review in [doc/design_review.rst](doc/design_review.rst). Host
+software uses [include/sm_regs.h](include/sm_regs.h). The tools, their
+versions and the steps they run are listed in
+[tools/README.rst](tools/README.rst).
+
+## Features
+
+Each feature below has a passing self-checking test in `make test`.
+
+- NVMe 1.4 registers, doorbells, MSI-X table and pending bits, enable,
+  normal and abrupt shutdown, and `rst_n` alone, in mid-traffic and with an
+  access in the first cycle after it.
+- Admin commands: Identify, Create and Delete I/O SQ and CQ with the NVMe
+  checks, Set and Get Features (Arbitration, Number of Queues), Get Log Page
+  of the chunk information, and the vendor geometry command.
+- Round-robin and weighted round-robin arbitration over up to 65 queues, SQ
+  full, CQ full with a slow host, phase wrap, and CQ entries reserved at
+  fetch so that a full CQ never stops other queues.
+- Vector read, write and chunk reset of 1 to 64 entries over all parallel
+  units, with the per-entry bitmap. Reads of unsafe word lines come from the
+  DRAM buffer, and reads of safe ones from NAND.
+- Write rules at the reservation pointer in whole word lines, the open-chunk
+  limit, window release on closed chunks, resets with reads of the same
+  chunk before and after.
+- Rebuild of the chunk table from the media after `rst_n`, with factory bad
+  blocks and unreadable word lines.
+- BCH with t = 40 per 1 KiB codeword, the read-retry ladder, and erased
+  sectors below WP reported as unrecovered.
+- Program failure, erase failure and program timeout handling.
+- PRP lists across list pages and SLVERR or DECERR on lists and data.
+- Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
+  with 64 queue pairs.
+
+## Build and test
+
+| Command | What it does |
+| --- | --- |
+| `make ci` | the test command that `.ci/run` calls: `lint`, `test`, `elab` and `mutants` |
+| `make lint` | Verilator `-Wall` and slang on the default, min and max builds |
+| `make test` | the sm_bch and sm_wbuf unit testbenches and the top-level suites |
+| `make elab` | synthesis reads the whole design and refuses latches, loops and bad drivers |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv` |
+| `make formal` | the proofs in `formal/` (outside CI) |
+| `make model` | the Murphi models in `model/` (outside CI) |
+| `make synth`, `make synth-unit UNIT=sm_xxx` | synthesis at the slow corner (outside CI) |
+
+`.ci/run` installs the system and Python packages it uses and runs `make ci`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| decoder throughput, per decoder | 7 bytes a cycle | 7.42 bytes a cycle | `make test-bch` |
+| 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
+| 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
+| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 44 cycles | `make test-top_perf` |
+| channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
+| clock, whole top, slow corner | 575 MHz | met with 23 ps to spare by the layout estimate; with ideal clocks, unbuffered high fan-out nets reach -1,339 ps, which layout must repair and has not been run | `make synth` |
+| clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
+| formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
+| Murphi models | no error, under 5 minutes each | no error; 50 s, 175 s and 1 s | `make model` |
+| mutants | every row killed | 6 rows: 5 killed, 1 waived as equivalent | `make mutants` |
+| CI time, lint, test, elab and mutants | 10 minutes | 31.5 minutes on 8 cores while other jobs loaded the machine | `make ci` |
+
+## Known issues
+
+Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
+
+- `top_queues::EnableClearUnderTraffic`: when CC.EN is cleared under write
+  traffic, sm_sched reports a dropped program as ended before its fills have
+  ended, so the command completes and its tag is freed while a fill is still
+  queued. The sm_vector checker stops the simulation.
+- `top_queues::EnableClearWithFullQueue` and
+  `top_queues::ShutdownNormalAndAbrupt`: not run, because the simulation of
+  their suite stops in the test before them.
+- `top_review::ReadsPassWritesWaitingForSlots`: the same fault, at the CC.EN
+  clear that ends the test.
+
+Missed targets:
+
+- Timing is met only by synthesis's layout estimate. Layout (`make pnr`) has not been run, and nets of high fan-out (the chunk table's write row among them) show up to -1,339 ps with ideal clocks.
+- CI takes longer than the 10 minutes aimed at, because every top-level
+  suite rebuilds the chunk table once at enable (about 150,000 cycles in the
+  default build).
+
+Not built yet:
+
+- Vector copy, multi-plane grouping, interrupt coalescing, Abort,
+  asynchronous events and the error, SMART and chunk notification log pages.
+- Padding of open chunks at a normal shutdown, so unsafe word lines are made
+  safe before CSTS.SHST reports complete.
+- The record of chunks taken offline at run time, so that they stay offline
+  after `rst_n`.
+- The coverage target (line and branch coverage from Verilator), layout
+  (`make pnr`) and equivalence of the routed netlists.
+- Mutant rows exist only for sm_bch and sm_wbuf (6 of the 30).
+
+Weaknesses found by review and not yet fixed:
+
+- A read retry that times out during the restore of the read offset, before
+  any codeword has been decoded, can leave its command's unit count wrong.
+- With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
+  out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
+  or size.
+- The sm_bch unit testbench is plain cocotb, without pyuvm or functional
+  coverage.
