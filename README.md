@@ -44,9 +44,9 @@ versions and the steps they run are listed in
 
 Each feature below has a passing self-checking test in `make test`.
 
-- NVMe 1.4 registers, doorbells, MSI-X table and pending bits, enable,
-  normal and abrupt shutdown, and `rst_n` alone, in mid-traffic and with an
-  access in the first cycle after it.
+- NVMe 1.4 registers, doorbells, MSI-X table and pending bits, enable, CC.EN
+  cleared with no traffic, during a program and with a full CQ, and `rst_n`
+  alone, in mid-traffic and with an access in the first cycle after it.
 - Admin commands: Identify, Create and Delete I/O SQ and CQ with the NVMe
   checks, Set and Get Features (Arbitration, Number of Queues), Get Log Page
   of the chunk information, and the vendor geometry command.
