@@ -129,7 +129,10 @@ Not built yet:
 - The record of chunks taken offline at run time, so that they stay offline
   after `rst_n`.
 - The coverage target (line and branch coverage from Verilator), layout
-  (`make pnr`) and equivalence of the routed netlists.
+  (`make pnr`) and equivalence of the routed netlists. The RAM wrappers are
+  behavioural; synthesis replaces those over 4,096 bits by macro models of
+  their size, and the mapping to the platform's fakeram macros for layout is
+  not written.
 - Mutant rows exist only for sm_bch and sm_wbuf (6 of the 30).
 
 Weaknesses found by review and not yet fixed:
