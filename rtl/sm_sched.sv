@@ -179,11 +179,26 @@ module sm_sched
   end
 
   // ENQUEUE STAGE 1
+  // The die is also kept one-hot, so each queue's enqueue and retry block
+  // come straight from a flop.
   logic                   e1_valid_q;
   logic                   e1_retry_q;
   logic                   e1_credit_q;
   sm_op_t                 e1_op_q;
   logic   [DIE_IDX_W-1:0] e1_die_q;
+  logic   [ NUM_DIES-1:0] e1_enq_q;
+  logic   [ NUM_DIES-1:0] e1_block_q;
+  logic   [DIE_IDX_W-1:0] e0_die;
+
+  always_comb begin
+    if (take_retry) begin
+      e0_die = retry_die_q;
+    end else if (take_scan) begin
+      e0_die = die_index(chunk_sched_scan.die);
+    end else begin
+      e0_die = die_index(vector_sched_op.die);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,16 +206,16 @@ module sm_sched
       e1_retry_q  <= 1'b0;
       e1_credit_q <= 1'b0;
       e1_die_q    <= '0;
+      e1_enq_q    <= '0;
+      e1_block_q  <= '0;
     end else begin
       e1_valid_q  <= take_retry || take_scan || take_vector;
       e1_retry_q  <= take_retry;
       e1_credit_q <= take_vector;
-      if (take_retry) begin
-        e1_die_q <= retry_die_q;
-      end else if (take_scan) begin
-        e1_die_q <= die_index(chunk_sched_scan.die);
-      end else begin
-        e1_die_q <= die_index(vector_sched_op.die);
+      e1_die_q    <= e0_die;
+      for (int d = 0; d < NUM_DIES; d++) begin
+        e1_enq_q[d]   <= (take_retry || take_scan || take_vector) && (e0_die == DIE_IDX_W'(d));
+        e1_block_q[d] <= take_retry && (retry_die_q == DIE_IDX_W'(d));
       end
     end
   end
@@ -217,8 +232,8 @@ module sm_sched
 
   always_comb begin
     for (int d = 0; d < NUM_DIES; d++) begin
-      enq_valid[d] = e1_valid_q && (e1_die_q == DIE_IDX_W'(d));
-      block[d]     = enq_valid[d] && e1_retry_q;
+      enq_valid[d] = e1_enq_q[d];
+      block[d]     = e1_block_q[d];
       read_free[d] = read_free_valid && (read_free_die == DIE_IDX_W'(d));
     end
   end
@@ -286,7 +301,6 @@ module sm_sched
       .info_wr_id              (e1_op_q.id),
       .info_wr_die             (e1_die_q),
       .info_wr_read            (is_read_kind(e1_op_q.kind)),
-      .info_wr_program         (e1_op_q.kind == OPK_PROGRAM),
       .info_wr_bucket          (die_bucket[e1_die_q]),
       .info_wr_credit          (e1_credit_q),
       .recover_sched_free_valid(recover_sched_free_valid),
@@ -322,8 +336,33 @@ module sm_sched
     end
   end
 
+  // CHANNEL DONES SEEN BY THE DIES
+  // Each die compares the id with the program it has on the die.
+  logic [NUM_CHANNELS-1:0]           done_seen_q;
+  logic [NUM_CHANNELS-1:0][OP_W-1:0] done_seen_id_q;
+  logic [NUM_CHANNELS-1:0]           done_seen_failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen_q <= '0;
+    end else begin
+      done_seen_q <= chan_sched_done_valid & sched_chan_done_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (chan_sched_done_valid[ch] && sched_chan_done_ready[ch]) begin
+        done_seen_id_q[ch]     <= chan_sched_done[ch].id;
+        done_seen_failed_q[ch] <= (chan_sched_done[ch].status == OPST_FAIL);
+      end
+    end
+  end
+
   // DIE QUEUES
   for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
+    localparam int CHANNEL = d / D;
+
     sm_sched_die u_die (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -343,6 +382,9 @@ module sm_sched
         .fill_valid        (fill_valid),
         .fill_id           (fill_id),
         .fill_failed       (fill_failed),
+        .done_valid        (done_seen_q[CHANNEL]),
+        .done_id           (done_seen_id_q[CHANNEL]),
+        .done_failed       (done_seen_failed_q[CHANNEL]),
         .hold              (hold[d]),
         .refill_req        (refill_req[d]),
         .refill_addr       (refill_addr[d]),

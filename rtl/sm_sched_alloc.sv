@@ -21,7 +21,6 @@ module sm_sched_alloc
     input logic [     OP_W-1:0] info_wr_id,
     input logic [DIE_IDX_W-1:0] info_wr_die,
     input logic                 info_wr_read,
-    input logic                 info_wr_program,
     input logic                 info_wr_bucket,
     input logic                 info_wr_credit,
 
@@ -52,9 +51,8 @@ module sm_sched_alloc
   typedef struct packed {
     logic [DIE_IDX_W-1:0] die;
     logic                 is_read;
-    logic                 is_program;
     logic                 bucket;
-    logic                 credit;      // id came from vector
+    logic                 credit;   // id came from vector
   } op_info_t;
 
   localparam int INFO_W = $bits(op_info_t);
@@ -171,25 +169,22 @@ module sm_sched_alloc
   assign info_wr = '{
           die: info_wr_die,
           is_read: info_wr_read,
-          is_program: info_wr_program,
           bucket: info_wr_bucket,
           credit: info_wr_credit
       };
 
   // EVENT STAGE
-  // One fill notice or free a cycle. A program freed before its fill
-  // notice keeps its id until the notice arrives, so a late notice can
-  // never mark the next op that takes the id.
+  // One fill notice or free a cycle. A program ends, on the die or dropped,
+  // only after its fill notice, so no notice is still due when its id goes
+  // back to the list.
   logic [NUM_OPS-1:0] fill_done_q;
   logic [NUM_OPS-1:0] fill_failed_q;
-  logic [NUM_OPS-1:0] held_q;
   logic               take_fill;
   logic               take_free;
   logic               ev_fill_q;
   logic               ev_free_q;
   logic [   OP_W-1:0] ev_id_q;
   logic               ev_failed_q;
-  logic               credit;
 
   assign take_fill = init_done_q && wbuf_sched_fill_valid;
   assign take_free = init_done_q && recover_sched_free_valid && !wbuf_sched_fill_valid;
@@ -228,17 +223,7 @@ module sm_sched_alloc
     end
   end
 
-  always_comb begin
-    release_valid = 1'b0;
-    credit        = 1'b0;
-    if (ev_fill_q && held_q[ev_id_q]) begin
-      release_valid = 1'b1;
-      credit        = 1'b1;
-    end else if (ev_free_q && !(info_rd.is_program && !fill_done_q[ev_id_q])) begin
-      release_valid = 1'b1;
-      credit        = info_rd.credit;
-    end
-  end
+  assign release_valid = ev_free_q;
 
   // the list takes the id a cycle later, off the flag lookup path
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,19 +244,14 @@ module sm_sched_alloc
     if (!rst_n) begin
       fill_done_q   <= '0;
       fill_failed_q <= '0;
-      held_q        <= '0;
     end else begin
       if (ev_fill_q) begin
         fill_done_q[ev_id_q]   <= 1'b1;
         fill_failed_q[ev_id_q] <= ev_failed_q;
       end
-      if (ev_free_q && info_rd.is_program && !fill_done_q[ev_id_q]) begin
-        held_q[ev_id_q] <= 1'b1;
-      end
       if (release_valid) begin
         fill_done_q[ev_id_q]   <= 1'b0;
         fill_failed_q[ev_id_q] <= 1'b0;
-        held_q[ev_id_q]        <= 1'b0;
       end
     end
   end
@@ -306,7 +286,7 @@ module sm_sched_alloc
       credit_q    <= 1'b0;
     end else begin
       allocated_q <= allocated_q + ALLOC_W'(vector_pop) + ALLOC_W'(scan_id_take) - ALLOC_W'(release_q);
-      credit_q <= release_valid && credit;
+      credit_q <= release_valid && info_rd.credit;
     end
   end
 

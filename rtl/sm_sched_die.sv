@@ -28,6 +28,11 @@ module sm_sched_die
     input logic [OP_W-1:0] fill_id,
     input logic            fill_failed,
 
+    // CHANNEL DONES
+    input logic            done_valid,  // a done of this die's channel came in last cycle
+    input logic [OP_W-1:0] done_id,
+    input logic            done_failed,
+
     // HEAD REFILL AND DROP
     input logic hold,  // a retry for this die is being accepted or inserted
     output logic [1:0] refill_req,
@@ -84,6 +89,47 @@ module sm_sched_die
   logic                      arm;
   logic   [1:0]              leave;
 
+  // FAILED WORD LINE STATE
+  // One mark per chunk whose later word lines must not be programmed, as
+  // many as the chunks that can be open on a die. Programs of a chunk stay
+  // in check order in this queue, so a mark is only compared at the head.
+  localparam int MARKS = WINDOWS_PER_PU;
+  localparam int MARK_IDX_W = (MARKS > 1) ? $clog2(MARKS) : 1;
+
+  typedef struct packed {
+    logic               valid;
+    logic [CHUNK_W-1:0] chunk;
+    logic [PAGE_W-1:0]  page;   // first page of the failed word line
+  } fail_mark_t;
+
+  fail_mark_t [     MARKS-1:0] mark_q;
+  logic       [MARK_IDX_W-1:0] mark_next_q;  // mark replaced when no mark has the chunk
+  logic                        prog_valid_q;  // a program is on the die, its done not yet in
+  logic                        prog_done_q;  // its done came in
+  logic                        prog_failed_q;  // and it failed
+  logic       [      OP_W-1:0] prog_id_q;
+  logic       [   CHUNK_W-1:0] prog_chunk_q;
+  logic       [    PAGE_W-1:0] prog_page_q;
+  logic                        drop_mark_q;  // a program dropped for its fill, its mark not yet set
+  logic       [   CHUNK_W-1:0] drop_chunk_q;
+  logic       [    PAGE_W-1:0] drop_page_q;
+  logic                        program_ok_q;  // head program checked, below every mark
+  logic                        beyond_q;  // head program checked, above a mark of its chunk
+
+  logic                        head_program;
+  logic                        head_erase;
+  logic       [     MARKS-1:0] mark_same;
+  logic       [     MARKS-1:0] mark_clear;
+  logic                        beyond_fail;
+  logic                        program_ready;
+  logic                        prog_match;
+  logic                        mark_set;
+  logic       [   CHUNK_W-1:0] mark_set_chunk;
+  logic       [    PAGE_W-1:0] mark_set_page;
+  logic                        mark_found;
+  logic       [MARK_IDX_W-1:0] mark_index;
+  logic       [    PAGE_W-1:0] mark_write_page;
+
   assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
   assign enq_queue = enq_read ? 1'(QR) : 1'(QP);
   assign enq_new = enq_valid && !enq_retry;
@@ -92,14 +138,39 @@ module sm_sched_die
   assign pf_op = pf_op_q;
   assign read_pending = pf_pending_q[QR];
 
+  // FAILED WORD LINE MARKS AT THE HEAD
+  // A program above a marked word line of its chunk is dropped. A program at
+  // or below it (written again after RP came back) or an erase of the chunk
+  // clears the mark.
+  assign head_program = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_PROGRAM);
+  assign head_erase = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_ERASE);
+
+  always_comb begin
+    beyond_fail = 1'b0;
+    for (int m = 0; m < MARKS; m++) begin
+      mark_same[m] = mark_q[m].valid && (mark_q[m].chunk == pf_op_q[QP].chunk);
+      mark_clear[m] = mark_same[m]
+                   && (head_erase || (head_program && (pf_op_q[QP].page <= mark_q[m].page)));
+      if (head_program && mark_same[m] && (pf_op_q[QP].page > mark_q[m].page)) begin
+        beyond_fail = 1'b1;
+      end
+    end
+  end
+
   // OFFER
   // An erase is ready once the bucket of reads that entered before it has
-  // drained. A program is ready once its data is complete in the buffer.
+  // drained. A program is ready once its data is complete in the buffer and
+  // the die's previous program has reported, so a program failure is marked
+  // before a later word line of that chunk can start. The mark check of a
+  // new head or after a new mark takes a cycle, to keep the compare off the
+  // offer and drop paths.
+  assign program_ready = pf_fill_done_q && !pf_fill_failed_q && program_ok_q && !prog_valid_q;
+
   always_comb begin
     pe_ready = 1'b0;
     if (pf_valid_q[QP] && !cancel) begin
       case (pf_op_q[QP].kind)
-        OPK_PROGRAM: pe_ready = pf_fill_done_q && !pf_fill_failed_q;
+        OPK_PROGRAM: pe_ready = program_ready;
         OPK_ERASE:   pe_ready = armed_q && barrier_ok_q;
         default:     pe_ready = 1'b1;
       endcase
@@ -124,9 +195,14 @@ module sm_sched_die
       refill_req[QR] = 1'b0;
     end
     drop_req[QR] = pf_valid_q[QR] && cancel && !scan_head && !block;
-    drop_req[QP] = pf_valid_q[QP]
-                && (cancel
-                    || ((pf_op_q[QP].kind == OPK_PROGRAM) && pf_fill_done_q && pf_fill_failed_q));
+    // A program leaves only after its fill notice, so its end never reaches
+    // recover while fills of its word line are still on their way. No drop
+    // is taken while a mark is waiting to be set.
+    if (head_program) begin
+      drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && !mark_set;
+    end else begin
+      drop_req[QP] = pf_valid_q[QP] && cancel && !mark_set;
+    end
   end
 
   assign leave[QR] = (take && !choose_pe) || drop_issue[QR];
@@ -270,6 +346,101 @@ module sm_sched_die
       end
       // registered off the offer path; lagging a cycle only delays the erase
       barrier_ok_q <= armed_q && (reads_q[!cur_q] == '0);
+    end
+  end
+
+  // PROGRAM ON THE DIE
+  // The done is matched a cycle after it came in, to keep the compare off
+  // the drop path. Until then no other program of the die can start.
+  assign prog_match = prog_valid_q && done_valid && (done_id == prog_id_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_valid_q  <= 1'b0;
+      prog_done_q   <= 1'b0;
+      prog_failed_q <= 1'b0;
+    end else begin
+      prog_done_q   <= prog_match;
+      prog_failed_q <= prog_match && done_failed;
+      if (take && choose_pe && head_program) begin
+        prog_valid_q <= 1'b1;
+      end else if (prog_done_q) begin
+        prog_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && choose_pe && head_program) begin
+      prog_id_q    <= pf_op_q[QP].id;
+      prog_chunk_q <= pf_op_q[QP].chunk;
+      prog_page_q  <= pf_op_q[QP].page;
+    end
+  end
+
+  // PROGRAM DROPPED FOR ITS FILL
+  // Its mark is set from a register. It waits one more cycle when a program
+  // failure is marked at the same time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_mark_q <= 1'b0;
+    end else if (drop_issue[QP] && head_program && pf_fill_failed_q) begin
+      drop_mark_q <= 1'b1;
+    end else if (!prog_failed_q) begin
+      drop_mark_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (drop_issue[QP] && head_program && pf_fill_failed_q) begin
+      drop_chunk_q <= pf_op_q[QP].chunk;
+      drop_page_q  <= pf_op_q[QP].page;
+    end
+  end
+
+  // MARK UPDATES
+  // A mark is set by a program failure on the die or by a program dropped
+  // for its own failed fill, one a cycle. A chunk's mark only moves down, and
+  // a head program is checked again after every new mark.
+  assign mark_set = prog_failed_q || drop_mark_q;
+  assign mark_set_chunk = prog_failed_q ? prog_chunk_q : drop_chunk_q;
+  assign mark_set_page = prog_failed_q ? prog_page_q : drop_page_q;
+
+  always_comb begin
+    mark_found = 1'b0;
+    mark_index = mark_next_q;
+    for (int m = MARKS - 1; m >= 0; m--) begin
+      if (mark_q[m].valid && (mark_q[m].chunk == mark_set_chunk)) begin
+        mark_found = 1'b1;
+        mark_index = MARK_IDX_W'(m);
+      end
+    end
+    mark_write_page = mark_set_page;
+    if (mark_found && (mark_q[mark_index].page < mark_set_page)) begin
+      mark_write_page = mark_q[mark_index].page;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_q       <= '0;
+      mark_next_q  <= '0;
+      program_ok_q <= 1'b0;
+      beyond_q     <= 1'b0;
+    end else begin
+      program_ok_q <= head_program && !beyond_fail && !mark_set;
+      beyond_q     <= head_program && beyond_fail && !mark_set;
+      for (int m = 0; m < MARKS; m++) begin
+        if (mark_clear[m]) begin
+          mark_q[m].valid <= 1'b0;
+        end
+      end
+      if (mark_set) begin
+        mark_q[mark_index] <= '{valid: 1'b1, chunk: mark_set_chunk, page: mark_write_page};
+        if (!mark_found) begin
+          mark_next_q <= (mark_next_q == MARK_IDX_W'(MARKS - 1)) ? '0 : mark_next_q + 1'b1;
+        end
+      end
     end
   end
 

@@ -45,11 +45,10 @@ module sm_sched_checker
     // internal state
     input logic   [NUM_OPS-1:0] fill_done,
     input logic   [NUM_OPS-1:0] fill_failed,
-    input logic   [NUM_OPS-1:0] held,
     input logic   [     OP_W:0] allocated,
     input logic                 drop_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input sm_op_t               drop_op       // kind and id only
+    input sm_op_t               drop_op       // kind, id, die, chunk and page only
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -204,17 +203,116 @@ module sm_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) sched_regs_idle |-> $past(allocated) == '0)
   else $error("sched: idle with ops allocated");
 
-  // A held id is a program whose fill notice is still due.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   wbuf_sched_fill_valid |-> !(fill_done[wbuf_sched_fill.op] && !held[wbuf_sched_fill.op]))
+                   wbuf_sched_fill_valid |-> !fill_done[wbuf_sched_fill.op])
   else $error("sched: second fill notice for op %0d", wbuf_sched_fill.op);
 
-  // Outside a cancel only a program whose data failed is dropped, and a
-  // scan probe never is.
+  // DROPPED PROGRAMS WAIT FOR THEIR FILL NOTICE
+  // Fills of a word line may still be queued when its program is dropped.
+  // The end reaches recover only after the notice, so the command cannot
+  // complete and free its tag under them.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_valid && drop_op.kind == OPK_PROGRAM |-> fill_done[drop_op.id])
+  else $error("sched: program %0d dropped before its fill notice", drop_op.id);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sched_recover_end_valid && sched_recover_end.op.kind == OPK_PROGRAM
+                   |-> fill_done[sched_recover_end.op.id])
+  else $error("sched: end of program %0d reported before its fill notice", sched_recover_end.op.id);
+
+  // FAILED WORD LINES
+  // The checker keeps its own record per {die, chunk}: the lowest word line
+  // dropped for a failed fill or failed on the die. Later word lines of the
+  // chunk must not start until a program at or below it (the chunk written
+  // again from RP) or an erase of the chunk leaves the head.
+  localparam int MARK_IDS = 1 << CHUNK_IDX_W;
+
+  logic                   mark_q           [MARK_IDS];
+  logic [     PAGE_W-1:0] mark_page_q      [MARK_IDS];
+  logic [CHUNK_IDX_W-1:0] started_chunk_q  [ NUM_OPS];
+  logic [     PAGE_W-1:0] started_page_q   [ NUM_OPS];
+  logic                   started_program_q[ NUM_OPS];
+  logic [CHUNK_IDX_W-1:0] drop_index;
+  logic                   drop_beyond;
+
+  assign drop_index  = {drop_op.die, drop_op.chunk};
+  assign drop_beyond = mark_q[drop_index] && (drop_op.page > mark_page_q[drop_index]);
+
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][CHUNK_IDX_W-1:0] start_index;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0]                  start_beyond;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
+        start_index[ch][lun] = {sched_chan_op[ch][lun].die, sched_chan_op[ch][lun].chunk};
+        start_beyond[ch][lun] = mark_q[start_index[ch][lun]]
+                             && (sched_chan_op[ch][lun].page > mark_page_q[start_index[ch][lun]]);
+      end
+    end
+  end
+
+  // Clears come before sets, so a set in the same cycle wins.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < MARK_IDS; i++) begin
+        mark_q[i] <= 1'b0;
+      end
+    end else begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
+          if (sched_chan_op_valid[ch][lun]
+              && ((sched_chan_op[ch][lun].kind == OPK_ERASE)
+                  || ((sched_chan_op[ch][lun].kind == OPK_PROGRAM) && !start_beyond[ch][lun]))) begin
+            mark_q[start_index[ch][lun]] <= 1'b0;
+          end
+        end
+      end
+
+      if (drop_valid && ((drop_op.kind == OPK_ERASE) || ((drop_op.kind == OPK_PROGRAM) && !drop_beyond))) begin
+        mark_q[drop_index] <= 1'b0;
+      end
+      if (drop_valid && (drop_op.kind == OPK_PROGRAM) && !drop_beyond && fill_failed[drop_op.id]) begin
+        mark_q[drop_index]      <= 1'b1;
+        mark_page_q[drop_index] <= drop_op.page;
+      end
+
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (chan_sched_done_valid[ch] && sched_chan_done_ready[ch]
+            && (chan_sched_done[ch].status == OPST_FAIL) && started_program_q[chan_sched_done[ch].id]) begin
+          mark_q[started_chunk_q[chan_sched_done[ch].id]] <= 1'b1;
+          mark_page_q[started_chunk_q[chan_sched_done[ch].id]] <= started_page_q[chan_sched_done[ch].id];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
+        if (sched_chan_op_valid[ch][lun]) begin
+          started_chunk_q[sched_chan_op[ch][lun].id] <= start_index[ch][lun];
+          started_page_q[sched_chan_op[ch][lun].id] <= sched_chan_op[ch][lun].page;
+          started_program_q[sched_chan_op[ch][lun].id] <= (sched_chan_op[ch][lun].kind == OPK_PROGRAM);
+        end
+      end
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_failed
+    for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun] && sched_chan_op[ch][lun].kind == OPK_PROGRAM
+                       |-> !start_beyond[ch][lun])
+      else $error("sched: program started above a failed word line of its chunk");
+    end
+  end
+
+  // Outside a cancel a program is dropped only for its own failed fill or
+  // above a failed word line of its chunk, and a scan probe never is.
   assert property (@(posedge clk) disable iff (!rst_n)
                    drop_valid
                    |-> (cancel && !(drop_op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE}))
-                       || (drop_op.kind == OPK_PROGRAM && fill_failed[drop_op.id]))
+                       || (drop_op.kind == OPK_PROGRAM && (fill_failed[drop_op.id] || drop_beyond)))
   else $error("sched: op %0d dropped without a cause", drop_op.id);
 
   // COVER
@@ -224,6 +322,7 @@ module sm_sched_checker
                   wbuf_sched_fill_valid && sched_wbuf_fill_ready && wbuf_sched_fill.failed);
   cover property (@(posedge clk) disable iff (!rst_n)
                   sched_recover_end_valid && cancel && sched_recover_end.status == OPST_FAIL);
+  cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_beyond && !cancel);
 
 endmodule
 
@@ -264,7 +363,6 @@ bind sm_sched sm_sched_checker u_sched_checker (
     .sched_recover_retry_ready(sched_recover_retry_ready),
     .fill_done                (u_alloc.fill_done_q),
     .fill_failed              (u_alloc.fill_failed_q),
-    .held                     (u_alloc.held_q),
     .allocated                (u_alloc.allocated_q),
     .drop_valid               (drop_valid),
     .drop_op                  (drop_op)
