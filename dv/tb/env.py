@@ -10,10 +10,10 @@ from cocotb.triggers import RisingEdge, Timer
 
 from . import coverage
 from .axi import AxiSlaveModel
-from .config import (CLOCK_PERIOD_PS, HOST_PAGE, VENDOR_RESET_VALUES, LID_CHUNK_INFO, OPC_CHUNK_RESET, OPC_VECTOR_READ,
-                     OPC_VECTOR_WRITE, REG_CHAN_BUSY, REG_ERASED_LIMIT, REG_POLL_DELAY_ERASE,
-                     REG_POLL_DELAY_PROG, REG_POLL_DELAY_READ, REG_POLL_INTERVAL, REG_RETRY_LEVELS,
-                     REG_RETRY_OFFSET, SECTOR_BYTES, build_from_plusargs, status_name)
+from .config import (CLOCK_PERIOD_PS, HOST_PAGE, LID_CHUNK_INFO, OPC_CHUNK_RESET, OPC_VECTOR_READ, OPC_VECTOR_WRITE,
+                     REG_CHAN_BUSY, REG_ERASED_LIMIT, REG_POLL_DELAY_ERASE, REG_POLL_DELAY_PROG, REG_POLL_DELAY_READ,
+                     REG_POLL_INTERVAL, REG_RETRY_LEVELS, REG_RETRY_OFFSET, SECTOR_BYTES, VENDOR_RESET_VALUES,
+                     build_from_plusargs, status_name)
 from .image import MediaImage, sector_pattern
 from .memory import FlatMemory, SparseMemory
 from .model import Model
@@ -189,6 +189,7 @@ class SmEnv(pyuvm.uvm_env):
                 getattr(tb, name).value = 0
         if power_cut:
             self.nand.power_cut(cycle_now())
+        self.host.forget_interrupts()
         await RisingEdge(tb.clk)
         for _ in range(cycles):
             await RisingEdge(tb.clk)
@@ -331,7 +332,7 @@ class SmEnv(pyuvm.uvm_env):
 
     async def io(self, opcode, lbas, datas=None, sqid=1, nsid=1, wait=True, offset=0, list_offset=None,
                  contiguous=False, list_error=False, write_data_errors=(), read_data_errors=(), note="",
-                 ring=True, predict=True, list_address=None):
+                 ring=True, predict=True, list_address=None, flags=0, whole=None):
         count = len(lbas)
         dwords = {12: count - 1}
         buffer = None
@@ -350,6 +351,7 @@ class SmEnv(pyuvm.uvm_env):
             dwords.update({10: address & 0xFFFFFFFF, 11: address >> 32})
         dwords[1] = nsid
         command = Command(sqid, opcode, dwords)
+        command.flags = flags
         command.data = buffer
         command.entries = count
         command.lbas = list(lbas)
@@ -358,7 +360,7 @@ class SmEnv(pyuvm.uvm_env):
         def prepare(_command):
             if predict:
                 command.expect = self.model.predict(opcode, lbas, datas, nsid, list_error, write_data_errors,
-                                                    read_data_errors)
+                                                    read_data_errors, whole)
 
         command.prepare = prepare
         await self.host.submit(command, ring=ring)
@@ -453,22 +455,26 @@ class SmEnv(pyuvm.uvm_env):
         await self.quiesce()
 
     async def check_interrupts(self, limit=3000):
-        """Every CQ with interrupts gets a message after its last CQE."""
+        """One message for every CQE of a queue with interrupts, after its write."""
         host = self.host
         start = cycle_now()
         while True:
             missing = []
-            for cq in host.cqs.values():
-                if not cq.interrupts or cq.vector not in host.msi_table or not cq.ack_cycles:
-                    continue
-                last_ack = cq.ack_cycles[-1]
-                if not any(vector == cq.vector and accept > last_ack for vector, accept, _ in host.msi_messages):
-                    missing.append(cq)
+            for vector in sorted(host.msi_table):
+                queues = [cq for cq in host.cqs.values() if cq.interrupts and cq.vector == vector]
+                acked = host.msi_credit.get(vector, 0) + sum(len(cq.ack_cycles) for cq in queues)
+                sent = sum(1 for message in host.msi_messages if message[0] == vector)
+                # A masked vector sends one message for everything left pending.
+                short = sent < acked if vector not in host.masked_ever else (
+                    any(cq.ack_cycles and not any(message[0] == vector and message[1] > cq.ack_cycles[-1]
+                                                  for message in host.msi_messages) for cq in queues))
+                if short:
+                    missing.append((vector, sent, acked))
             if not missing:
                 return
             if cycle_now() - start > limit:
-                cq = missing[0]
-                self.fail(f"CQ {cq.qid}: no MSI-X message on vector {cq.vector} within {limit} cycles of its last CQE")
+                vector, sent, acked = missing[0]
+                self.fail(f"vector {vector}: {sent} MSI-X messages for {acked} CQEs, {limit} cycles after the last")
             await Timer(100 * CLOCK_PERIOD_PS, unit="ps")
 
     def export_coverage(self):

@@ -2,8 +2,8 @@ import functools
 import random
 
 from . import bch
-from .config import (CODEWORD_BYTES, MARK_COLUMN, PAGE_BYTES, PAGES_PER_WORDLINE, SECTOR_RAW_BYTES,
-                     SECTORS_PER_PAGE, SECTORS_PER_WORDLINE)
+from .config import (CODEWORD_BYTES, MARK_COLUMN, PAGES_PER_WORDLINE, PAGE_BYTES, SECTORS_PER_PAGE,
+                     SECTORS_PER_WORDLINE, SECTOR_RAW_BYTES)
 
 
 def sector_pattern(*key):

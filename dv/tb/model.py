@@ -1,14 +1,13 @@
 import dataclasses
 
 from . import bch
-from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_STATE_NAMES, CODEWORD_BYTES,
-                     CODEWORDS_PER_SECTOR, MARK_COLUMN, MARKER_COLUMN, MAX_OPEN_PER_PU, MAX_OPEN_TOTAL,
-                     OPC_CHUNK_RESET, OPC_VECTOR_READ, OPC_VECTOR_WRITE, PAGES_PER_WORDLINE,
-                     SECTORS_PER_CHUNK, SECTORS_PER_PAGE, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED,
-                     ST_DATA_XFER_ERROR,
-                     ST_INVALID_NS, ST_INVALID_OPCODE, ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_OFFLINE_CHUNK,
-                     ST_SUCCESS, ST_TOO_MANY_OPEN, ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT,
-                     ST_WRITE_NEXT_UNIT, WORDLINES_PER_BLOCK, status_name)
+from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_STATE_NAMES, CODEWORDS_PER_SECTOR,
+                     CODEWORD_BYTES, MARKER_COLUMN, MARK_COLUMN, MAX_OPEN_PER_PU, MAX_OPEN_TOTAL, OPC_CHUNK_RESET,
+                     OPC_VECTOR_READ, OPC_VECTOR_WRITE, PAGES_PER_WORDLINE, SECTORS_PER_CHUNK, SECTORS_PER_PAGE,
+                     SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR, ST_INVALID_NS, ST_INVALID_OPCODE,
+                     ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_OFFLINE_CHUNK, ST_SUCCESS, ST_TOO_MANY_OPEN,
+                     ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT, ST_WRITE_NEXT_UNIT, WORDLINES_PER_BLOCK,
+                     status_name)
 
 CORRECTABLE = 40
 
@@ -120,9 +119,11 @@ class Model:
 
     # PREDICTION
     def predict(self, opcode, lbas, datas=None, nsid=1, list_error=False, write_data_errors=(),
-                read_data_errors=()):
+                read_data_errors=(), whole=None):
         entries = [Entry(index, lba) for index, lba in enumerate(lbas)]
         expectation = Expectation(opcode, entries)
+        if whole is not None:
+            return self._all_fail(expectation, whole)
         if opcode not in (OPC_VECTOR_READ, OPC_VECTOR_WRITE, OPC_CHUNK_RESET):
             return self._all_fail(expectation, ST_INVALID_OPCODE)
         if nsid != 1:

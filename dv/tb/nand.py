@@ -2,12 +2,11 @@ import collections
 import dataclasses
 
 from . import bch
-from .config import (BLOCKS_PER_PLANE, CODEWORD_BYTES, CODEWORDS_PER_SECTOR, MARK_COLUMN, MARKER_COLUMN,
-                     NAND_CHANGE_COLUMN_1, NAND_CHANGE_COLUMN_2, NAND_ERASE_1, NAND_ERASE_2,
-                     NAND_FEATURE_READ_OFFSET, NAND_PROGRAM_1, NAND_PROGRAM_2, NAND_PROGRAM_PAGE_NEXT,
-                     NAND_PROGRAM_PLANE_NEXT, NAND_READ_1, NAND_READ_2, NAND_SET_FEATURES, NAND_STATUS_ENHANCED,
-                     PAGE_BYTES, PAGE_PROGRAM_BYTES, PAGES_PER_BLOCK, PAGES_PER_WORDLINE, SECTOR_RAW_BYTES,
-                     SECTORS_PER_PAGE)
+from .config import (BLOCKS_PER_PLANE, CODEWORDS_PER_SECTOR, CODEWORD_BYTES, MARKER_COLUMN, MARK_COLUMN,
+                     NAND_CHANGE_COLUMN_1, NAND_CHANGE_COLUMN_2, NAND_ERASE_1, NAND_ERASE_2, NAND_FEATURE_READ_OFFSET,
+                     NAND_PROGRAM_1, NAND_PROGRAM_2, NAND_PROGRAM_PAGE_NEXT, NAND_PROGRAM_PLANE_NEXT, NAND_READ_1,
+                     NAND_READ_2, NAND_SET_FEATURES, NAND_STATUS_ENHANCED, PAGES_PER_BLOCK, PAGES_PER_WORDLINE,
+                     PAGE_BYTES, PAGE_PROGRAM_BYTES, SECTORS_PER_PAGE, SECTOR_RAW_BYTES)
 from .ticker import Port
 
 FOREVER = 1 << 62
@@ -385,7 +384,7 @@ class Die:
         self.events.erase(self, block, plane, not failed, cycle)
 
     def read_word(self, cycle):
-        """The word for a read cycle, or None for a protocol error."""
+        """The word for a read cycle and whether it is page data."""
         if self.state == "status_out":
             value = self.status(cycle)
             return value | (value << 8), False

@@ -5,9 +5,8 @@ import cocotb
 from cocotb.triggers import Event, Timer
 
 from .config import (CLOCK_PERIOD_PS, HOST_PAGE, OPC_CREATE_CQ, OPC_CREATE_SQ, OPC_DELETE_CQ, OPC_DELETE_SQ,
-                     OPC_GEOMETRY, OPC_GET_FEATURES, OPC_GET_LOG, OPC_IDENTIFY, OPC_SET_FEATURES, REG_ACQ,
-                     REG_AQA, REG_ASQ, REG_CC, REG_CSTS, REG_DOORBELL, REG_MSIX_TABLE, SECTOR_BYTES,
-                     status_name)
+                     OPC_GEOMETRY, OPC_GET_FEATURES, OPC_GET_LOG, OPC_IDENTIFY, OPC_SET_FEATURES, REG_ACQ, REG_AQA,
+                     REG_ASQ, REG_CC, REG_CSTS, REG_DOORBELL, REG_MSIX_TABLE, SECTOR_BYTES, status_name)
 from .ticker import cycle_now
 
 HOST_BASE = 0x0000_0012_0000_0000
@@ -52,6 +51,7 @@ class Command:
         self.lbas = []
         self.note = ""
         self.prepare = None
+        self.flags = 0                 # FUSE [1:0] and PSDT [7:6] of DW0 bits 15:8
         self.slot = None
         self.complete_cycle = None
 
@@ -200,6 +200,7 @@ class NvmeHost:
         self.listeners = []
         self.msi_messages = []
         self.msi_credit = {}
+        self.masked_ever = set()
         self.msi_table = {}
         self.fetch_log = []
         self.doorbell_lock = None
@@ -327,7 +328,7 @@ class NvmeHost:
                 self.fail(f"create SQ {qid} failed with {status_name(command.status)}")
 
     # ADMIN
-    async def admin(self, opcode, dwords, nsid=0, data_length=0, wait=True):
+    async def admin(self, opcode, dwords, nsid=0, data_length=0, wait=True, flags=0):
         buffer = None
         words = dict(dwords)
         if data_length:
@@ -339,6 +340,7 @@ class NvmeHost:
             words[9] = buffer.prp2 >> 32
         words[1] = nsid
         command = Command(0, opcode, words)
+        command.flags = flags
         command.data = buffer
         await self.submit(command)
         if wait:
@@ -371,7 +373,7 @@ class NvmeHost:
         words = [0] * 16
         for index, value in command.dwords.items():
             words[index] = value & 0xFFFFFFFF
-        words[0] = command.opcode | (command.cid << 16)
+        words[0] = command.opcode | (command.flags << 8) | (command.cid << 16)
         return struct.pack("<16I", *words)
 
     def _free_cid(self, sq):
@@ -529,7 +531,20 @@ class NvmeHost:
         await self.regs.write(base + 12, 1 if masked else 0)
         self.msi_table[vector] = (address, data)
 
+    def forget_interrupts(self):
+        """After rst_n no message is owed for CQEs written before it."""
+        for vector in set(self.msi_table) | set(self.msi_credit):
+            acked = self.msi_credit.get(vector, 0) + sum(len(cq.ack_cycles) for cq in self.cqs.values()
+                                                         if cq.interrupts and cq.vector == vector)
+            sent = sum(1 for message in self.msi_messages if message[0] == vector)
+            self.msi_credit[vector] = self.msi_credit.get(vector, 0) + sent - acked
+        # rst_n masks every vector and clears the table
+        self.msi_table.clear()
+        self.masked_ever.clear()
+
     async def mask(self, vector, masked=True):
+        if masked:
+            self.masked_ever.add(vector)
         await self.regs.write(REG_MSIX_TABLE + 16 * vector + 12, 1 if masked else 0)
 
     def _on_write_response(self, burst, cycle):

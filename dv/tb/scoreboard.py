@@ -5,7 +5,7 @@ import pyuvm
 
 from . import bch, coverage
 from .config import (CHUNK_STATE_NAMES, CODEWORD_DATA_BYTES, MARK_COLUMN, OPC_VECTOR_READ, PAGES_PER_WORDLINE,
-                     SECTOR_BYTES, SECTOR_RAW_BYTES, SECTORS_PER_PAGE, SECTORS_PER_WORDLINE)
+                     SECTORS_PER_PAGE, SECTORS_PER_WORDLINE, SECTOR_BYTES, SECTOR_RAW_BYTES)
 from .nvme import CANARY
 
 

@@ -1,12 +1,13 @@
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from tb.config import (CHUNK_OFFLINE, CHUNK_OPEN, CHUNKS_PER_PU, FID_ARBITRATION,
-                       FID_NUMBER_OF_QUEUES, REG_ACQ, REG_AQA, REG_ASQ, REG_CAP, REG_CC, REG_CHAN_BUSY, REG_CSTS,
-                       REG_DOORBELL, REG_INTMC, REG_INTMS, REG_MSIX_PBA, REG_MSIX_TABLE, REG_RETRY_OFFSET, REG_VS,
-                       SECTORS_PER_WORDLINE, ST_CQ_INVALID, ST_INVALID_FIELD, ST_INVALID_NS, ST_INVALID_OPCODE,
-                       ST_INVALID_QDELETE, ST_INVALID_VECTOR, ST_QID_INVALID, ST_QSIZE_INVALID, ST_SUCCESS,
-                       ST_UNWRITTEN, VENDOR_FIELD_MASKS, VENDOR_RESET_VALUES, status_name)
+from tb.config import (CHUNKS_PER_PU, CHUNK_OFFLINE, CHUNK_OPEN, FID_ARBITRATION, FID_NUMBER_OF_QUEUES, LID_CHUNK_INFO,
+                       OPC_GET_FEATURES, OPC_IDENTIFY, OPC_SET_FEATURES, REG_ACQ, REG_AQA, REG_ASQ, REG_CAP, REG_CC,
+                       REG_CHAN_BUSY, REG_CSTS, REG_DOORBELL, REG_INTMC, REG_INTMS, REG_MSIX_PBA, REG_MSIX_TABLE,
+                       REG_RETRY_OFFSET, REG_VS, SECTORS_PER_WORDLINE, ST_CQ_INVALID, ST_FEATURE_NOT_SAVEABLE,
+                       ST_INVALID_FIELD, ST_INVALID_NS, ST_INVALID_OPCODE, ST_INVALID_QDELETE, ST_INVALID_VECTOR,
+                       ST_QID_INVALID, ST_QSIZE_INVALID, ST_SUCCESS, ST_UNWRITTEN, VENDOR_FIELD_MASKS,
+                       VENDOR_RESET_VALUES, status_name)
 from tb.env import SmTest
 from tb.image import sector_pattern
 from tb.ticker import cycle_now
@@ -167,12 +168,30 @@ class EnableToggleNoTraffic(BringupTest):
         chunks += [chunk.index for chunk in env.model.chunks.values() if chunk.state == CHUNK_OFFLINE][:4]
         await env.check_chunks(chunks)
 
+        # CC.AMS TAKES NO WRITE WHILE ENABLED
+        control = await env.regs.read(REG_CC)
+        await env.regs.write(REG_CC, control | (1 << 11))
+        self.expect_register("CC after writing AMS while enabled", await env.regs.read(REG_CC), control)
+
         # DISABLE
         reads_before = sum(len(cycles) for cycles in env.scoreboard.page_reads.values())
         await host.disable()
         if await env.regs.read(REG_CSTS) & 1:
             env.fail("CSTS.RDY still set after CC.EN cleared")
         env.model.controller_reset()
+
+        # AN ADMIN QUEUE SIZE OF ZERO IS FATAL UNTIL CC.EN IS CLEARED
+        await env.regs.write(REG_AQA, 0x001F0000)
+        await env.regs.write(REG_CC, 1 | (6 << 16) | (4 << 20))
+        for _ in range(20):
+            await RisingEdge(env.tb.clk)
+        status = await env.regs.read(REG_CSTS)
+        if status & 3 != 2:
+            env.fail(f"CSTS 0x{status:x} after enabling with ASQS 0, expected CFS and no RDY")
+        await env.regs.write(REG_CC, 0)
+        status = await env.regs.read(REG_CSTS)
+        if status & 3:
+            env.fail(f"CSTS 0x{status:x} after clearing CC.EN, CFS should clear")
 
         # ENABLE AGAIN WITHOUT A SCAN
         await host.setup_admin()
@@ -211,6 +230,7 @@ class ResetAloneFirstCycleAccess(BringupTest):
         # RESET WITH AN ACCESS READY FOR THE FIRST CYCLE AFTER IT
         env.ticker.stop()
         tb.rst_n.value = 0
+        env.host.forget_interrupts()
         for _ in range(6):
             await RisingEdge(tb.clk)
             env.check_reset_outputs()
@@ -314,6 +334,16 @@ class AdminIdentify(BringupTest):
         env.expect_status(command, ST_SUCCESS)
         if int.from_bytes(data[0:4], "little") != 1 or any(data[4:]):
             env.fail(f"active namespace list starts {data[:16].hex()}, expected only namespace 1")
+        command, data = await host.identify(2, nsid=1)
+        env.expect_status(command, ST_SUCCESS)
+        if any(data):
+            env.fail(f"active namespace list after namespace 1 starts {data[:16].hex()}, expected empty")
+        for nsid in (0xFFFFFFFE, 0xFFFFFFFF):
+            command, _ = await host.identify(2, nsid=nsid)
+            env.expect_status(command, ST_INVALID_NS)
+        for cns in (0x03, 0x10):
+            command, _ = await host.identify(cns, nsid=1)
+            env.expect_status(command, ST_INVALID_FIELD)
 
         # FEATURES
         command = await host.get_features(FID_NUMBER_OF_QUEUES)
@@ -336,10 +366,43 @@ class AdminIdentify(BringupTest):
             command = await host.get_features(fid)
             env.expect_status(command, ST_INVALID_FIELD)
 
-        # OPCODES THAT THE CONTROLLER DOES NOT HAVE
-        for opcode in (0x10, 0x11, 0x7F, 0x80, 0xC1):
+        # FEATURE SELECT AND SAVE
+        command = await host.admin(OPC_GET_FEATURES, {10: FID_ARBITRATION | (1 << 8)})
+        env.expect_status(command, ST_SUCCESS)
+        if command.completion.dw0 != 0:
+            env.fail(f"default Arbitration reads 0x{command.completion.dw0:x}, expected 0")
+        command = await host.admin(OPC_GET_FEATURES, {10: FID_ARBITRATION | (3 << 8)})
+        env.expect_status(command, ST_SUCCESS)
+        if command.completion.dw0 != 0x4:
+            env.fail(f"Arbitration capabilities read 0x{command.completion.dw0:x}, expected 0x4")
+        command = await host.admin(OPC_SET_FEATURES, {10: FID_ARBITRATION | (1 << 31), 11: 0})
+        env.expect_status(command, ST_FEATURE_NOT_SAVEABLE)
+        command = await host.set_features(FID_NUMBER_OF_QUEUES, 0x0000FFFF)
+        env.expect_status(command, ST_INVALID_FIELD)
+
+        # OPCODES THAT THE CONTROLLER DOES NOT HAVE, RESERVED FIELDS
+        for opcode in (0x08, 0x0C, 0x10, 0x11, 0x7F, 0x80, 0xC1):
             command = await host.admin(opcode, {})
             env.expect_status(command, ST_INVALID_OPCODE)
+        for flags, name in ((0x01, "FUSE"), (0x40, "PSDT")):
+            command = await host.admin(OPC_IDENTIFY, {10: 1}, data_length=4096, flags=flags)
+            if command.status != ST_INVALID_FIELD:
+                env.fail(f"Identify with {name} set: {status_name(command.status)}, expected Invalid Field")
+
+        # CHUNK LOG BOUNDS
+        last = build.total_chunks - 1
+        for offset, length, what in ((16, 64, "an offset not a multiple of 32"), (0, 48, "a length of 48"),
+                                     (0, 8192, "more than 4 KiB"), (32 * (last + 1), 32, "an offset past the log")):
+            command, _ = await host.get_log(LID_CHUNK_INFO, offset, length)
+            if command.status != ST_INVALID_FIELD:
+                env.fail(f"chunk log read with {what}: {status_name(command.status)}, expected Invalid Field")
+        command, data = await host.get_log(LID_CHUNK_INFO, 32 * last, 64)
+        env.expect_status(command, ST_SUCCESS)
+        env.scoreboard.check_descriptor(last, data[:32])
+        if any(data[32:]):
+            env.fail("the descriptor past the last chunk does not read zero")
+        command, _ = await host.get_log(0x01, 0, 64)
+        env.expect_status(command, ST_INVALID_FIELD)
 
         # GEOMETRY PAGE
         command, page = await host.geometry()

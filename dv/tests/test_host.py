@@ -178,10 +178,15 @@ class ResetMidTrafficBase(HostTest):
         await env.bring_up(pairs=2)
         indices = [env.index(*target) for target in targets]
         await env.check_chunks(indices)
+        # first sector, one in the middle and the last word line below WP
+        lbas = []
         for target, index in zip(targets, indices):
-            chunk = env.model.chunk(index)
-            if chunk.wp:
-                command = await env.read(env.lbas(*target, 0, min(chunk.wp, 64)))
+            wp = env.model.chunk(index).wp
+            if wp:
+                sectors = sorted({0, wp // 2} | set(range(max(0, wp - WL), wp)))
+                lbas += [env.build.lba(*target, sector) for sector in sectors]
+        for position in range(0, len(lbas), 64):
+            await env.read(lbas[position:position + 64])
         await env.finish()
 
 

@@ -1,8 +1,8 @@
 import pyuvm
 
-from tb.config import (CHUNK_FREE, MAX_OPEN_PER_PU, SECTORS_PER_WORDLINE, ST_INVALID_NS, ST_INVALID_OPCODE,
-                       ST_LBA_OUT_OF_RANGE, ST_SUCCESS, ST_TOO_MANY_OPEN, ST_UNWRITTEN, ST_WRITE_NEXT_UNIT,
-                       OPC_VECTOR_COPY)
+from tb.config import (CHUNK_FREE, HOST_PAGE, MAX_OPEN_PER_PU, OPC_VECTOR_COPY, SECTORS_PER_WORDLINE, ST_INVALID_FIELD,
+                       ST_INVALID_NS, ST_INVALID_OPCODE, ST_LBA_OUT_OF_RANGE, ST_SUCCESS, ST_TOO_MANY_OPEN,
+                       ST_UNWRITTEN, ST_WRITE_NEXT_UNIT)
 from tb.env import SmTest
 
 WL = SECTORS_PER_WORDLINE
@@ -79,6 +79,11 @@ class WordLineWritesAndReads(IoTest):
         env.expect_status(command, ST_INVALID_NS)
         command = await env.io(OPC_VECTOR_COPY, env.lbas(channel, lun, chunk, 0, 2))
         env.expect_status(command, ST_INVALID_OPCODE)
+        lbas = env.lbas(channel, lun, chunk, 0, 4)
+        for list_address in (env.lba_list(lbas) + 4, env.host.alloc(HOST_PAGE) + HOST_PAGE - 16):
+            env.host_memory.write(list_address, b"".join(lba.to_bytes(8, "little") for lba in lbas))
+            command = await env.read(lbas, list_address=list_address, whole=ST_INVALID_FIELD)
+            env.expect_status(command, ST_INVALID_FIELD)
         await env.finish()
 
 
