@@ -409,6 +409,15 @@ package sm_pkg;
     logic [15:0]       ctx;
   } sm_dram_rd_req_t;
 
+  // Why a reserved word line ends without being programmed. The cause
+  // decides the status its entries report.
+  typedef enum logic [1:0] {
+    DROP_NONE,
+    DROP_PROGRAM_FAIL,                // an earlier word line of the chunk failed on the die
+    DROP_TRANSFER,                    // host data of the word line did not arrive
+    DROP_COPY_SOURCE                  // a copy source of the word line failed
+  } sm_drop_cause_e;
+
   // program data complete or failed for an op (sm_wbuf to sm_sched)
   typedef struct packed {
     logic [OP_W-1:0] op;
@@ -467,6 +476,7 @@ package sm_pkg;
     logic [PLANES-1:0]    plane_fail;
     logic                 marker_set;
     logic                 programmed;
+    sm_drop_cause_e       cause;      // dropped program: why, DROP_NONE otherwise
   } sm_op_end_t;
 
   // CODEWORDS

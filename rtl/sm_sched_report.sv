@@ -213,12 +213,14 @@ module sm_sched_report
       stage_end.plane_fail = '0;
       stage_end.marker_set = 1'b0;
       stage_end.programmed = 1'b0;
+      stage_end.cause      = DROP_NONE;
     end else begin
       stage_end.op         = table_rd_data;
       stage_end.status     = stage_status_q;
       stage_end.plane_fail = stage_planes_q;
       stage_end.marker_set = stage_marker_q;
       stage_end.programmed = stage_programmed_q;
+      stage_end.cause      = DROP_NONE;
     end
   end
 
