@@ -93,6 +93,7 @@ class AxiSlaveModel:
         self.r_gap_probability = 0.0
         self.reorder = False
         self.errors = []
+        self.delays = []
         self.quiet = False
 
         # observers
@@ -144,6 +145,13 @@ class AxiSlaveModel:
 
     def clear_errors(self):
         self.errors.clear()
+
+    def add_delay(self, start, end, cycles):
+        """Answer reads that touch [start, end) `cycles` later than the others."""
+        self.delays.append((start, end, cycles))
+
+    def clear_delays(self):
+        self.delays.clear()
 
     def _error_at(self, address, is_write):
         for error in self.errors:
@@ -282,6 +290,10 @@ class AxiSlaveModel:
                 if error.remaining is not None:
                     error.remaining -= 1
         burst.due = cycle + self.rng.randint(*self.read_latency)
+        for start, end, extra in self.delays:
+            if any(start <= beat_address < end for beat_address in burst.beat_addresses):
+                burst.due += extra
+                break
         self.sequence += 1
         burst.sequence = self.sequence
         self.read_bursts.append(burst)

@@ -30,6 +30,9 @@ class Chunk:
     pending: dict = dataclasses.field(default_factory=dict)
     unreadable: set = dataclasses.field(default_factory=set)
     busy_commands: int = 0
+    doom: int = None             # first word line that a write in flight will not program
+    doom_status: int = None      # the status its drop reports
+    drop_seen: bool = False      # a completion showed the drop, RP waits for the older programs
 
     def describe(self):
         return (f"chunk {self.index} {CHUNK_STATE_NAMES[self.state]} wp {self.wp} rp {self.rp}"
@@ -75,6 +78,8 @@ class Model:
         self.chunks = {}
         self.image = None
         self.transitions = []
+        self.stuck_units = set()     # a die op is stuck, the timeout is still to come
+        self.offline_units = set()
 
     # CHUNKS
     def chunk(self, index):
@@ -97,6 +102,31 @@ class Model:
             if chunk.window and (unit is None or self.unit_of(chunk.index) == unit):
                 count += 1
         return count
+
+    # DIE FAILURES
+    def die_stuck(self, unit):
+        """Every op of the unit from now on ends with the timeout."""
+        self.stuck_units.add(unit)
+
+    def die_timeout(self, unit):
+        """The timeout has been handled: the die is offline until rst_n."""
+        self.stuck_units.discard(unit)
+        self.offline_units.add(unit)
+        for chunk in self.chunks.values():
+            if self.unit_of(chunk.index) != unit:
+                continue
+            if chunk.state == CHUNK_OPEN or chunk.state == CHUNK_FREE and chunk.pending:
+                self.set_state(chunk, CHUNK_OFFLINE)
+
+    def die_lost(self, chunk):
+        unit = self.unit_of(chunk.index)
+        return unit in self.stuck_units or unit in self.offline_units
+
+    def buffered(self, chunk, sector):
+        if not chunk.window or sector < chunk.nand_floor or sector >= chunk.wp:
+            return False
+        wordline = sector // SECTORS_PER_WORDLINE
+        return chunk.wp < SECTORS_PER_CHUNK and chunk.wp < SECTORS_PER_WORDLINE * (wordline + 4)
 
     def set_state(self, chunk, state):
         if chunk.state != state:
@@ -189,8 +219,20 @@ class Model:
                 entry.allowed = frozenset({ST_UNWRITTEN})
                 continue
             if sector >= chunk.wp:
-                entry.allowed = frozenset({ST_UNWRITTEN, ST_SUCCESS})
+                doomed = chunk.doom is not None and sector // SECTORS_PER_WORDLINE >= chunk.doom
+                doomed = doomed or self.die_lost(chunk)
+                entry.allowed = frozenset({ST_UNWRITTEN} if doomed else {ST_UNWRITTEN, ST_SUCCESS})
                 entry.data = chunk.pending.get(sector)
+                continue
+            if self.die_lost(chunk):
+                # Only the buffer still answers for a die that timed out.
+                if self.buffered(chunk, sector):
+                    entry.data = self.stored_data(chunk, sector)
+                    entry.source = "buffer"
+                    entry.allowed = frozenset({ST_SUCCESS})
+                else:
+                    entry.allowed = frozenset({ST_UNRECOVERED_READ})
+                    entry.bad_codewords = tuple(range(CODEWORDS_PER_SECTOR))
                 continue
             if sector in chunk.unreadable:
                 entry.allowed = frozenset({ST_UNRECOVERED_READ})
@@ -240,6 +282,10 @@ class Model:
         failed_wordlines = {}
         for run in runs:
             chunk = self.chunk(run[0].chunk)
+            if self.unit_of(chunk.index) in self.offline_units:
+                for entry in run:
+                    entry.allowed = frozenset({ST_OFFLINE_CHUNK})
+                continue
             statuses = self._check_run(chunk, run[0].sector, len(run))
             if statuses != {ST_SUCCESS}:
                 for entry in run:
@@ -247,16 +293,24 @@ class Model:
                 continue
             chunk.busy_commands += 1
             die, block, plane = self.die_of(chunk.index)
+            doomed_before = chunk.doom is not None
             for entry in run:
                 entry.wordline = entry.sector // SECTORS_PER_WORDLINE
                 chunk.pending[entry.sector] = datas[entry.index]
                 entry.data = datas[entry.index]
                 failed = failed_wordlines.get(chunk.index)
                 if failed is None and ((block, plane, entry.wordline) in die.program_failures
-                                       or "program" in die.stuck_kinds):
+                                       or "program" in die.stuck_kinds or self.die_lost(chunk)):
                     failed_wordlines[chunk.index] = entry.wordline
                     failed = entry.wordline
-                if failed is not None and entry.wordline >= failed:
+                    self._doom(chunk, entry.wordline, ST_WRITE_FAULT)
+                if doomed_before and entry.wordline >= chunk.doom:
+                    # Checked before the drop it is reserved and dropped
+                    # with the drop's cause. Checked after it, the run fails
+                    # at RP, or as a write to an offline chunk.
+                    refused = ST_OFFLINE_CHUNK if chunk.doom_status == ST_WRITE_FAULT else ST_WRITE_NEXT_UNIT
+                    entry.allowed = frozenset({chunk.doom_status, refused})
+                elif failed is not None and entry.wordline >= failed:
                     entry.allowed = frozenset({ST_WRITE_FAULT})
                 else:
                     entry.allowed = frozenset({ST_SUCCESS})
@@ -267,9 +321,16 @@ class Model:
                     continue
                 if entry.index in host_errors:
                     entry.allowed = frozenset({ST_DATA_XFER_ERROR})
+                    self._doom(self.chunk(entry.chunk), entry.wordline, ST_DATA_XFER_ERROR)
                 else:
                     entry.allowed = entry.allowed | {ST_DATA_XFER_ERROR}
         expectation.host_errors = host_errors
+
+    @staticmethod
+    def _doom(chunk, wordline, status):
+        if chunk.doom is None or wordline < chunk.doom:
+            chunk.doom = wordline
+            chunk.doom_status = status
 
     def _check_run(self, chunk, start, length):
         if chunk.state == CHUNK_OFFLINE:
@@ -288,7 +349,7 @@ class Model:
                 return {ST_WRITE_NEXT_UNIT}
             chunk.window = True
             return {ST_SUCCESS}
-        if malformed:
+        if malformed or chunk.drop_seen:
             return {ST_WRITE_NEXT_UNIT}
         return {ST_SUCCESS}
 
@@ -298,13 +359,13 @@ class Model:
                 entry.allowed = frozenset({ST_LBA_OUT_OF_RANGE})
                 continue
             chunk = self.chunk(entry.chunk)
-            if chunk.reset_pending or chunk.state == CHUNK_OFFLINE:
+            if chunk.reset_pending or chunk.state == CHUNK_OFFLINE or self.unit_of(chunk.index) in self.offline_units:
                 entry.allowed = frozenset({ST_INVALID_RESET})
                 continue
             chunk.reset_pending = True
             chunk.busy_commands += 1
             die, block, plane = self.die_of(chunk.index)
-            if (block, plane) in die.erase_failures or "erase" in die.stuck_kinds:
+            if (block, plane) in die.erase_failures or "erase" in die.stuck_kinds or self.die_lost(chunk):
                 entry.allowed = frozenset({ST_WRITE_FAULT})
             else:
                 entry.allowed = frozenset({ST_SUCCESS})
@@ -372,16 +433,26 @@ class Model:
             program_fault = any(outcome.get(entry.index) in (None, ST_WRITE_FAULT) and ST_WRITE_FAULT in entry.allowed
                                 and ST_SUCCESS not in entry.allowed and ST_DATA_XFER_ERROR not in entry.allowed
                                 and ST_ABORT_SQ_DELETED not in entry.allowed for entry in group)
+            passed = None
             for entry in group:
                 data = chunk.pending.pop(entry.sector, None)
                 if first_failed is None or entry.wordline < first_failed:
                     chunk.data[entry.sector] = data
                     chunk.unreadable.discard(entry.sector)
-            if first_failed is None:
-                chunk.wp = max(chunk.wp, group[-1].sector + 1)
-            else:
-                chunk.wp = max(chunk.wp, first_failed * SECTORS_PER_WORDLINE)
+                    passed = entry.sector
+            # WP moves only over word lines that passed. A word line dropped
+            # after an earlier failure of the chunk moves nothing, and RP
+            # returns to WP once every program reserved before the drop ended.
+            if passed is not None:
+                chunk.wp = max(chunk.wp, passed + 1)
+            if first_failed is not None:
+                chunk.drop_seen = True
+            elif chunk.busy_commands == 0:
+                chunk.doom = chunk.doom_status = None
+            if chunk.drop_seen and chunk.busy_commands == 0:
                 chunk.rp = chunk.wp
+                chunk.drop_seen = False
+                chunk.doom = chunk.doom_status = None
             if program_fault:
                 self.set_state(chunk, CHUNK_OFFLINE)
                 chunk.rp = chunk.wp
@@ -400,7 +471,7 @@ class Model:
                 continue
             chunk = self.chunk(entry.chunk)
             if entry.allowed - {ST_ABORT_SQ_DELETED} == frozenset({ST_INVALID_RESET}):
-                if chunk.state == CHUNK_OFFLINE:
+                if chunk.state == CHUNK_OFFLINE or self.unit_of(chunk.index) in self.offline_units:
                     chunk.window = False
                 continue
             chunk.reset_pending = False
@@ -418,6 +489,8 @@ class Model:
                 chunk.pending.clear()
                 chunk.unreadable.clear()
                 chunk.nand_floor = 0
+                chunk.doom = chunk.doom_status = None
+                chunk.drop_seen = False
             else:
                 self.set_state(chunk, CHUNK_OFFLINE)
 
@@ -434,11 +507,15 @@ class Model:
             chunk.pending.clear()
             chunk.reset_pending = False
             chunk.busy_commands = 0
+            chunk.doom = chunk.doom_status = None
+            chunk.drop_seen = False
 
     def power_on_scan(self):
         """Chunk table that the scan must rebuild from the media, per chunk."""
         previous = self.chunks
         self.chunks = {}
+        self.stuck_units.clear()
+        self.offline_units.clear()
         indices = set(previous)
         for channel in range(self.build.channels):
             for lun in range(self.build.dies):

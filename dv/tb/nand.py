@@ -6,7 +6,7 @@ from .config import (BLOCKS_PER_PLANE, CODEWORDS_PER_SECTOR, CODEWORD_BYTES, MAR
                      NAND_CHANGE_COLUMN_1, NAND_CHANGE_COLUMN_2, NAND_ERASE_1, NAND_ERASE_2, NAND_FEATURE_READ_OFFSET,
                      NAND_PROGRAM_1, NAND_PROGRAM_2, NAND_PROGRAM_PAGE_NEXT, NAND_PROGRAM_PLANE_NEXT, NAND_READ_1,
                      NAND_READ_2, NAND_SET_FEATURES, NAND_STATUS_ENHANCED, PAGES_PER_BLOCK, PAGES_PER_WORDLINE,
-                     PAGE_BYTES, PAGE_PROGRAM_BYTES, SECTORS_PER_PAGE, SECTOR_RAW_BYTES)
+                     PAGE_BYTES, PAGE_PROGRAM_BYTES, SECTORS_PER_PAGE, SECTOR_RAW_BYTES, WORDLINES_PER_BLOCK)
 from .ticker import Port
 
 FOREVER = 1 << 62
@@ -19,6 +19,21 @@ PROGRAM_WORDS = PAGE_PROGRAM_BYTES // 2
 ERASED_PAGE = bytes([0xFF]) * PAGE_BYTES
 STROBES = (1 << 26) | (1 << 27)
 OUTPUT_ENABLE = 1 << 28
+
+
+@dataclasses.dataclass
+class StuckTrigger:
+    """Busy for `cycles` (forever by default) on the next op of a kind that matches."""
+
+    kind: str
+    match: object = None
+    cycles: int = None
+    fired_cycle: int = None
+    detail: object = None
+
+    @property
+    def fired(self):
+        return self.fired_cycle is not None
 
 
 @dataclasses.dataclass
@@ -58,8 +73,11 @@ class Die:
         self.erase_failures = set()
         self.bit_errors = {}
         self.stuck_kinds = set()
+        self.stuck_triggers = []
         self.torn_pages = set()
         self.tear_mode = "erased"
+        self.unsafe_lost = False
+        self.lost_pages = set()
         self.power_on()
 
     @property
@@ -133,12 +151,40 @@ class Die:
             value |= STATUS_RDY | STATUS_ARDY
         return value
 
-    def _go_busy(self, cycle, kind, duration):
+    def stick(self, kind, match=None, cycles=None):
+        """Stay busy on the next read, program, erase or feature whose detail matches.
+
+        The detail is (block, plane, page) for a read, (block, plane,
+        word line) for a program, (block, plane) for an erase and the new
+        offset for a feature.
+        """
+        trigger = StuckTrigger(kind, match, cycles)
+        self.stuck_triggers.append(trigger)
+        return trigger
+
+    def armed(self, kind):
+        return kind in self.stuck_kinds or any(trigger.kind == kind and not trigger.fired
+                                               for trigger in self.stuck_triggers)
+
+    def unstick(self, cycle):
+        """The die answers again from this cycle on, its stuck op ended."""
+        self.stuck_kinds.clear()
+        self.stuck_triggers.clear()
+        if self.busy_until > cycle:
+            self.busy_until = cycle
+
+    def _go_busy(self, cycle, kind, duration, detail=None):
+        self.busy_kind = kind
         if kind in self.stuck_kinds:
             self.busy_until = FOREVER
-        else:
-            self.busy_until = cycle + max(1, duration)
-        self.busy_kind = kind
+            return
+        for trigger in self.stuck_triggers:
+            if trigger.kind == kind and not trigger.fired and (trigger.match is None or trigger.match(detail)):
+                trigger.fired_cycle = cycle
+                trigger.detail = detail
+                self.busy_until = FOREVER if trigger.cycles is None else cycle + trigger.cycles
+                return
+        self.busy_until = cycle + max(1, duration)
 
     # POWER CUT
     def power_cut(self, cycle):
@@ -161,7 +207,31 @@ class Die:
                     self.pages.update(saved)
                     if not was_erased:
                         self.erased_blocks.discard((block, plane))
+        if self.unsafe_lost:
+            self._lose_unsafe()
         self.power_on()
+
+    def _lose_unsafe(self):
+        # Word lines written in this run that are still unsafe (fewer than
+        # three later word lines programmed and the block not full) lose
+        # their codewords. The marks in the spare bytes are kept.
+        last = {}
+        for block, plane, page in self.pages:
+            wordline = page // PAGES_PER_WORDLINE
+            last[(block, plane)] = max(last.get((block, plane), -1), wordline)
+        for (block, plane), top in last.items():
+            if top >= WORDLINES_PER_BLOCK - 1:
+                continue
+            for wordline in range(max(0, top - 2), top + 1):
+                for index in range(PAGES_PER_WORDLINE):
+                    key = (block, plane, PAGES_PER_WORDLINE * wordline + index)
+                    content = self.pages.get(key)
+                    if content is None:
+                        continue
+                    lost = bytearray(content)
+                    lost[:MARK_COLUMN] = self.rng.randbytes(MARK_COLUMN)
+                    self.pages[key] = lost
+                    self.lost_pages.add(key)
 
     # BUS CYCLES
     def command(self, cycle, byte):
@@ -254,7 +324,7 @@ class Die:
         self.registers[plane] = (block, page, content)
         self.state = "idle"
         self.in_progress = None
-        self._go_busy(cycle, "read", self.timing.read)
+        self._go_busy(cycle, "read", self.timing.read, (block, plane, page))
         self.events.page_read(self, block, plane, page, cycle)
 
     def _change_column(self):
@@ -297,7 +367,7 @@ class Die:
                 self.read_offset = self.feature_data[0] & 0xFF
                 self.state = "idle"
                 self.in_progress = None
-                self._go_busy(cycle, "feature", self.timing.feature)
+                self._go_busy(cycle, "feature", self.timing.feature, self.read_offset)
                 self.events.feature(self, self.read_offset, cycle)
         else:
             self.fail(f"{self.name}: data cycle in state {self.state}")
@@ -357,7 +427,8 @@ class Die:
                     committed.append((key, data))
             self.events.program(self, block, plane, wordline, datas, not failed, cycle)
         self.status_fail = (STATUS_FAIL | failed_planes) if failed_planes else 0
-        self._go_busy(cycle, "program", self.timing.program)
+        detail = (wordlines[0][0], wordlines[0][1], wordlines[0][2]) if wordlines else None
+        self._go_busy(cycle, "program", self.timing.program, detail)
         self.in_progress = ("program", committed)
 
     def _start_erase(self, cycle):
@@ -379,7 +450,7 @@ class Die:
         self.status_fail = (STATUS_FAIL | (STATUS_PLANE0_FAIL if plane == 0 else STATUS_PLANE1_FAIL)) \
             if failed else 0
         self.state = "idle"
-        self._go_busy(cycle, "erase", self.timing.erase)
+        self._go_busy(cycle, "erase", self.timing.erase, (block, plane))
         self.in_progress = ("erase", (block, plane, saved, was_erased))
         self.events.erase(self, block, plane, not failed, cycle)
 
