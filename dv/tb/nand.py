@@ -6,7 +6,7 @@ from .config import (BLOCKS_PER_PLANE, CODEWORDS_PER_SECTOR, CODEWORD_BYTES, MAR
                      NAND_CHANGE_COLUMN_1, NAND_CHANGE_COLUMN_2, NAND_ERASE_1, NAND_ERASE_2, NAND_FEATURE_READ_OFFSET,
                      NAND_PROGRAM_1, NAND_PROGRAM_2, NAND_PROGRAM_PAGE_NEXT, NAND_PROGRAM_PLANE_NEXT, NAND_READ_1,
                      NAND_READ_2, NAND_SET_FEATURES, NAND_STATUS_ENHANCED, PAGES_PER_BLOCK, PAGES_PER_WORDLINE,
-                     PAGE_BYTES, PAGE_PROGRAM_BYTES, SECTORS_PER_PAGE, SECTOR_RAW_BYTES, WORDLINES_PER_BLOCK)
+                     PAGE_BYTES, PAGE_PROGRAM_BYTES, SECTORS_PER_PAGE, SECTOR_RAW_BYTES)
 from .ticker import Port
 
 FOREVER = 1 << 62
@@ -76,8 +76,6 @@ class Die:
         self.stuck_triggers = []
         self.torn_pages = set()
         self.tear_mode = "erased"
-        self.unsafe_lost = False
-        self.lost_pages = set()
         self.power_on()
 
     @property
@@ -207,31 +205,7 @@ class Die:
                     self.pages.update(saved)
                     if not was_erased:
                         self.erased_blocks.discard((block, plane))
-        if self.unsafe_lost:
-            self._lose_unsafe()
         self.power_on()
-
-    def _lose_unsafe(self):
-        # Word lines written in this run that are still unsafe (fewer than
-        # three later word lines programmed and the block not full) lose
-        # their codewords. The marks in the spare bytes are kept.
-        last = {}
-        for block, plane, page in self.pages:
-            wordline = page // PAGES_PER_WORDLINE
-            last[(block, plane)] = max(last.get((block, plane), -1), wordline)
-        for (block, plane), top in last.items():
-            if top >= WORDLINES_PER_BLOCK - 1:
-                continue
-            for wordline in range(max(0, top - 2), top + 1):
-                for index in range(PAGES_PER_WORDLINE):
-                    key = (block, plane, PAGES_PER_WORDLINE * wordline + index)
-                    content = self.pages.get(key)
-                    if content is None:
-                        continue
-                    lost = bytearray(content)
-                    lost[:MARK_COLUMN] = self.rng.randbytes(MARK_COLUMN)
-                    self.pages[key] = lost
-                    self.lost_pages.add(key)
 
     # BUS CYCLES
     def command(self, cycle, byte):

@@ -103,8 +103,12 @@ class ProgramFailureUnderLoad(SmTest):
         failing = (3 % build.channels, 1 % build.dies)
 
         # THE SAME JOBS, WITHOUT AND WITH ONE PROGRAM FAILURE
+        start = cycle_now()
         baseline = await self.phase(300)
+        env.log.info("phase without the failure took %d cycles", cycle_now() - start)
+        start = cycle_now()
         loaded = await self.phase(310, failing)
+        env.log.info("phase with the failure took %d cycles", cycle_now() - start)
 
         worst = None
         for unit, load in sorted(loaded.items()):

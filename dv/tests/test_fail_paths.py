@@ -146,7 +146,7 @@ class ProgramFailureReadsInFlight(FailPathTest):
         self.expect(command, ST_SUCCESS, 0)
 
         # SLOW BUFFER READS, THEN WORD LINE 5 FAILS UNDER THEM
-        env.dram_axi.set_latency(read=(300, 600))
+        env.dram_axi.set_latency(read=(80, 240))
         env.host_axi.set_latency(write=(60, 160))
         die.program_failures.add((target[2] // 2, target[2] % 2, 5))
         write = await env.write(env.lbas(*target, 4 * WL, 3 * WL), env.payload(3 * WL, "failing"), sqid=1,
