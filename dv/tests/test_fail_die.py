@@ -24,19 +24,35 @@ STUCK_TARGET = 172       # full in the image, the stuck read or erase goes here
 OTHER = 160              # chunk written on the other dies
 
 
+KINDS = ("read", "program", "erase")
+
+
+def stuck_units(build, kind):
+    # Each test of the suite takes its own die offline, and the dies stay
+    # offline until rst_n, so the tests share one scan.
+    die = ((1 + 2 * KINDS.index(kind)) % build.channels, build.dies - 1)
+    neighbour = (die[0], (die[1] + 1) % build.dies)
+    remote = ((die[0] + 1) % build.channels, 0)
+    return die, [unit for unit in (neighbour, remote) if unit != die]
+
+
+def suite_media(env):
+    chunks = []
+    for kind in KINDS:
+        die, others = stuck_units(env.build, kind)
+        chunks += [(*die, CLOSED, 64), (*die, IMAGE_OPEN, 6), (*die, STUCK_TARGET, 64)]
+        chunks += [(*other, CLOSED, 64) for other in others]
+    env.preload(sorted(set(chunks)))
+
+
 class StuckDieTest(FailPathTest):
     """A die that stays busy on one op kind, with work queued behind it."""
 
-    fresh = True
     kind = None
     watchdog_cycles = 3_500_000
 
     def units(self):
-        build = self.env.build
-        die = (1 % build.channels, build.dies - 1)
-        neighbour = (die[0], (die[1] + 1) % build.dies)
-        remote = ((die[0] + 1) % build.channels, 0)
-        return die, [unit for unit in (neighbour, remote) if unit != die]
+        return stuck_units(self.env.build, self.kind)
 
     async def traffic(self, unit):
         """Writes and reads on another die for as long as the test runs."""
@@ -60,8 +76,7 @@ class StuckDieTest(FailPathTest):
         die_address, others = self.units()
         unit = die_address[0] * build.dies + die_address[1]
         die = env.nand.die(*die_address)
-        env.preload([(*die_address, CLOSED, 64), (*die_address, IMAGE_OPEN, 6), (*die_address, STUCK_TARGET, 64)]
-                    + [(*other, CLOSED, 64) for other in others])
+        suite_media(env)
         vendor = env.functional_vendor()
         vendor.update({REG_TIMEOUT_READ: TIMEOUT, REG_TIMEOUT_PROG: TIMEOUT, REG_TIMEOUT_ERASE: TIMEOUT})
         await env.start(pairs=4, vendor=vendor)
@@ -146,7 +161,14 @@ class StuckDieTest(FailPathTest):
             command = await env.read(env.lbas(*other, OTHER, 0, WL))
             self.expect(command, ST_SUCCESS, 0)
             await env.check_chunks([env.index(*other, OTHER)])
-        await env.finish(reusable=False)
+
+        # CC.EN CLEARED AND SET WITH THE DIE STILL BUSY
+        await env.host.disable()
+        await env.bring_up(vendor, pairs=4, scan=False)
+        command = await env.read([build.lba(*die_address, IMAGE_OPEN, 0), build.lba(*others[0], CLOSED, 3)])
+        self.expect(command, ST_UNRECOVERED_READ, 0b01)
+        die.unstick(cycle_now())
+        await env.finish()
 
     open_two_wp = 2 * WL
 

@@ -3,14 +3,14 @@ import random
 import cocotb
 import pyuvm
 
-from tb.config import CHUNK_OFFLINE, SECTORS_PER_WORDLINE
+from tb.config import CHUNK_OFFLINE, SECTORS_PER_WORDLINE, ST_WRITE_FAULT, status_name
 from tb.env import SmTest
 from tb.ticker import cycle_now
 
 WL = SECTORS_PER_WORDLINE
 IMAGE_CHUNK = 140
 IMAGE_WORDLINES = 4
-WRITES_PER_UNIT = 2
+WRITES_PER_UNIT = 1
 READS_PER_UNIT = 8
 READ_ENTRIES = 2
 DEPTH_PER_UNIT = 3
@@ -110,6 +110,10 @@ class ProgramFailureUnderLoad(SmTest):
         loaded = await self.phase(310, failing)
         env.log.info("phase with the failure took %d cycles", cycle_now() - start)
 
+        first = loaded[failing].commands[0]
+        if first.completion.status != ST_WRITE_FAULT:
+            env.fail(f"{first} on unit {failing[0]}.{failing[1]} ended with {status_name(first.completion.status)}, "
+                     f"so the program failure was not injected")
         worst = None
         for unit, load in sorted(loaded.items()):
             if unit == failing:

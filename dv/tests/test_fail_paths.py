@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import Timer
 
 from tb import bch
-from tb.config import (CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_STATE_NAMES, CLOCK_PERIOD_PS, LID_CHUNK_INFO,
+from tb.config import (CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_STATE_NAMES, CLOCK_PERIOD_PS, LID_CHUNK_INFO,
                        PAGES_PER_WORDLINE, REG_RETRY_LEVELS, REG_RETRY_OFFSET, REG_TIMEOUT_READ, SECTORS_PER_PAGE,
                        SECTORS_PER_WORDLINE, ST_DATA_XFER_ERROR, ST_INVALID_RESET, ST_OFFLINE_CHUNK, ST_SUCCESS,
                        ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT, ST_WRITE_NEXT_UNIT, status_name)
@@ -275,6 +275,44 @@ class ProgramFailureLateDrops(LateDropTest):
     cause = ST_WRITE_FAULT
     chunk = 154
 
+
+@pyuvm.test()
+class TransferErrorDropsOnFiveChunks(FailPathTest):
+    """More dropped chunks on one die than it can have open, each written again at WP afterwards."""
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        suite_media(env)
+        await env.start(pairs=2)
+        unit = (build.channels // 2, 0)
+        chunks = [155 + number for number in range(5)]
+
+        # WORD LINE 0 LOSES ITS DATA, WORD LINE 1 OF ANOTHER COMMAND FOLLOWS IT
+        for chunk in chunks:
+            first = await env.write(env.lbas(*unit, chunk, 0, WL), env.payload(WL), ring=False, wait=False,
+                                    write_data_errors={4})
+            second = await env.write(env.lbas(*unit, chunk, WL, WL), env.payload(WL), ring=False, wait=False)
+            address, _ = first.data.segments[4]
+            env.host_axi.add_error(address, address + 256)
+            await env.host.ring(1)
+            await env.host.wait_all([first, second])
+            env.host_axi.clear_errors()
+            self.expect(first, ST_DATA_XFER_ERROR, (1 << WL) - 1)
+            self.expect(second, ST_DATA_XFER_ERROR, (1 << WL) - 1)
+            await self.expect_chunk(env.index(*unit, chunk), CHUNK_FREE, 0)
+
+        # EVERY CHUNK TAKES ITS FIRST WORD LINE AGAIN
+        # Each one is reset after its check, to stay within four open chunks.
+        for chunk in chunks:
+            command = await env.write(env.lbas(*unit, chunk, 0, WL), env.payload(WL, "again"))
+            self.expect(command, ST_SUCCESS, 0)
+            command = await env.read(env.lbas(*unit, chunk, 0, WL))
+            self.expect(command, ST_SUCCESS, 0)
+            await self.expect_chunk(env.index(*unit, chunk), CHUNK_OPEN, WL)
+            command = await env.chunk_reset([build.lba(*unit, chunk, 0)])
+            self.expect(command, ST_SUCCESS, 0)
+        await env.finish()
 
 @pyuvm.test()
 class RetryRestoreTimeout(FailPathTest):
