@@ -136,12 +136,99 @@ Berlekamp-Massey, Chien search and the corrected output.
 Errors and recovery
 -------------------
 
-Failed checks go straight to ``sm_recover`` as entry errors. The state that
-the failure paths need is in place: offline chunk state, the reset-pending
-mark, per-op fill tracking with cancellation, the retry level in every read op
-and the per-plane fail flags in the op status. Program and erase failure,
-busy timeouts, the retry ladder and host transfer unwinding are listed as
-known gaps in the README.
+Failed checks go straight to ``sm_recover`` as entry errors. Every die op
+ends in ``sm_recover`` through the end report of ``sm_sched``, which carries
+the op, its status (pass, fail or timeout) and, for a dropped program, its
+drop cause. ``sm_recover`` turns each end into a tag update, a chunk event
+and a buffer event.
+
+=========================  =====================  ======================  =====================
+Op end                     Chunk event            Buffer event            Entries
+=========================  =====================  ======================  =====================
+program pass               program pass (WP)      move slots to the ring  Successful
+program fail or timeout    program fail, offline  drop the op's slots     Write Fault
+program dropped            RP return              drop the op's slots     by drop cause
+erase pass                 erase pass, free       released at its start   Successful
+erase fail or timeout      erase fail, offline    released at its start   Write Fault
+read timeout               none                   none                    undelivered
+                                                                          codewords flagged
+=========================  =====================  ======================  =====================
+
+Program queue rules
+~~~~~~~~~~~~~~~~~~~
+
+Two rules in ``sm_sched_die`` keep the failure paths exact.
+
+- A program leaves its queue, by the channel or by a drop, only after its
+  fill notice from ``sm_wbuf``. Its end therefore never reaches
+  ``sm_recover`` while host fills of its word line are still queued, so the
+  command cannot complete and free its tag under a moving fill.
+- A failed word line sets a mark for its chunk: the chunk, the page of the
+  failed word line and the drop cause. A program that fails on the die sets
+  a mark with cause program failure, and a program dropped for its own failed
+  fill sets one with cause transfer error. A later head program of the chunk
+  above the marked word line is dropped with the mark's cause. A program at
+  or below it (written again after the chunk drained) or an erase of the
+  chunk clears the mark. A die holds as many marks as the chunks it can have
+  open. A head program waits until the die's previous program has reported,
+  so a failure is marked before the next word line of its chunk can start.
+
+``sm_recover`` maps the cause to the entry status: program failure to Write
+Fault, transfer error to Data Transfer Error, copy source to the copy's
+source status. A drop without a cause is a cancel and reports the abort
+status.
+
+Reservation pointer after a drop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The chunk row keeps a count of the word lines reserved and not yet ended
+(``pending``, 0 to 64) and a ``draining`` flag. A write check adds its word
+lines to the count. Program pass, program fail and RP return events each
+take one away. An RP return sets ``draining`` while the count stays above
+zero. While ``draining`` is set every write check fails with Write Next
+Unit, so nothing is reserved. The event that takes the count to zero sets RP
+to WP and clears ``draining``. A free chunk whose count reaches zero with WP
+at zero gives its window back.
+
+Earlier builds moved RP back to the first dropped word line at each RP
+return. A write accepted between two returns then had its reservation
+overwritten by the later return, and the next write reserved the same word
+line twice.
+
+Die offline
+~~~~~~~~~~~
+
+``sm_chan`` finishes an op with timeout status when a poll finds the die
+still busy past its limit, marks the die offline until ``rst_n``, and from
+then on ends every op it takes for that die at once, without a bus cycle.
+The die's queues therefore drain through the normal end path, and every
+queued op fails with its kind's status.
+
+``sm_recover`` sends the die to ``sm_chunk`` on its first timeout end. The
+chunk table keeps one offline flag per unit. On the message it sets the
+flag and walks the unit's open set in the window pool, which records the
+chunk of each of the four windows a unit can hold. Each chunk of the set
+passes the table pipeline once and goes offline when it is open, or free
+with a window. No RAM is searched. The flag then decides checks: writes fail
+with Offline Chunk and resets with Invalid Reset. A row read as open on an
+offline unit is reported offline, which covers open chunks rebuilt after
+``rst_n`` that hold no window. Reads are checked as usual, so buffer hits
+are served and misses go to the die and fail there at once.
+
+Windows of chunks taken offline stay attached, so their unsafe sectors stay
+readable, until the host resets the chunk.
+
+Read retry
+~~~~~~~~~~
+
+A read op whose codeword fails is queued again at the head of its die's read
+queue with the next retry level. ``sm_chan`` sets the read offset, reads and
+transfers the page, and sets the offset back to 0. ``sm_recover`` keeps per
+codeword whether it settled on an earlier pass. When the die times out, the
+op's done says whether its data had been transferred. If it had, the
+codewords of that pass are still on their way through the decoder and are
+counted as they arrive. If it had not, every unsettled codeword is flagged at
+once.
 
 Protocol models
 ---------------
@@ -160,7 +247,10 @@ are outside CI.
   is safe here after one later pass (three in the design). Copy is left out.
 ``chunk_pipeline.m``
   The chunk table check pipeline cycle by cycle for two chunks of two word
-  lines, against an atomic table updated in issue order.
+  lines, against an atomic table updated in issue order. Program ends may
+  pass, fail or drop, and the drain rule of a dropped word line is modelled
+  with the pending count. It checks that RP never falls below a reservation
+  still pending.
 ``count_pipeline.m``
   The slot reference-count pipeline cycle by cycle for two slots, against
   atomic counts. The fill reference is left out, because it passes the same

@@ -475,21 +475,29 @@ Code    Name                        Returned when
 0x000   Successful                  read data delivered, word line programmed, or
                                     chunk erased
 0x004   Data Transfer Error         the entry's data could not be moved over the
-                                    host port, or its LBA or PRP list could not
-                                    be read
+                                    host port, its LBA or PRP list could not be
+                                    read, or its word line was dropped after a
+                                    transfer error (see `Failures`_)
 0x008   Aborted, SQ Deletion        CC.EN cleared or the SQ deleted before the
                                     entry finished
 0x080   LBA Out of Range            an address field is out of range
-0x280   Write Fault                 the entry's word line failed to program, or
-                                    the reset's erase failed
+0x280   Write Fault                 the entry's word line failed to program or
+                                    timed out, it was dropped after a program
+                                    failure of its chunk, or the reset's erase
+                                    failed or timed out
 0x281   Unrecovered Read Error      a codeword stayed uncorrectable after the
-                                    last retry, or a sector below WP reads erased
-0x2C0   Offline Chunk               write to an offline chunk
-0x2C1   Invalid Reset               reset of a chunk that is offline or has a
-                                    reset pending
+                                    last retry, a sector below WP reads erased,
+                                    or the die timed out or is offline and the
+                                    sector is not in the buffer
+0x2C0   Offline Chunk               write to an offline chunk or to any chunk
+                                    of an offline die
+0x2C1   Invalid Reset               reset of a chunk that is offline, that has a
+                                    reset pending, or that lies on an offline die
 0x2F0   Write Next Unit             write to a closed chunk or one with a reset
-                                    pending, or a run that does not start at RP
-                                    or is not whole word lines
+                                    pending, a run that does not start at RP or
+                                    is not whole word lines, or a write to a
+                                    chunk still draining after a dropped word
+                                    line
 0x2F1   Too Many Open Chunks        write to a free chunk when its unit has 4
                                     open chunks or 128 are open in all
 0x2F2   Unwritten                   read at or above WP, or of a chunk with a
@@ -519,7 +527,7 @@ Resets
 The chunk states move as follows: free to open when its first word line
 passes, open to closed when WP reaches 768, any state to free when an erase
 passes, and to offline on a factory marker, a program or erase failure, or a
-timeout of its die.
+timeout of its die (see `Failures`_).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -559,6 +567,102 @@ programmed. On a data write for a read command, the entries whose data did
 not fully reach the host fail. Every command still gets exactly one
 completion. An error on a submission entry fetch or a completion entry write
 sets CSTS.CFS.
+
+Failures
+--------
+
+Every failure is reported per entry in the completion bitmap. No sector is
+remapped, and no sector acknowledged as written is lost while its chunk is
+not reset.
+
+Program failure
+  The word line whose program ends with FAIL set fails with Write Fault on
+  each of its entries. The chunk goes offline and WP stays after the last word
+  line that passed. Every sector below WP stays readable, from the buffer
+  while its word line is unsafe and from NAND after. Word lines of the chunk
+  reserved after the failed one are dropped (see below).
+
+Erase failure
+  The reset entry fails with Write Fault and the chunk goes offline, with its
+  reset-pending mark cleared.
+
+Read retry
+  A codeword that does not decode is read again at each of the RETRY_LEVELS
+  offsets in turn. Each retry sets the read offset with Set Features before
+  the page read and sets it back to 0 after the transfer. A codeword still
+  uncorrectable after the last level fails its entry with Unrecovered Read
+  Error and none of its data reaches the host. Codewords that decoded on an
+  earlier pass are not flagged by a later pass.
+
+Dropped word lines
+  A word line is dropped, and never programmed, when its own host data did
+  not arrive, or when an earlier word line of its chunk failed and it was
+  reserved before that failure was known. Each dropped word line carries the
+  cause of the first failure of its chunk, and every one of its entries
+  reports the status of that cause:
+
+  ====================================  ======================================
+  Cause                                 Status of the dropped entries
+  ====================================  ======================================
+  program failure or program timeout    Write Fault (0x280)
+  host transfer error                   Data Transfer Error (0x004)
+  failed copy source                    the status that vector copy gives a
+                                        destination whose source failed
+  ====================================  ======================================
+
+  A word line with no failure cause that is dropped because CC.EN was
+  cleared reports Aborted, SQ Deletion. A program is dropped only after the
+  transfer of its host data has ended, so a dropped entry never completes
+  while its data is still moving.
+
+Reservation pointer after a drop
+  Once the first word line of a chunk is dropped, the chunk drains. Every
+  write or copy destination checked to a draining chunk fails with Write
+  Next Unit. The chunk drains until every word line reserved before the drop
+  has ended, programmed, failed or dropped. RP then equals WP, and the next
+  write must start at WP. RP never moves back over a word line reserved
+  after the drop, because no word line is reserved while the chunk drains.
+  A free chunk whose only reserved word lines were all dropped stays free
+  and gives its buffer window back.
+
+Busy timeout
+  A die that stays busy after any operation (page read, program, erase or
+  the Set Features of a retry) for longer than the TIMEOUT register of the
+  operation's kind (TIMEOUT_READ for a Set Features) goes offline until ``rst_n``. The operation that timed out
+  ends as follows:
+
+  - a read reports Unrecovered Read Error on every entry whose data had not
+    fully reached the host (data already transferred from the die before the
+    timeout is decoded and delivered normally, so a retry read that times out
+    while its read offset is set back still delivers what it read);
+  - a program fails with Write Fault, as a program failure;
+  - an erase fails with Write Fault, as an erase failure.
+
+  Every chunk of the die that is open, or free with word lines reserved,
+  goes offline. Every operation already queued for the die ends without a
+  NAND cycle: reads with Unrecovered Read Error, programs with Write Fault
+  (each once its host data transfer has ended), and erases with Write Fault,
+  taking their chunks offline. Entries checked after the timeout fail at
+  once, unless they are reads served from the buffer:
+
+  ==================  =======================================================
+  Entry               Outcome on an offline die
+  ==================  =======================================================
+  read                served from the buffer when its word line is unsafe,
+                      otherwise Unrecovered Read Error; at or above WP
+                      Unwritten
+  write, copy dest.   Offline Chunk
+  reset               Invalid Reset; a chunk holding a buffer window gives it
+                      up, so its unsafe sectors read as Unrecovered Read Error
+                      from then on
+  ==================  =======================================================
+
+  The unsafe sectors of the chunks taken offline stay readable from the
+  buffer until each chunk's reset releases its window. Closed chunks and free
+  chunks without reservations keep their state in the chunk information log.
+  Other dies are not affected. An entry checked while the timeout is being
+  handled (within a few hundred cycles of the die's last status poll) may end
+  either as a queued operation or as an entry checked after the timeout.
 
 NAND cycles
 -----------
@@ -668,8 +772,6 @@ These rules are specified for builds to come and are not implemented yet.
 
 - Vector copy, with one op credit per entry plus one for every 12 entries
   (its destination word lines), unused credits returned after the check.
-- The read-retry ladder over RETRY_LEVELS offsets.
-- Program and erase failure handling, busy timeouts and die offline.
 - A normal shutdown pads every open chunk with word lines tagged as padding in
   the spare bytes until its data is safe. The rebuild excludes them from WP
   and marks the chunk closed.
