@@ -20,6 +20,10 @@ module sm_chunk
     input  sm_chunk_event_t recover_chunk_ev,
     output logic            chunk_recover_ev_ready,
 
+    input  logic             recover_chunk_offline_valid,
+    input  logic [DIE_W-1:0] recover_chunk_offline_die,
+    output logic             chunk_recover_offline_ready,
+
     output logic       chunk_wbuf_attach_valid,
     output sm_window_t chunk_wbuf_attach,
     input  logic       wbuf_chunk_attach_ready,
@@ -61,6 +65,8 @@ module sm_chunk
     logic                win_kept;       // released, held for the pending erase
     logic [WIN_W-1:0]    window;
     logic                reset_pending;
+    logic [WL_W:0]       pending;        // word lines reserved and not yet ended
+    logic                draining;       // a word line was dropped, writes wait for pending to end
   } chunk_row_t;
 
   localparam int TABLE_ROW_W = $bits(chunk_row_t);
@@ -83,7 +89,8 @@ module sm_chunk
     REQ_RELEASE,
     REQ_ADMIN,
     REQ_CHECK,
-    REQ_SCAN_START
+    REQ_SCAN_START,
+    REQ_OFFLINE      // chunk of the open set of a die gone offline
   } req_kind_e;
 
   typedef struct packed {
@@ -96,10 +103,10 @@ module sm_chunk
 
   // Values worked out one stage ahead of the row update.
   typedef struct packed {
-    logic                run_ok;    // whole word lines that end inside the chunk
-    logic [SECTOR_W-1:0] run_end;   // sector + run_len
-    logic [WP_W-1:0]     wl_start;  // 12 * wl
-    logic [WP_W-1:0]     wl_end;    // 12 * (wl + 1)
+    logic                run_ok;   // whole word lines that end inside the chunk
+    logic [2:0]          run_wls;  // run_len / 12
+    logic [SECTOR_W-1:0] run_end;  // sector + run_len
+    logic [WP_W-1:0]     wl_end;   // 12 * (wl + 1)
   } pre_t;
 
   function automatic logic [PU_W-1:0] die_pu(input logic [DIE_W-1:0] die);
@@ -194,6 +201,96 @@ module sm_chunk
       .count    (rel_count)
   );
 
+  // DIE OFFLINE
+  // The unit's flag is set at once. The walk over its open set starts two
+  // cycles later, so a write check that passed S1 before the flag was set
+  // has attached its window by then and is walked too.
+  localparam int WALK_W = $clog2(WINDOWS_PER_PU);
+
+  logic                                   off_valid;
+  logic [         DIE_W-1:0]              off_head;
+  logic                                   off_pop;
+  logic [        NUM_PU-1:0]              die_offline_q;
+  logic [               1:0]              walk_settle_q;
+  logic                                   walk_active_q;
+  logic [         DIE_W-1:0]              walk_die_q;
+  logic [          PU_W-1:0]              walk_pu_q;
+  logic [WINDOWS_PER_PU-1:0]              walk_mask_q;
+  logic [WINDOWS_PER_PU-1:0][CHUNK_W-1:0] walk_chunk_q;
+  logic [WINDOWS_PER_PU-1:0]              pool_walk_valid;
+  logic [WINDOWS_PER_PU-1:0][CHUNK_W-1:0] pool_walk_chunk;
+  logic                                   walk_valid;
+  logic [        WALK_W-1:0]              walk_index;
+  logic                                   walk_issue;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                   off_in_ready;
+  logic [               1:0]              off_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign chunk_recover_offline_ready = live_q && off_in_ready;
+
+  sm_fifo #(
+      .WIDTH(DIE_W),
+      .DEPTH(2)
+  ) u_off_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recover_chunk_offline_valid && live_q),
+      .in_ready (off_in_ready),
+      .in_data  (recover_chunk_offline_die),
+      .out_valid(off_valid),
+      .out_ready(off_pop),
+      .out_data (off_head),
+      .count    (off_count)
+  );
+
+  assign off_pop = off_valid && !walk_active_q && (walk_settle_q == '0);
+
+  always_comb begin
+    walk_index = '0;
+    for (int i = WINDOWS_PER_PU - 1; i >= 0; i--) begin
+      if (walk_mask_q[i]) begin
+        walk_index = WALK_W'(i);
+      end
+    end
+  end
+
+  assign walk_valid = walk_active_q && (walk_mask_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      die_offline_q <= '0;
+      walk_settle_q <= '0;
+      walk_active_q <= 1'b0;
+      walk_mask_q   <= '0;
+    end else begin
+      if (off_pop) begin
+        die_offline_q[die_pu(off_head)] <= 1'b1;
+        walk_settle_q                   <= 2'd2;
+      end else if (walk_settle_q != '0) begin
+        walk_settle_q <= walk_settle_q - 1'b1;
+        if (walk_settle_q == 2'd1) begin
+          walk_active_q <= 1'b1;
+          walk_mask_q   <= pool_walk_valid;
+        end
+      end else if (walk_issue) begin
+        walk_mask_q[walk_index] <= 1'b0;
+      end else if (walk_active_q && (walk_mask_q == '0)) begin
+        walk_active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (off_pop) begin
+      walk_die_q <= off_head;
+      walk_pu_q  <= die_pu(off_head);
+    end
+    if (walk_settle_q == 2'd1) begin
+      walk_chunk_q <= pool_walk_chunk;
+    end
+  end
+
   sm_fifo #(
       .WIDTH(CHUNK_IDX_W),
       .DEPTH(2)
@@ -223,6 +320,7 @@ module sm_chunk
   chunk_row_t                                 e_ram_row_q;
   logic                                       e_from_w_q;
   logic                                       e_from_wb_q;
+  logic                                       e_die_off_q;  // the unit's die is offline
 
   logic                                       w_valid_q;
   req_kind_e                                  w_kind_q;
@@ -240,8 +338,9 @@ module sm_chunk
   chunk_row_t                                 wb_row_q;
 
   // ARBITRATION
-  // Events and releases free resources and go first. Admin reads are rare and
-  // go ahead of checks so a log read is never starved by a long vector.
+  // Events, the offline walk and releases free resources and go first. Admin
+  // reads are rare and go ahead of checks so a log read is never starved by a
+  // long vector.
   logic                                       attach_room;
   logic                                       chk_eligible;
   logic                                       scan_start_valid;
@@ -273,6 +372,9 @@ module sm_chunk
       s0_req.kind  = REQ_EVENT;
       s0_req.chunk = ev_head.chunk;
       s0_req.cev   = ev_head;
+    end else if (walk_valid) begin
+      s0_req.kind  = REQ_OFFLINE;
+      s0_req.chunk = {walk_die_q, walk_chunk_q[walk_index]};
     end else if (rel_valid) begin
       s0_req.kind   = REQ_RELEASE;
       s0_req.chunk  = rel_head.chunk;
@@ -299,6 +401,7 @@ module sm_chunk
   assign s0_issue         = s0_valid && !s0_blocked;
 
   assign ev_pop           = s0_issue && (s0_req.kind == REQ_EVENT);
+  assign walk_issue       = s0_issue && (s0_req.kind == REQ_OFFLINE);
   assign rel_pop          = s0_issue && (s0_req.kind == REQ_RELEASE);
   assign adm_pop          = s0_issue && (s0_req.kind == REQ_ADMIN);
   assign chk_pop          = s0_issue && (s0_req.kind == REQ_CHECK);
@@ -341,7 +444,13 @@ module sm_chunk
                     || (run_len == RUN_W'(48)) || (run_len == RUN_W'(60)))
                    && (run_end <= (SECTOR_W + 1)'(SECTORS_PER_CHUNK));
     s1_pre.run_end = run_end[SECTOR_W-1:0];
-    s1_pre.wl_start = wl_start;
+    case (run_len)
+      RUN_W'(12): s1_pre.run_wls = 3'd1;
+      RUN_W'(24): s1_pre.run_wls = 3'd2;
+      RUN_W'(36): s1_pre.run_wls = 3'd3;
+      RUN_W'(48): s1_pre.run_wls = 3'd4;
+      default:    s1_pre.run_wls = 3'd5;
+    endcase
     s1_pre.wl_end = wl_start + WP_W'(SECTORS_PER_WL);
   end
 
@@ -367,24 +476,27 @@ module sm_chunk
       e_ram_row_q <= bank_rdata[s1_pu_q];
       e_from_w_q  <= e_valid_q && (e_req_q.chunk == s1_req_q.chunk);
       e_from_wb_q <= w_valid_q && (w_chunk_q == s1_req_q.chunk);
+      e_die_off_q <= die_offline_q[s1_pu_q];
     end
   end
 
   // E: ROW UPDATE
-  chunk_row_t                 e_row;
-  chunk_row_t                 e_new;
-  logic                       e_dirty;
-  sm_check_rsp_t              e_rsp;
-  logic                       e_attach;
-  logic                       e_request;  // ask sm_wbuf to release the row's window
-  logic                       e_pool;  // window back to the pool
-  logic          [ WIN_W-1:0] e_pool_window;
-  logic                       e_final;
-  logic                       e_probe;
-  sm_op_kind_e                e_probe_kind;
-  logic          [PAGE_W-1:0] e_probe_page;
-  logic                       can_alloc;
-  logic          [ WIN_W-1:0] free_window;
+  chunk_row_t                   e_row;
+  chunk_row_t                   e_new;
+  logic                         e_dirty;
+  sm_check_rsp_t                e_rsp;
+  logic                         e_attach;
+  logic                         e_request;  // ask sm_wbuf to release the row's window
+  logic                         e_pool;  // window back to the pool
+  logic            [ WIN_W-1:0] e_pool_window;
+  logic                         e_final;
+  logic                         e_probe;
+  sm_op_kind_e                  e_probe_kind;
+  logic            [PAGE_W-1:0] e_probe_page;
+  logic                         can_alloc;
+  logic            [ WIN_W-1:0] free_window;
+  sm_chunk_state_e              e_seen_state;  // state the host sees
+  logic                         e_pending_fault;  // a program ended with no word line pending
 
   // newest copy of the row: the write stage, then the row written last cycle
   assign e_row = e_from_w_q ? w_row_q : (e_from_wb_q ? wb_row_q : e_ram_row_q);
@@ -399,6 +511,7 @@ module sm_chunk
     scan_scratch_t                scratch_start;
     logic          [  PAGE_W-1:0] found_page;
     logic                         programmed;
+    logic          [      WL_W:0] pending_left;
 
     scratch             = scan_scratch_t'(e_row.wear);
     scratch_new         = scratch;
@@ -423,6 +536,8 @@ module sm_chunk
 
     e_rsp               = '0;
     e_rsp.status        = ST_SUCCESS;
+    e_pending_fault     = 1'b0;
+    pending_left        = e_row.pending - (WL_W + 1)'(e_row.pending != '0);
 
     case (e_req_q.kind)
       REQ_CHECK: begin
@@ -433,17 +548,18 @@ module sm_chunk
             end
           end
           CHK_WRITE, CHK_COPY_DST: begin
-            if (e_row.state == CHUNK_OFFLINE) begin
+            if ((e_row.state == CHUNK_OFFLINE) || e_die_off_q) begin
               e_rsp.status = ST_OFFLINE_CHUNK;
-            end else if (e_row.reset_pending || (e_row.state == CHUNK_CLOSED)) begin
+            end else if (e_row.reset_pending || (e_row.state == CHUNK_CLOSED) || e_row.draining) begin
               e_rsp.status = ST_WRITE_NEXT_UNIT;
             end else if ((e_req_q.check.sector != rp_now) || !e_pre_q.run_ok) begin
               e_rsp.status = ST_WRITE_NEXT_UNIT;
             end else if (!e_row.win_valid && !can_alloc) begin
               e_rsp.status = ST_TOO_MANY_OPEN;
             end else begin
-              e_new.rp = e_pre_q.run_end;
-              e_dirty  = 1'b1;
+              e_new.rp      = e_pre_q.run_end;
+              e_new.pending = e_row.pending + (WL_W + 1)'(e_pre_q.run_wls);
+              e_dirty       = 1'b1;
               if (!e_row.win_valid) begin
                 e_new.win_valid = 1'b1;
                 e_new.win_kept  = 1'b0;
@@ -453,7 +569,7 @@ module sm_chunk
             end
           end
           CHK_RESET: begin
-            if (e_row.reset_pending || (e_row.state == CHUNK_OFFLINE)) begin
+            if (e_row.reset_pending || (e_row.state == CHUNK_OFFLINE) || e_die_off_q) begin
               e_rsp.status = ST_INVALID_RESET;
               // The reset of an offline chunk fails but gives up its window.
               // Its unsafe sectors are read from NAND from now on.
@@ -483,9 +599,21 @@ module sm_chunk
             if ((e_row.state == CHUNK_FREE) || (e_row.state == CHUNK_OPEN)) begin
               e_new.state = (e_pre_q.wl_end == WP_FULL) ? CHUNK_CLOSED : CHUNK_OPEN;
             end
+            e_new.pending   = pending_left;
+            e_pending_fault = (e_row.pending == '0);
+            if (e_row.draining && (pending_left == '0)) begin
+              e_new.rp       = e_new.wp[SECTOR_W-1:0];
+              e_new.draining = 1'b0;
+            end
           end
           CEV_PROGRAM_FAIL: begin
-            e_new.state = CHUNK_OFFLINE;
+            e_new.state     = CHUNK_OFFLINE;
+            e_new.pending   = pending_left;
+            e_pending_fault = (e_row.pending == '0);
+            if (e_row.draining && (pending_left == '0)) begin
+              e_new.rp       = e_row.wp[SECTOR_W-1:0];
+              e_new.draining = 1'b0;
+            end
           end
           CEV_ERASE_START: begin
             // sm_wbuf releases the window now; drop it from the row at once
@@ -496,6 +624,8 @@ module sm_chunk
             e_new.state         = CHUNK_FREE;
             e_new.wp            = '0;
             e_new.rp            = '0;
+            e_new.pending       = '0;
+            e_new.draining      = 1'b0;
             e_new.wear          = e_row.wear + 1'b1;
             e_new.reset_pending = 1'b0;
           end
@@ -506,14 +636,23 @@ module sm_chunk
           CEV_RESET_CANCEL: begin
             e_new.reset_pending = 1'b0;
           end
+          // A dropped word line starts the drain. RP stays where it is
+          // until every word line reserved before the drop has ended, and
+          // then equals WP. Moving RP back at each drop would overwrite a
+          // reservation accepted between two drops.
           CEV_RP_RETURN: begin
-            // failed word lines come back one by one, so keep the lowest
-            if (e_pre_q.wl_start[SECTOR_W-1:0] < e_row.rp) begin
-              e_new.rp = e_pre_q.wl_start[SECTOR_W-1:0];
+            e_new.pending   = pending_left;
+            e_pending_fault = (e_row.pending == '0);
+            if (pending_left == '0) begin
+              e_new.rp       = e_row.wp[SECTOR_W-1:0];
+              e_new.draining = 1'b0;
+            end else begin
+              e_new.draining = 1'b1;
             end
-            // A free chunk whose first word line failed holds nothing in its
+            // A free chunk whose word lines all failed holds nothing in its
             // window, so the window goes back.
-            if ((e_row.state == CHUNK_FREE) && e_row.win_valid && !e_row.reset_pending && (e_new.rp == '0)) begin
+            if ((e_row.state == CHUNK_FREE) && e_row.win_valid && !e_row.reset_pending && (pending_left == '0)
+                && (e_row.wp == '0)) begin
               e_new.win_valid = 1'b0;
               e_request       = 1'b1;
             end
@@ -565,6 +704,8 @@ module sm_chunk
             endcase
             e_new.wear = 16'(scratch_new);
             if (e_final) begin
+              e_new.pending       = '0;
+              e_new.draining      = 1'b0;
               e_new.rp            = e_new.wp[SECTOR_W-1:0];
               e_new.wear          = '0;
               e_new.win_valid     = 1'b0;
@@ -614,6 +755,17 @@ module sm_chunk
         end
       end
 
+      // Open chunks of a die gone offline, and free ones with word lines
+      // reserved, go offline. A chunk with a reset pending is left to its
+      // erase, which fails at the die.
+      REQ_OFFLINE: begin
+        if (!e_row.reset_pending
+            && ((e_row.state == CHUNK_OPEN) || ((e_row.state == CHUNK_FREE) && e_row.win_valid))) begin
+          e_new.state = CHUNK_OFFLINE;
+          e_dirty     = 1'b1;
+        end
+      end
+
       REQ_SCAN_START: begin
         e_new        = '0;
         e_new.state  = CHUNK_FREE;
@@ -628,7 +780,14 @@ module sm_chunk
       end
     endcase
 
-    e_rsp.state     = e_new.state;
+    // An open chunk rebuilt without a window is not in its unit's open set,
+    // so on an offline die it is shown offline without a row write.
+    e_seen_state = e_new.state;
+    if (e_die_off_q && (e_new.state == CHUNK_OPEN)) begin
+      e_seen_state = CHUNK_OFFLINE;
+    end
+
+    e_rsp.state     = e_seen_state;
     e_rsp.wp        = e_new.wp;
     e_rsp.win_valid = e_new.win_valid;
     e_rsp.window    = e_new.window;
@@ -647,6 +806,10 @@ module sm_chunk
       .free_window    (free_window),
       .alloc_valid    (e_valid_q && e_attach),
       .alloc_pu       (e_pu_q),
+      .alloc_chunk    (e_req_q.chunk[CHUNK_W-1:0]),
+      .walk_pu        (walk_pu_q),
+      .walk_valid     (pool_walk_valid),
+      .walk_chunk     (pool_walk_chunk),
       .release_valid  (e_valid_q && e_pool),
       .release_pu     (e_pu_q),
       .release_window (e_pool_window)
@@ -688,7 +851,7 @@ module sm_chunk
   assign chunk_vector_rsp             = w_rsp_q;
 
   assign chunk_admin_rd_valid         = w_valid_q && (w_kind_q == REQ_ADMIN);
-  assign chunk_admin_rd.state         = w_row_q.state;
+  assign chunk_admin_rd.state         = w_rsp_q.state;
   assign chunk_admin_rd.wp            = w_row_q.wp;
   assign chunk_admin_rd.wear          = w_row_q.wear;
   assign chunk_admin_rd.reset_pending = w_row_q.reset_pending;

@@ -44,17 +44,20 @@ module sm_recover
     input  logic                  sched_recover_retry_ready,
 
     // SM_CHUNK, SM_WBUF AND SM_QUEUE
-    output logic                       recover_chunk_ev_valid,
-    output sm_chunk_event_t            recover_chunk_ev,
-    input  logic                       chunk_recover_ev_ready,
-    output logic                       recover_wbuf_ev_valid,
-    output sm_wbuf_event_t             recover_wbuf_ev,
-    input  logic                       wbuf_recover_ev_ready,
-    input  logic                       wbuf_recover_op_done_valid,
-    input  logic            [OP_W-1:0] wbuf_recover_op_done,
-    output logic                       recover_queue_cqe_valid,
-    output sm_cqe_req_t                recover_queue_cqe,
-    input  logic                       queue_recover_cqe_ready
+    output logic                        recover_chunk_ev_valid,
+    output sm_chunk_event_t             recover_chunk_ev,
+    input  logic                        chunk_recover_ev_ready,
+    output logic                        recover_chunk_offline_valid,
+    output logic            [DIE_W-1:0] recover_chunk_offline_die,
+    input  logic                        chunk_recover_offline_ready,
+    output logic                        recover_wbuf_ev_valid,
+    output sm_wbuf_event_t              recover_wbuf_ev,
+    input  logic                        wbuf_recover_ev_ready,
+    input  logic                        wbuf_recover_op_done_valid,
+    input  logic            [ OP_W-1:0] wbuf_recover_op_done,
+    output logic                        recover_queue_cqe_valid,
+    output sm_cqe_req_t                 recover_queue_cqe,
+    input  logic                        queue_recover_cqe_ready
 );
 
   localparam int DELTA_W = 7;
@@ -109,6 +112,9 @@ module sm_recover
       .retry_valid   (recover_sched_retry_valid),
       .retry_op      (recover_sched_retry),
       .retry_ready   (sched_recover_retry_ready),
+      .offline_valid (recover_chunk_offline_valid),
+      .offline_die   (recover_chunk_offline_die),
+      .offline_ready (chunk_recover_offline_ready),
       .busy          (op_busy),
       .op_done_stray (op_done_stray),
       .cw_orphan     (op_cw_orphan)

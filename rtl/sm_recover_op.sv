@@ -33,20 +33,23 @@ module sm_recover_op
     output logic        [STATUS_W-1:0] tag_status,
     input  logic                       tag_ready,
 
-    output logic                       chunk_ev_valid,
-    output sm_chunk_event_t            chunk_ev,
-    input  logic                       chunk_ev_ready,
-    output logic                       wbuf_ev_valid,
-    output sm_wbuf_event_t             wbuf_ev,
-    input  logic                       wbuf_ev_ready,
-    input  logic                       op_done_valid,   // program op records read
-    input  logic            [OP_W-1:0] op_done,
-    output logic                       free_valid,
-    output logic            [OP_W-1:0] free_op,
-    input  logic                       free_ready,
-    output logic                       retry_valid,
-    output sm_op_t                     retry_op,
-    input  logic                       retry_ready,
+    output logic                        chunk_ev_valid,
+    output sm_chunk_event_t             chunk_ev,
+    input  logic                        chunk_ev_ready,
+    output logic                        wbuf_ev_valid,
+    output sm_wbuf_event_t              wbuf_ev,
+    input  logic                        wbuf_ev_ready,
+    input  logic                        op_done_valid,   // program op records read
+    input  logic            [ OP_W-1:0] op_done,
+    output logic                        free_valid,
+    output logic            [ OP_W-1:0] free_op,
+    input  logic                        free_ready,
+    output logic                        retry_valid,
+    output sm_op_t                      retry_op,
+    input  logic                        retry_ready,
+    output logic                        offline_valid,   // die missed its busy limit
+    output logic            [DIE_W-1:0] offline_die,
+    input  logic                        offline_ready,
 
     output logic busy,
     output logic op_done_stray,  // for the checker
@@ -134,22 +137,23 @@ module sm_recover_op
   assign issue_id    = take_start ? start.id : (take_end ? op_end.op.id : cw.meta.op);
 
   // STAGE 1: RECORD READ-MODIFY-WRITE
-  logic                     modify_valid_q;
-  event_kind_e              modify_kind_q;
-  logic          [OP_W-1:0] modify_id_q;
-  sm_op_t                   modify_op_q;  // start or end
-  sm_op_status_e            modify_status_q;
-  logic                     modify_marker_q;
-  logic                     modify_programmed_q;
+  logic                      modify_valid_q;
+  event_kind_e               modify_kind_q;
+  logic           [OP_W-1:0] modify_id_q;
+  sm_op_t                    modify_op_q;  // start or end
+  sm_op_status_e             modify_status_q;
+  logic                      modify_marker_q;
+  logic                      modify_programmed_q;
+  sm_drop_cause_e            modify_cause_q;
   /* verilator lint_off UNUSEDSIGNAL */
-  sm_cw_status_t            modify_cw_q;  // the corrected bit count is not kept
+  sm_cw_status_t             modify_cw_q;  // the corrected bit count is not kept
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     modify_forward_q;
-  op_rec_t                  written_q;
-  op_rec_t                  ram_rec;
-  op_rec_t                  rec;
-  op_rec_t                  new_rec;
-  logic                     write_en;
+  logic                      modify_forward_q;
+  op_rec_t                   written_q;
+  op_rec_t                   ram_rec;
+  op_rec_t                   rec;
+  op_rec_t                   new_rec;
+  logic                      write_en;
 
   sm_ram_1r1w #(
       .DEPTH(NUM_OPS),
@@ -182,6 +186,7 @@ module sm_recover_op
       modify_status_q     <= op_end.status;
       modify_marker_q     <= op_end.marker_set;
       modify_programmed_q <= op_end.programmed;
+      modify_cause_q      <= op_end.cause;
       modify_cw_q         <= cw;
     end
     if (write_en) begin
@@ -251,12 +256,26 @@ module sm_recover_op
   logic            [PAGE_W+WL_RECIP_SHIFT-1:0] page_product;
   logic            [               MASK_W-1:0] sectors_mask;
   logic            [             STATUS_W-1:0] dropped_status;
+  logic            [             STATUS_W-1:0] drop_status;
+  logic                                        die_timeout;
 
   assign page_product   = (PAGE_W + WL_RECIP_SHIFT)'(pass_op.page) * (PAGE_W + WL_RECIP_SHIFT)'(WL_RECIP);
   assign op_wl = WL_W'(page_product >> WL_RECIP_SHIFT);
   assign sectors_mask = MASK_W'((1 << pass_op.nsectors) - 1);
   assign needs_retry = ((cw_present & ~pass_rec.settled) != '0);
   assign dropped_status = cancel ? ST_ABORT_SQ_DELETED : ST_UNRECOVERED_READ;
+  assign die_timeout = (modify_kind_q == EV_END) && rec.started && (modify_status_q == OPST_TIMEOUT);
+
+  // A dropped word line reports the first failure of its chunk. One with no
+  // cause failed its own fill, unless the controller is disabling.
+  always_comb begin
+    case (modify_cause_q)
+      DROP_PROGRAM_FAIL: drop_status = ST_WRITE_FAULT;
+      DROP_TRANSFER:     drop_status = ST_DATA_XFER_ERROR;
+      DROP_COPY_SOURCE:  drop_status = ST_UNRECOVERED_READ;
+      default:           drop_status = cancel ? ST_ABORT_SQ_DELETED : ST_DATA_XFER_ERROR;
+    endcase
+  end
 
   always_comb begin
     pass_rec     = rec;
@@ -339,9 +358,10 @@ module sm_recover_op
               fixed_status = dropped_status;
             end else if (modify_status_q == OPST_PASS) begin
               pass_done = (rec.seen == expected);
-            end else if (rec.seen != '0) begin
-              // The die timed out after the transfer, so the rest of this
-              // pass's codewords are still on their way.
+            end else if (modify_programmed_q) begin
+              // The die timed out after the transfer, while a retry set its
+              // read offset back, so this pass's codewords are still on
+              // their way and are counted as they arrive.
               pass_rec.cut = 1'b1;
               pass_done    = (rec.seen == expected);
             end else begin
@@ -366,9 +386,9 @@ module sm_recover_op
               chunk_kind   = CEV_PROGRAM_FAIL;
               wbuf_kind    = WEV_PROGRAM_FAIL;
             end else begin
-              // dropped before the die: its data never arrived, or the controller is disabling
+              // dropped before the die
               fixed_mask   = '1;
-              fixed_status = cancel ? ST_ABORT_SQ_DELETED : ST_DATA_XFER_ERROR;
+              fixed_status = drop_status;
               chunk_kind   = CEV_RP_RETURN;
               wbuf_kind    = WEV_RESERVE_CANCEL;
             end
@@ -474,6 +494,7 @@ module sm_recover_op
   logic                                   out_free_later_q;
   logic                                   out_retry_q;
   logic                                   out_requeue_q;
+  logic                                   out_offline_q;
 
   logic            [SECTORS_PER_PAGE-1:0] open_entry;
 
@@ -517,6 +538,7 @@ module sm_recover_op
       out_free_later_q <= free_later;
       out_retry_q <= do_retry;
       out_requeue_q <= do_requeue;
+      out_offline_q <= die_timeout;
     end
   end
 
@@ -585,10 +607,11 @@ module sm_recover_op
   logic        [OUT_CNT_W-1:0] wbuf_count;
   logic        [OUT_CNT_W-1:0] free_count;
   logic        [OUT_CNT_W-1:0] retry_count;
+  logic        [OUT_CNT_W-1:0] offline_count;
   logic        [OUT_CNT_W-1:0] in_flight;
   logic        [OUT_CNT_W-1:0] fullest;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [          4:0] out_in_ready;  // room is checked before an event is taken
+  logic        [          5:0] out_in_ready;  // room is checked before an event is taken
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tag_in = '{
@@ -757,8 +780,40 @@ module sm_recover_op
       .count    (retry_count)
   );
 
+  // DIE OFFLINE
+  // Only the first timeout of a die is sent. The die stays offline until
+  // rst_n, and every later op of it ends with timeout status too.
+  logic [NUM_DIE_IDS-1:0] offline_sent_q;
+  logic                   offline_push;
+
+  assign offline_push = out_valid_q && out_offline_q && !offline_sent_q[out_op_q.die];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offline_sent_q <= '0;
+    end else if (offline_push) begin
+      offline_sent_q[out_op_q.die] <= 1'b1;
+    end
+  end
+
+  sm_fifo #(
+      .WIDTH(DIE_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_offline_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (offline_push),
+      .in_ready (out_in_ready[5]),
+      .in_data  (out_op_q.die),
+      .out_valid(offline_valid),
+      .out_ready(offline_ready),
+      .out_data (offline_die),
+      .count    (offline_count)
+  );
+
   always_comb begin
     fullest = tag_count;
+    if (offline_count > fullest) fullest = offline_count;
     if (chunk_count > fullest) fullest = chunk_count;
     if (wbuf_count > fullest) fullest = wbuf_count;
     if (free_count > fullest) fullest = free_count;
@@ -770,6 +825,6 @@ module sm_recover_op
              && ((held_owed_q + HELD_CNT_W'(in_flight)) < HELD_CNT_W'(HELD_DEPTH));
 
   assign busy = init_active_q || modify_valid_q || out_valid_q || tag_valid || chunk_ev_valid || wbuf_ev_valid
-             || free_valid || retry_valid || (held_owed_q != '0);
+             || free_valid || retry_valid || offline_valid || (held_owed_q != '0);
 
 endmodule

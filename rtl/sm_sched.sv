@@ -87,6 +87,7 @@ module sm_sched
   logic   [ NUM_DIES-1:0][     1:0]           refill_req;
   logic   [ NUM_DIES-1:0][     1:0][OP_W-1:0] refill_addr;
   logic   [ NUM_DIES-1:0][     1:0]           drop_req;
+  sm_drop_cause_e [NUM_DIES-1:0]              die_drop_cause;
   sm_op_t [ NUM_DIES-1:0][     1:0]           pf_op;
   logic   [ NUM_DIES-1:0][     1:0]           refill_issue;
   logic   [ NUM_DIES-1:0][     1:0]           drop_issue;
@@ -389,6 +390,7 @@ module sm_sched
         .refill_req        (refill_req[d]),
         .refill_addr       (refill_addr[d]),
         .drop_req          (drop_req[d]),
+        .drop_cause        (die_drop_cause[d]),
         .pf_op             (pf_op[d]),
         .refill_issue      (refill_issue[d]),
         .drop_issue        (drop_issue[d]),
@@ -424,6 +426,7 @@ module sm_sched
   logic                                     drop_ok;
   logic                                     drop_valid;
   sm_op_t                                   drop_op;
+  sm_drop_cause_e                           drop_cause;
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [NUM_CHANNELS-1:0][      2*D-1:0] svc_onehot;  // the index output is used instead
   logic   [NUM_CHANNELS-1:0]                svc_grant_unused;
@@ -496,6 +499,7 @@ module sm_sched
   assign refill_issue_addr = refill_addr[issue_die][issue_queue];
   assign drop_valid        = svc_grant_any && !issue_refill;
   assign drop_op           = pf_op[issue_die][issue_queue];
+  assign drop_cause        = issue_queue ? die_drop_cause[issue_die] : DROP_NONE;
 
   always_comb begin
     refill_issue = '0;
@@ -584,6 +588,7 @@ module sm_sched
       .drop_ok                  (drop_ok),
       .drop_valid               (drop_valid),
       .drop_op                  (drop_op),
+      .drop_cause               (drop_cause),
       .sched_recover_end_valid  (sched_recover_end_valid),
       .sched_recover_end        (sched_recover_end),
       .recover_sched_end_ready  (recover_sched_end_ready),

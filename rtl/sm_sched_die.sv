@@ -38,6 +38,7 @@ module sm_sched_die
     output logic [1:0] refill_req,
     output logic [1:0][OP_W-1:0] refill_addr,
     output logic [1:0] drop_req,
+    output sm_drop_cause_e drop_cause,  // of a program dropped from the program queue
     output sm_op_t [1:0] pf_op,
     input logic [1:0] refill_issue,
     input logic [1:0] drop_issue,
@@ -100,6 +101,7 @@ module sm_sched_die
     logic               valid;
     logic [CHUNK_W-1:0] chunk;
     logic [PAGE_W-1:0]  page;   // first page of the failed word line
+    sm_drop_cause_e     cause;
   } fail_mark_t;
 
   fail_mark_t [     MARKS-1:0] mark_q;
@@ -115,12 +117,14 @@ module sm_sched_die
   logic       [    PAGE_W-1:0] drop_page_q;
   logic                        program_ok_q;  // head program checked, below every mark
   logic                        beyond_q;  // head program checked, above a mark of its chunk
+  sm_drop_cause_e              beyond_cause_q;
 
   logic                        head_program;
   logic                        head_erase;
   logic       [     MARKS-1:0] mark_same;
   logic       [     MARKS-1:0] mark_clear;
   logic                        beyond_fail;
+  sm_drop_cause_e              beyond_cause;
   logic                        program_ready;
   logic                        prog_match;
   logic                        mark_set;
@@ -129,6 +133,8 @@ module sm_sched_die
   logic                        mark_found;
   logic       [MARK_IDX_W-1:0] mark_index;
   logic       [    PAGE_W-1:0] mark_write_page;
+  sm_drop_cause_e              mark_set_cause;
+  sm_drop_cause_e              mark_write_cause;
 
   assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
   assign enq_queue = enq_read ? 1'(QR) : 1'(QP);
@@ -146,13 +152,15 @@ module sm_sched_die
   assign head_erase = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_ERASE);
 
   always_comb begin
-    beyond_fail = 1'b0;
+    beyond_fail  = 1'b0;
+    beyond_cause = DROP_NONE;
     for (int m = 0; m < MARKS; m++) begin
       mark_same[m] = mark_q[m].valid && (mark_q[m].chunk == pf_op_q[QP].chunk);
       mark_clear[m] = mark_same[m]
                    && (head_erase || (head_program && (pf_op_q[QP].page <= mark_q[m].page)));
       if (head_program && mark_same[m] && (pf_op_q[QP].page > mark_q[m].page)) begin
-        beyond_fail = 1'b1;
+        beyond_fail  = 1'b1;
+        beyond_cause = mark_q[m].cause;
       end
     end
   end
@@ -202,6 +210,20 @@ module sm_sched_die
       drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && !mark_set;
     end else begin
       drop_req[QP] = pf_valid_q[QP] && cancel && !mark_set;
+    end
+  end
+
+  // DROP CAUSE
+  // A mark of the chunk names the cause of its first failure. A program
+  // whose own fill failed is a transfer error, and one dropped only for the
+  // cancel has no cause.
+  always_comb begin
+    if (head_program && beyond_q) begin
+      drop_cause = beyond_cause_q;
+    end else if (head_program && pf_fill_failed_q) begin
+      drop_cause = DROP_TRANSFER;
+    end else begin
+      drop_cause = DROP_NONE;
     end
   end
 
@@ -405,6 +427,7 @@ module sm_sched_die
   assign mark_set = prog_failed_q || drop_mark_q;
   assign mark_set_chunk = prog_failed_q ? prog_chunk_q : drop_chunk_q;
   assign mark_set_page = prog_failed_q ? prog_page_q : drop_page_q;
+  assign mark_set_cause = prog_failed_q ? DROP_PROGRAM_FAIL : DROP_TRANSFER;
 
   always_comb begin
     mark_found = 1'b0;
@@ -415,9 +438,11 @@ module sm_sched_die
         mark_index = MARK_IDX_W'(m);
       end
     end
-    mark_write_page = mark_set_page;
+    mark_write_page  = mark_set_page;
+    mark_write_cause = mark_set_cause;
     if (mark_found && (mark_q[mark_index].page < mark_set_page)) begin
-      mark_write_page = mark_q[mark_index].page;
+      mark_write_page  = mark_q[mark_index].page;
+      mark_write_cause = mark_q[mark_index].cause;
     end
   end
 
@@ -425,18 +450,25 @@ module sm_sched_die
     if (!rst_n) begin
       mark_q       <= '0;
       mark_next_q  <= '0;
-      program_ok_q <= 1'b0;
-      beyond_q     <= 1'b0;
+      program_ok_q   <= 1'b0;
+      beyond_q       <= 1'b0;
+      beyond_cause_q <= DROP_NONE;
     end else begin
-      program_ok_q <= head_program && !beyond_fail && !mark_set;
-      beyond_q     <= head_program && beyond_fail && !mark_set;
+      program_ok_q   <= head_program && !beyond_fail && !mark_set;
+      beyond_q       <= head_program && beyond_fail && !mark_set;
+      beyond_cause_q <= beyond_cause;
       for (int m = 0; m < MARKS; m++) begin
         if (mark_clear[m]) begin
           mark_q[m].valid <= 1'b0;
         end
       end
       if (mark_set) begin
-        mark_q[mark_index] <= '{valid: 1'b1, chunk: mark_set_chunk, page: mark_write_page};
+        mark_q[mark_index] <= '{
+            valid: 1'b1,
+            chunk: mark_set_chunk,
+            page: mark_write_page,
+            cause: mark_write_cause
+        };
         if (!mark_found) begin
           mark_next_q <= (mark_next_q == MARK_IDX_W'(MARKS - 1)) ? '0 : mark_next_q + 1'b1;
         end

@@ -255,6 +255,9 @@ module sm_top
   logic            recover_chunk_ev_valid;
   sm_chunk_event_t recover_chunk_ev;
   logic            chunk_recover_ev_ready;
+  logic             recover_chunk_offline_valid;
+  logic [DIE_W-1:0] recover_chunk_offline_die;
+  logic             chunk_recover_offline_ready;
   logic            recover_wbuf_ev_valid;
   sm_wbuf_event_t  recover_wbuf_ev;
   logic            wbuf_recover_ev_ready;
@@ -641,6 +644,9 @@ module sm_top
     .recover_chunk_ev_valid   (recover_chunk_ev_valid),
     .recover_chunk_ev         (recover_chunk_ev),
     .chunk_recover_ev_ready   (chunk_recover_ev_ready),
+    .recover_chunk_offline_valid(recover_chunk_offline_valid),
+    .recover_chunk_offline_die  (recover_chunk_offline_die),
+    .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .chunk_wbuf_attach_valid  (chunk_wbuf_attach_valid),
     .chunk_wbuf_attach        (chunk_wbuf_attach),
     .wbuf_chunk_attach_ready  (wbuf_chunk_attach_ready),
@@ -891,6 +897,9 @@ module sm_top
     .recover_chunk_ev_valid    (recover_chunk_ev_valid),
     .recover_chunk_ev          (recover_chunk_ev),
     .chunk_recover_ev_ready    (chunk_recover_ev_ready),
+    .recover_chunk_offline_valid(recover_chunk_offline_valid),
+    .recover_chunk_offline_die  (recover_chunk_offline_die),
+    .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .recover_wbuf_ev_valid     (recover_wbuf_ev_valid),
     .recover_wbuf_ev           (recover_wbuf_ev),
     .wbuf_recover_ev_ready     (wbuf_recover_ev_ready),

@@ -31,6 +31,9 @@ module sm_chunk_checker
     input logic            [CHUNK_IDX_W-1:0] admin_chunk_rd_idx,
     input logic                              chunk_admin_rd_ready,
     input logic                              chunk_admin_rd_valid,
+    input logic                              recover_chunk_offline_valid,
+    input logic            [      DIE_W-1:0] recover_chunk_offline_die,
+    input logic                              chunk_recover_offline_ready,
 
     // pipeline
     input logic                   e_valid,
@@ -39,6 +42,13 @@ module sm_chunk_checker
     input logic                   e_is_scan,
     input logic [     SECTOR_W:0] e_wp_old,
     input logic [     SECTOR_W:0] e_wp_new,
+    input logic [   SECTOR_W-1:0] e_rp_old,
+    input logic [   SECTOR_W-1:0] e_rp_new,
+    input logic [         WL_W:0] e_pending_new,
+    input logic                   e_pending_fault,
+    input logic                   e_write_ok,
+    input logic                   e_draining,
+    input logic                   e_die_off,
     input logic                   e_alloc,
     input logic                   e_can_alloc,
     input logic                   e_release,
@@ -121,6 +131,17 @@ module sm_chunk_checker
       .payload(admin_chunk_rd_idx)
   );
 
+  sm_hs_checker #(
+      .WIDTH(DIE_W),
+      .NAME ("recover_chunk_offline")
+  ) u_offline_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (recover_chunk_offline_valid),
+      .ready  (chunk_recover_offline_ready),
+      .payload(recover_chunk_offline_die)
+  );
+
   // ONE ANSWER PER REQUEST
   logic [3:0] checks_open_q;
   logic [3:0] reads_open_q;
@@ -164,6 +185,20 @@ module sm_chunk_checker
                     || e_is_scan)
   else $error("write pointer moved from %0d to %0d outside a program pass", e_wp_old, e_wp_new);
 
+  // RESERVATION POINTER AFTER A DROP
+  // RP goes back only once nothing reserved is pending, and then to WP, so
+  // it never moves back over a reservation.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_valid && (e_rp_new < e_rp_old) && !e_is_erase_pass && !e_is_scan
+                   |-> (e_pending_new == '0) && ((SECTOR_W + 1)'(e_rp_new) == e_wp_new))
+  else $error("RP moved back from %0d to %0d with word lines pending", e_rp_old, e_rp_new);
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid |-> !e_pending_fault)
+  else $error("program end on a chunk with no word line pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_write_ok |-> !e_draining && !e_die_off)
+  else $error("write reserved on a draining chunk or an offline die");
+
   // WINDOWS
   logic [NUM_WINDOWS-1:0] window_used_q;
 
@@ -179,6 +214,9 @@ module sm_chunk_checker
       end
     end
   end
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_alloc |-> !e_die_off)
+  else $error("window attached on an offline die");
 
   assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_alloc |-> e_can_alloc)
   else $error("window taken with none to give");
@@ -270,6 +308,9 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .admin_chunk_rd_idx(admin_chunk_rd_idx),
     .chunk_admin_rd_ready(chunk_admin_rd_ready),
     .chunk_admin_rd_valid(chunk_admin_rd_valid),
+    .recover_chunk_offline_valid(recover_chunk_offline_valid),
+    .recover_chunk_offline_die(recover_chunk_offline_die),
+    .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .e_valid(e_valid_q),
     .e_is_program_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_PROGRAM_PASS)),
     .e_is_erase_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_ERASE_PASS)),
@@ -277,6 +318,14 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
                             || ((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_SCAN_RESULT))),
     .e_wp_old(e_row.wp),
     .e_wp_new(e_new.wp),
+    .e_rp_old(e_row.rp),
+    .e_rp_new(e_new.rp),
+    .e_pending_new(e_new.pending),
+    .e_pending_fault(e_pending_fault),
+    .e_write_ok              ((e_req_q.kind == REQ_CHECK) && ((e_req_q.check.kind == CHK_WRITE)
+                            || (e_req_q.check.kind == CHK_COPY_DST)) && (e_rsp.status == ST_SUCCESS)),
+    .e_draining(e_row.draining),
+    .e_die_off(e_die_off_q),
     .e_alloc(e_attach),
     .e_can_alloc(can_alloc),
     .e_release(e_pool),

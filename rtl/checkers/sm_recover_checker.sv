@@ -4,49 +4,52 @@ module sm_recover_checker
 (
     // Every port of the unit comes in, not all of them are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic                       clk,
-    input logic                       rst_n,
-    input sm_ctrl_t                   regs_all_ctrl,
-    input sm_vendor_cfg_t             regs_all_vendor,
-    input logic                       recover_regs_idle,
-    input logic                       vector_recover_cmd_valid,
-    input sm_cmd_hdr_t                vector_recover_cmd,
-    input logic                       recover_vector_cmd_ready,
-    input logic                       vector_recover_err_valid,
-    input sm_entry_err_t              vector_recover_err,
-    input logic                       recover_vector_err_ready,
-    input logic                       dma_recover_done_valid,
-    input sm_xfer_done_t              dma_recover_done,
-    input logic                       recover_dma_done_ready,
-    input logic                       bch_recover_valid,
-    input sm_cw_status_t              bch_recover_status,
-    input logic                       recover_bch_ready,
-    input logic                       sched_recover_start_valid,
-    input sm_op_t                     sched_recover_start,
-    input logic                       recover_sched_start_ready,
-    input logic                       sched_recover_end_valid,
-    input sm_op_end_t                 sched_recover_end,
-    input logic                       recover_sched_end_ready,
-    input logic                       recover_sched_free_valid,
-    input logic            [OP_W-1:0] recover_sched_free,
-    input logic                       sched_recover_free_ready,
-    input logic                       recover_sched_retry_valid,
-    input sm_op_t                     recover_sched_retry,
-    input logic                       sched_recover_retry_ready,
-    input logic                       recover_chunk_ev_valid,
-    input sm_chunk_event_t            recover_chunk_ev,
-    input logic                       chunk_recover_ev_ready,
-    input logic                       recover_wbuf_ev_valid,
-    input sm_wbuf_event_t             recover_wbuf_ev,
-    input logic                       wbuf_recover_ev_ready,
-    input logic                       wbuf_recover_op_done_valid,
-    input logic            [OP_W-1:0] wbuf_recover_op_done,
-    input logic                       recover_queue_cqe_valid,
-    input sm_cqe_req_t                recover_queue_cqe,
-    input logic                       queue_recover_cqe_ready,
-    input logic                       tag_unit_fault,
-    input logic                       op_done_stray,
-    input logic                       op_cw_orphan
+    input logic                        clk,
+    input logic                        rst_n,
+    input sm_ctrl_t                    regs_all_ctrl,
+    input sm_vendor_cfg_t              regs_all_vendor,
+    input logic                        recover_regs_idle,
+    input logic                        vector_recover_cmd_valid,
+    input sm_cmd_hdr_t                 vector_recover_cmd,
+    input logic                        recover_vector_cmd_ready,
+    input logic                        vector_recover_err_valid,
+    input sm_entry_err_t               vector_recover_err,
+    input logic                        recover_vector_err_ready,
+    input logic                        dma_recover_done_valid,
+    input sm_xfer_done_t               dma_recover_done,
+    input logic                        recover_dma_done_ready,
+    input logic                        bch_recover_valid,
+    input sm_cw_status_t               bch_recover_status,
+    input logic                        recover_bch_ready,
+    input logic                        sched_recover_start_valid,
+    input sm_op_t                      sched_recover_start,
+    input logic                        recover_sched_start_ready,
+    input logic                        sched_recover_end_valid,
+    input sm_op_end_t                  sched_recover_end,
+    input logic                        recover_sched_end_ready,
+    input logic                        recover_sched_free_valid,
+    input logic            [ OP_W-1:0] recover_sched_free,
+    input logic                        sched_recover_free_ready,
+    input logic                        recover_sched_retry_valid,
+    input sm_op_t                      recover_sched_retry,
+    input logic                        sched_recover_retry_ready,
+    input logic                        recover_chunk_ev_valid,
+    input sm_chunk_event_t             recover_chunk_ev,
+    input logic                        chunk_recover_ev_ready,
+    input logic                        recover_chunk_offline_valid,
+    input logic            [DIE_W-1:0] recover_chunk_offline_die,
+    input logic                        chunk_recover_offline_ready,
+    input logic                        recover_wbuf_ev_valid,
+    input sm_wbuf_event_t              recover_wbuf_ev,
+    input logic                        wbuf_recover_ev_ready,
+    input logic                        wbuf_recover_op_done_valid,
+    input logic            [ OP_W-1:0] wbuf_recover_op_done,
+    input logic                        recover_queue_cqe_valid,
+    input sm_cqe_req_t                 recover_queue_cqe,
+    input logic                        queue_recover_cqe_ready,
+    input logic                        tag_unit_fault,
+    input logic                        op_done_stray,
+    input logic                        op_cw_orphan
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -240,6 +243,48 @@ module sm_recover_checker
   assert property (@(posedge clk) disable iff (!rst_n) !op_cw_orphan)
   else $error("recover: codeword status for an op that is not open");
 
+  // DIE OFFLINE
+  sm_hs_checker #(
+      .WIDTH(DIE_W),
+      .NAME ("recover_chunk_offline")
+  ) u_offline_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (recover_chunk_offline_valid),
+      .ready  (chunk_recover_offline_ready),
+      .payload(recover_chunk_offline_die)
+  );
+
+  // Each die is sent once, after an op of it ended with timeout status.
+  logic [NUM_DIE_IDS-1:0] timeout_seen_q;
+  logic [NUM_DIE_IDS-1:0] offline_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_seen_q <= '0;
+      offline_sent_q <= '0;
+    end else begin
+      if (sched_recover_end_valid && recover_sched_end_ready && (sched_recover_end.status == OPST_TIMEOUT)) begin
+        timeout_seen_q[sched_recover_end.op.die] <= 1'b1;
+      end
+      if (recover_chunk_offline_valid && chunk_recover_offline_ready) begin
+        offline_sent_q[recover_chunk_offline_die] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recover_chunk_offline_valid && chunk_recover_offline_ready
+                   |-> timeout_seen_q[recover_chunk_offline_die] && !offline_sent_q[recover_chunk_offline_die])
+  else
+    $error("recover: die %0d sent offline twice or without a timeout", recover_chunk_offline_die);
+
+  // Only a program dropped at its queue head carries a drop cause.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sched_recover_end_valid && (sched_recover_end.cause != DROP_NONE)
+                   |-> (sched_recover_end.op.kind == OPK_PROGRAM) && (sched_recover_end.status == OPST_FAIL))
+  else $error("recover: drop cause on an op that was not a dropped program");
+
   // Retries stay within the configured ladder.
   assert property (@(posedge clk) disable iff (!rst_n)
                    recover_sched_retry_valid |-> (recover_sched_retry.retry <= regs_all_vendor.retry_levels))
@@ -248,47 +293,50 @@ module sm_recover_checker
 endmodule
 
 bind sm_recover sm_recover_checker u_recover_checker (
-    .clk                       (clk),
-    .rst_n                     (rst_n),
-    .regs_all_ctrl             (regs_all_ctrl),
-    .regs_all_vendor           (regs_all_vendor),
-    .recover_regs_idle         (recover_regs_idle),
-    .vector_recover_cmd_valid  (vector_recover_cmd_valid),
-    .vector_recover_cmd        (vector_recover_cmd),
-    .recover_vector_cmd_ready  (recover_vector_cmd_ready),
-    .vector_recover_err_valid  (vector_recover_err_valid),
-    .vector_recover_err        (vector_recover_err),
-    .recover_vector_err_ready  (recover_vector_err_ready),
-    .dma_recover_done_valid    (dma_recover_done_valid),
-    .dma_recover_done          (dma_recover_done),
-    .recover_dma_done_ready    (recover_dma_done_ready),
-    .bch_recover_valid         (bch_recover_valid),
-    .bch_recover_status        (bch_recover_status),
-    .recover_bch_ready         (recover_bch_ready),
-    .sched_recover_start_valid (sched_recover_start_valid),
-    .sched_recover_start       (sched_recover_start),
-    .recover_sched_start_ready (recover_sched_start_ready),
-    .sched_recover_end_valid   (sched_recover_end_valid),
-    .sched_recover_end         (sched_recover_end),
-    .recover_sched_end_ready   (recover_sched_end_ready),
-    .recover_sched_free_valid  (recover_sched_free_valid),
-    .recover_sched_free        (recover_sched_free),
-    .sched_recover_free_ready  (sched_recover_free_ready),
-    .recover_sched_retry_valid (recover_sched_retry_valid),
-    .recover_sched_retry       (recover_sched_retry),
-    .sched_recover_retry_ready (sched_recover_retry_ready),
-    .recover_chunk_ev_valid    (recover_chunk_ev_valid),
-    .recover_chunk_ev          (recover_chunk_ev),
-    .chunk_recover_ev_ready    (chunk_recover_ev_ready),
-    .recover_wbuf_ev_valid     (recover_wbuf_ev_valid),
-    .recover_wbuf_ev           (recover_wbuf_ev),
-    .wbuf_recover_ev_ready     (wbuf_recover_ev_ready),
-    .wbuf_recover_op_done_valid(wbuf_recover_op_done_valid),
-    .wbuf_recover_op_done      (wbuf_recover_op_done),
-    .recover_queue_cqe_valid   (recover_queue_cqe_valid),
-    .recover_queue_cqe         (recover_queue_cqe),
-    .queue_recover_cqe_ready   (queue_recover_cqe_ready),
-    .tag_unit_fault            (tag_unit_fault),
-    .op_done_stray             (op_done_stray),
-    .op_cw_orphan              (op_cw_orphan)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .regs_all_ctrl              (regs_all_ctrl),
+    .regs_all_vendor            (regs_all_vendor),
+    .recover_regs_idle          (recover_regs_idle),
+    .vector_recover_cmd_valid   (vector_recover_cmd_valid),
+    .vector_recover_cmd         (vector_recover_cmd),
+    .recover_vector_cmd_ready   (recover_vector_cmd_ready),
+    .vector_recover_err_valid   (vector_recover_err_valid),
+    .vector_recover_err         (vector_recover_err),
+    .recover_vector_err_ready   (recover_vector_err_ready),
+    .dma_recover_done_valid     (dma_recover_done_valid),
+    .dma_recover_done           (dma_recover_done),
+    .recover_dma_done_ready     (recover_dma_done_ready),
+    .bch_recover_valid          (bch_recover_valid),
+    .bch_recover_status         (bch_recover_status),
+    .recover_bch_ready          (recover_bch_ready),
+    .sched_recover_start_valid  (sched_recover_start_valid),
+    .sched_recover_start        (sched_recover_start),
+    .recover_sched_start_ready  (recover_sched_start_ready),
+    .sched_recover_end_valid    (sched_recover_end_valid),
+    .sched_recover_end          (sched_recover_end),
+    .recover_sched_end_ready    (recover_sched_end_ready),
+    .recover_sched_free_valid   (recover_sched_free_valid),
+    .recover_sched_free         (recover_sched_free),
+    .sched_recover_free_ready   (sched_recover_free_ready),
+    .recover_sched_retry_valid  (recover_sched_retry_valid),
+    .recover_sched_retry        (recover_sched_retry),
+    .sched_recover_retry_ready  (sched_recover_retry_ready),
+    .recover_chunk_ev_valid     (recover_chunk_ev_valid),
+    .recover_chunk_ev           (recover_chunk_ev),
+    .chunk_recover_ev_ready     (chunk_recover_ev_ready),
+    .recover_chunk_offline_valid(recover_chunk_offline_valid),
+    .recover_chunk_offline_die  (recover_chunk_offline_die),
+    .chunk_recover_offline_ready(chunk_recover_offline_ready),
+    .recover_wbuf_ev_valid      (recover_wbuf_ev_valid),
+    .recover_wbuf_ev            (recover_wbuf_ev),
+    .wbuf_recover_ev_ready      (wbuf_recover_ev_ready),
+    .wbuf_recover_op_done_valid (wbuf_recover_op_done_valid),
+    .wbuf_recover_op_done       (wbuf_recover_op_done),
+    .recover_queue_cqe_valid    (recover_queue_cqe_valid),
+    .recover_queue_cqe          (recover_queue_cqe),
+    .queue_recover_cqe_ready    (queue_recover_cqe_ready),
+    .tag_unit_fault             (tag_unit_fault),
+    .op_done_stray              (op_done_stray),
+    .op_cw_orphan               (op_cw_orphan)
 );
