@@ -268,6 +268,10 @@ What the models found, and what the design now does:
 - A lookup that misses leaves a count of zero unchanged, and only a drop that
   takes a count to zero frees the slot. Freeing on any zero count frees a
   slot twice.
+- Two word lines of a chunk reserved, then the first dropped. Moving RP back
+  to the dropped word line left the second one reserved above RP, so the next
+  writes reserved it a second time. The chunk now drains instead (see
+  `Reservation pointer after a drop`_).
 
 Budgets
 -------

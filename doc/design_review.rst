@@ -188,7 +188,8 @@ Protocol models
 ---------------
 
 The Murphi models of ``model/`` found three faults in the amended plan
-before the RTL was written.
+before the RTL was written, and a fourth in the reservation pointer rule of
+the failure paths.
 
 .. list-table::
    :header-rows: 1
@@ -219,3 +220,12 @@ before the RTL was written.
      - A lookup that missed on a slot with count zero freed the slot again.
      - Only a drop that takes a count to zero frees the slot.
      - ``model/count_pipeline.m``, the ``sm_wbuf_ref`` proof
+   * - M4
+     - high
+     - Word lines 0 and 1 of a chunk reserved, then word line 0 dropped. RP
+       went back to 0 while word line 1 was still reserved, so a new write
+       reserved word line 1 a second time.
+     - After a drop the chunk drains: writes fail with Write Next Unit until
+       every word line reserved before the drop has ended, and RP then
+       equals WP.
+     - ``model/chunk_pipeline.m``; the top-level case is not covered yet
