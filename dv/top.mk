@@ -6,7 +6,7 @@ TOP_PATH    := dv dv/tests
 
 TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_perf top_queues top_host \
                       top_powercut top_review \
-                      top_fail top_fail_die top_fail_load
+                      top_fail top_fail_drops top_fail_die top_fail_load
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -21,6 +21,7 @@ top_host_MODULES     := test_host
 top_powercut_MODULES := test_powercut
 top_review_MODULES   := test_review
 top_fail_MODULES     := test_fail_paths
+top_fail_drops_MODULES := test_fail_drops
 top_fail_die_MODULES := test_fail_die
 top_fail_load_MODULES := test_fail_load
 top_min_MODULES      := test_builds
