@@ -1,6 +1,6 @@
 import dataclasses
 
-from . import bch
+from . import bch, record
 from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_STATE_NAMES, CODEWORDS_PER_SECTOR,
                      CODEWORD_BYTES, MARKER_COLUMN, MARK_COLUMN, MAX_OPEN_PER_PU, MAX_OPEN_TOTAL, OPC_CHUNK_RESET,
                      OPC_VECTOR_READ, OPC_VECTOR_WRITE, PAGES_PER_WORDLINE, SECTORS_PER_CHUNK, SECTORS_PER_PAGE,
@@ -80,12 +80,16 @@ class Model:
         self.transitions = []
         self.stuck_units = set()     # a die op is stuck, the timeout is still to come
         self.offline_units = set()
+        self.recorded = {}           # unit: chunks taken offline at run time, for the offline record
+        self.padding_expected = set()
 
     # CHUNKS
     def chunk(self, index):
         chunk = self.chunks.get(index)
         if chunk is None:
             chunk = Chunk(index)
+            if record.is_record_chunk(index % 1024):
+                chunk.state = CHUNK_OFFLINE
             self.chunks[index] = chunk
         return chunk
 
@@ -131,7 +135,22 @@ class Model:
     def set_state(self, chunk, state):
         if chunk.state != state:
             self.transitions.append((chunk.state, state))
+            if state == CHUNK_OFFLINE:
+                self.recorded.setdefault(self.unit_of(chunk.index), set()).add(chunk.index % 1024)
         chunk.state = state
+
+    # NORMAL SHUTDOWN
+    def shutdown_padding(self):
+        """Pad every open chunk and close it, as a normal shutdown does once the drain has ended."""
+        for chunk in self.chunks.values():
+            if chunk.state != CHUNK_OPEN or chunk.reset_pending or chunk.wp >= SECTORS_PER_CHUNK:
+                continue
+            first = chunk.wp // SECTORS_PER_WORDLINE
+            for wordline in range(first, min(first + 2, WORDLINES_PER_BLOCK - 1) + 1):
+                self.padding_expected.add((chunk.index, wordline))
+            self.set_state(chunk, CHUNK_CLOSED)
+            chunk.window = False
+            chunk.rp = chunk.wp
 
     def stored_data(self, chunk, sector):
         data = chunk.data.get(sector)
@@ -528,9 +547,20 @@ class Model:
                 if self.image is not None:
                     for number in self.image.chunks_of(channel, lun):
                         indices.add(unit * 1024 + number)
+        recorded = {}
+        for channel in range(self.build.channels):
+            for lun in range(self.build.dies):
+                unit = channel * self.build.dies + lun
+                recorded[unit] = record.media_record(self.nand.die(channel, lun))
+                indices.update(unit * 1024 + number for number in recorded[unit])
+                indices.update(unit * 1024 + number for number in record.RECORD_CHUNKS)
         for index in sorted(indices):
             old = previous.get(index)
             chunk = self.chunk(index)
+            if index % 1024 in recorded[self.unit_of(index)]:
+                # The record makes the chunk offline without probes.
+                chunk.state = CHUNK_OFFLINE
+                continue
             state, wp, unreadable = self.scan_chunk(index)
             chunk.state = state
             chunk.wp = chunk.rp = wp
@@ -545,6 +575,8 @@ class Model:
 
     def scan_chunk(self, index):
         die, block, plane = self.die_of(index)
+        if record.is_record_chunk(index % 1024):
+            return CHUNK_OFFLINE, 0, set()
         if (block, plane) in die.bad_blocks:
             return CHUNK_OFFLINE, 0, set()
         page0 = die.page_content(block, plane, 0)
@@ -558,6 +590,14 @@ class Model:
         if any(programmed[first_erased:]):
             raise ModelError(f"chunk {index}: programmed marks are not a prefix, the scan result is undefined")
         wp = first_erased * SECTORS_PER_WORDLINE
+        # Padding that reached the last word line is excluded too, so a
+        # padded chunk keeps its WP across rst_n.
+        padding = 0
+        while padding < 3 and first_erased - padding > 0 and record.is_padding(
+                die.page_content(block, plane, PAGES_PER_WORDLINE * (first_erased - 1 - padding))):
+            padding += 1
+        if padding:
+            return CHUNK_CLOSED, wp - padding * SECTORS_PER_WORDLINE, set()
         last = die.page_content(block, plane, PAGES_PER_WORDLINE * (first_erased - 1))
         decodes = self._decodes(bytes(last[:CODEWORD_BYTES]), die, block, plane,
                                 PAGES_PER_WORDLINE * (first_erased - 1))
@@ -587,8 +627,8 @@ class Model:
 
     # EXPECTED LOG DESCRIPTOR
     def descriptor(self, index):
-        chunk = self.chunks.get(index) or Chunk(index)
         group, pu, number = self.build.chunk_address(index)
+        chunk = self.chunks.get(index) or Chunk(index, CHUNK_OFFLINE if record.is_record_chunk(number) else CHUNK_FREE)
         start = self.build.lba(group, pu, number, 0)
         return {"state": chunk.state, "type": 0x01, "wear": chunk.wear & 0xFF, "slba": start,
                 "sectors": SECTORS_PER_CHUNK, "wp": start + chunk.wp}

@@ -7,6 +7,7 @@ from . import bch, coverage
 from .config import (CHUNK_STATE_NAMES, CODEWORD_DATA_BYTES, MARK_COLUMN, OPC_VECTOR_READ, PAGES_PER_WORDLINE,
                      SECTORS_PER_PAGE, SECTORS_PER_WORDLINE, SECTOR_BYTES, SECTOR_RAW_BYTES)
 from .nvme import CANARY
+from .record import PADDING_COLUMN, MediaPrograms
 
 
 class Scoreboard(pyuvm.uvm_component):
@@ -25,6 +26,7 @@ class Scoreboard(pyuvm.uvm_component):
         self.checked_reads = 0
         self.checked_bytes = 0
         self.verify_programs = True
+        self.media_programs = MediaPrograms(self.env)
 
     # HOST EVENTS
     def submitted(self, command):
@@ -100,6 +102,8 @@ class Scoreboard(pyuvm.uvm_component):
         self.programs.append((die.channel, die.lun, block, plane, wordline, passed, cycle))
         if not self.verify_programs:
             return
+        if self.media_programs.check(die, block, plane, wordline, datas, passed, cycle):
+            return
         model = self.env.model
         index = (die.channel * self.env.build.dies + die.lun) * 1024 + 2 * block + plane
         chunk = model.chunk(index)
@@ -107,6 +111,9 @@ class Scoreboard(pyuvm.uvm_component):
             if content[MARK_COLUMN:MARK_COLUMN + 2] != b"\x00\x00":
                 self.env.fail(f"{die.name}: page {wordline * 3 + page_index} of block {block} plane {plane} "
                               f"programmed without the mark")
+            if content[PADDING_COLUMN:PADDING_COLUMN + 2] != b"\xff\xff":
+                self.env.fail(f"{die.name}: page {wordline * 3 + page_index} of block {block} plane {plane} "
+                              f"holds host data but not an erased padding mark")
             for slot in range(SECTORS_PER_PAGE):
                 sector = wordline * SECTORS_PER_WORDLINE + page_index * SECTORS_PER_PAGE + slot
                 data = chunk.pending.get(sector)

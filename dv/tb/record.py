@@ -1,0 +1,146 @@
+from . import bch
+from .config import (CODEWORD_BYTES, CODEWORD_DATA_BYTES, MARK_COLUMN, PAGES_PER_WORDLINE, SECTORS_PER_PAGE,
+                     SECTOR_RAW_BYTES, WORDLINES_PER_BLOCK)
+
+RECORD_BLOCK = 511
+RECORD_CHUNKS = (2 * RECORD_BLOCK, 2 * RECORD_BLOCK + 1)
+PADDING_COLUMN = MARK_COLUMN + 2
+SIGNATURE = b"RECD"
+BITMAP_BYTES = 128
+GENERATION_BYTE = BITMAP_BYTES + len(SIGNATURE)
+ZERO_CODEWORD = bch.encode_codeword(bytes(CODEWORD_DATA_BYTES))
+
+
+def is_record_chunk(number):
+    return number in RECORD_CHUNKS
+
+
+def mark_set(content, column):
+    if content is None:
+        return False
+    mark = content[column] | (content[column + 1] << 8)
+    return 16 - bin(mark).count("1") >= 8
+
+
+def is_padding(content):
+    return mark_set(content, PADDING_COLUMN)
+
+
+def newer(first, second):
+    return 1 <= (first - second) % 256 <= 127
+
+
+def parse(data):
+    """Chunk numbers and generation held by a record codeword, or None."""
+    if bytes(data[BITMAP_BYTES:GENERATION_BYTE]) != SIGNATURE:
+        return None
+    bits = {8 * index + bit for index in range(BITMAP_BYTES) for bit in range(8) if data[index] >> bit & 1}
+    return frozenset(bits), data[GENERATION_BYTE]
+
+
+def last_programmed(die, block, plane):
+    programmed = [mark_set(die.page_content(block, plane, PAGES_PER_WORDLINE * wordline), MARK_COLUMN)
+                  for wordline in range(WORDLINES_PER_BLOCK)]
+    return (programmed.index(False) if False in programmed else WORDLINES_PER_BLOCK) - 1
+
+
+def media_record(die):
+    """The record that the rebuild must take from the two record blocks of a die."""
+    copies = []
+    for plane in (0, 1):
+        if (RECORD_BLOCK, plane) in die.bad_blocks:
+            continue
+        last = last_programmed(die, RECORD_BLOCK, plane)
+        # Only the last record program can have been cut short, so the word
+        # line below it stands in when it does not decode.
+        for wordline in (last, last - 1):
+            if wordline < 0:
+                break
+            content = die.page_content(RECORD_BLOCK, plane, PAGES_PER_WORDLINE * wordline)
+            raw = bytes(content[:CODEWORD_BYTES])
+            if bch.is_codeword(raw):
+                parsed = parse(raw[:CODEWORD_DATA_BYTES])
+                if parsed is not None:
+                    copies.append(parsed)
+                break
+    best = None
+    for bits, generation in copies:
+        if best is None or newer(generation, best[1]):
+            best = (bits, generation)
+    return set() if best is None else set(best[0])
+
+
+class MediaPrograms:
+    """Checks programs that carry no host data: record writes and padding."""
+
+    def __init__(self, env):
+        self.env = env
+        self.records = []     # (unit, bits, generation, cycle)
+        self.paddings = []    # (chunk index, word line, cycle)
+
+    def check(self, die, block, plane, wordline, datas, passed, cycle):
+        """True when the program was a record write or padding, after checking it."""
+        padding = [is_padding(content) for content in datas]
+        if block == RECORD_BLOCK:
+            if any(padding):
+                self.env.fail(f"{die.name}: record program of word line {wordline} plane {plane} with the "
+                              f"padding mark")
+            self._check_record(die, plane, wordline, datas, cycle)
+            return True
+        if not any(padding):
+            return False
+        if not all(padding):
+            self.env.fail(f"{die.name}: word line {wordline} of block {block} plane {plane} has the padding mark "
+                          f"on some pages only")
+        for page, content in enumerate(datas):
+            for slot in range(SECTORS_PER_PAGE):
+                for codeword in range(4):
+                    column = slot * SECTOR_RAW_BYTES + codeword * CODEWORD_BYTES
+                    if bytes(content[column:column + CODEWORD_BYTES]) != ZERO_CODEWORD:
+                        self.env.fail(f"{die.name}: padding page {3 * wordline + page} of block {block} plane "
+                                      f"{plane} holds other than zero data with its parity")
+        index = (die.channel * self.env.build.dies + die.lun) * 1024 + 2 * block + plane
+        expected = self.env.model.padding_expected
+        if (index, wordline) not in expected:
+            self.env.fail(f"{die.name}: padding program of chunk {index} word line {wordline}, which no shutdown "
+                          f"asked for (expected {sorted(expected)[:8]})")
+        expected.discard((index, wordline))
+        self.paddings.append((index, wordline, cycle))
+        return True
+
+    def _check_record(self, die, plane, wordline, datas, cycle):
+        env = self.env
+        unit = die.channel * env.build.dies + die.lun
+        copies = set()
+        for page, content in enumerate(datas):
+            for slot in range(SECTORS_PER_PAGE):
+                for codeword in range(4):
+                    column = slot * SECTOR_RAW_BYTES + codeword * CODEWORD_BYTES
+                    raw = bytes(content[column:column + CODEWORD_BYTES])
+                    if not bch.is_codeword(raw):
+                        env.fail(f"{die.name}: record page {3 * wordline + page} codeword {4 * slot + codeword} "
+                                 f"has parity that differs from the reference encoder")
+                    if slot == 0 and codeword == 0:
+                        parsed = parse(raw[:CODEWORD_DATA_BYTES])
+                        if parsed is None or any(raw[GENERATION_BYTE + 1:CODEWORD_DATA_BYTES]):
+                            env.fail(f"{die.name}: record page {3 * wordline + page} does not hold the record "
+                                     f"layout in its first codeword")
+                        copies.add(parsed)
+                    elif raw != ZERO_CODEWORD:
+                        env.fail(f"{die.name}: record page {3 * wordline + page} codeword {4 * slot + codeword} "
+                                 f"is not zero")
+        if len(copies) != 1:
+            env.fail(f"{die.name}: the three pages of record word line {wordline} differ")
+        bits, generation = copies.pop()
+        allowed = env.model.recorded.get(unit, set())
+        if not bits <= allowed:
+            env.fail(f"{die.name}: record holds chunks {sorted(bits - allowed)}, which never went offline at run "
+                     f"time")
+        previous = [record for record in self.records if record[0] == unit]
+        if previous and generation != (previous[-1][2] + 1) % 256:
+            env.fail(f"{die.name}: record generation {generation} follows {previous[-1][2]}")
+        self.records.append((unit, bits, generation, cycle))
+
+    def last_record(self, unit):
+        records = [record for record in self.records if record[0] == unit]
+        return set(records[-1][1]) if records else None
