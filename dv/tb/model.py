@@ -140,7 +140,7 @@ class Model:
         chunk.state = state
 
     # NORMAL SHUTDOWN
-    def shutdown_padding(self):
+    def normal_shutdown(self):
         """Pad every open chunk and close it, as a normal shutdown does once the drain has ended."""
         for chunk in self.chunks.values():
             if chunk.state != CHUNK_OPEN or chunk.reset_pending or chunk.wp >= SECTORS_PER_CHUNK:

@@ -1,6 +1,6 @@
 from . import bch
 from .config import (CODEWORD_BYTES, CODEWORD_DATA_BYTES, MARK_COLUMN, PAGES_PER_WORDLINE, SECTORS_PER_PAGE,
-                     SECTOR_RAW_BYTES, WORDLINES_PER_BLOCK)
+                     SECTORS_PER_WORDLINE, SECTOR_RAW_BYTES, WORDLINES_PER_BLOCK)
 
 RECORD_BLOCK = 511
 RECORD_CHUNKS = (2 * RECORD_BLOCK, 2 * RECORD_BLOCK + 1)
@@ -100,10 +100,15 @@ class MediaPrograms:
                         self.env.fail(f"{die.name}: padding page {3 * wordline + page} of block {block} plane "
                                       f"{plane} holds other than zero data with its parity")
         index = (die.channel * self.env.build.dies + die.lun) * 1024 + 2 * block + plane
+        chunk = self.env.model.chunk(index)
+        first = chunk.wp // SECTORS_PER_WORDLINE
+        if chunk.pending or not first <= wordline <= min(first + 2, WORDLINES_PER_BLOCK - 1):
+            self.env.fail(f"{die.name}: padding program of chunk {index} word line {wordline}, "
+                          f"with {chunk.describe()}")
         expected = self.env.model.padding_expected
-        if (index, wordline) not in expected:
-            self.env.fail(f"{die.name}: padding program of chunk {index} word line {wordline}, which no shutdown "
-                          f"asked for (expected {sorted(expected)[:8]})")
+        if expected and (index, wordline) not in expected:
+            self.env.fail(f"{die.name}: padding program of chunk {index} word line {wordline}, which the shutdown "
+                          f"did not ask for (expected {sorted(expected)[:8]})")
         expected.discard((index, wordline))
         self.paddings.append((index, wordline, cycle))
         return True

@@ -167,7 +167,7 @@ class ShutdownPaddingAcrossReset(RecordTest):
         await env.regs.write(REG_CC, (control & ~(3 << 14)) | (1 << 14))
         await pending.done.wait()
         self.expect(pending, ST_SUCCESS, 0)
-        env.model.shutdown_padding()
+        env.model.normal_shutdown()
         expected_padding = set(env.model.padding_expected)
         start = cycle_now()
         while (await env.regs.read(REG_CSTS)) >> 2 & 3 != 2:
