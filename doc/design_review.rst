@@ -29,8 +29,8 @@ First review
      - WP moves only when a word line's program passes. Reads at or above WP
        report Unwritten.
      - ``top_media::ProgramFailure`` (the failure and later reads of the
-       failed word line); reads in flight during the failure are not
-       covered yet
+       failed word line), ``top_fail::ProgramFailureReadsInFlight`` (reads
+       checked before and during the failure)
    * - R2
      - high
      - A failure path dropped a slot's residency while host data was still
@@ -40,8 +40,9 @@ First review
        acknowledged or its cancelled transfer has drained. Failure paths drop
        only residency.
      - ``wbuf::random_interleavings`` (fills, cancels and drops on few
-       slots); the top-level case of a failure during a later fill is not
-       covered yet
+       slots), ``top_fail_drops::ProgramFailureLateDrops`` and
+       ``top_fail_drops::TransferErrorLateDrops`` (a failure while a later
+       write's data is held back)
    * - R3
      - high
      - A copy whose source stayed uncorrectable left its destination word
@@ -80,7 +81,8 @@ First review
      - Admission holds op credits and slots before the check. Die queues are
        linked lists in one table, and the check never stalls on a per-chunk
        or per-die condition.
-     - none yet (the program-failure throughput test is not built)
+     - ``top_fail_load::ProgramFailureUnderLoad``, and the ``top_fail_die``
+       tests (other dies keep working while one is stuck busy)
    * - R8
      - medium
      - Berlekamp-Massey ran 2t = 80 iterations, 160 cycles, below the decoder
@@ -162,7 +164,7 @@ First review
        lines existed only in DRAM.
      - Shutdown pads each open chunk until its data is safe. Specified, not
        built.
-     - none yet (padding is not built)
+     - ``top_record::ShutdownPaddingAcrossReset``
    * - S4
      - high
      - One full CQ with many commands in flight took every tag and stopped
@@ -176,7 +178,7 @@ First review
        the controller never writes the factory marker.
      - Run-time offline chunks are recorded in a reserved block per die and
        applied at the rebuild. Specified, not built.
-     - none yet (the offline record is not built)
+     - ``top_record::OfflineRecordAcrossReset``
    * - S6
      - medium
      - With a full CQ, CSTS.RDY fell only after CAP.TO had expired.
@@ -228,4 +230,5 @@ the failure paths.
      - After a drop the chunk drains: writes fail with Write Next Unit until
        every word line reserved before the drop has ended, and RP then
        equals WP.
-     - ``model/chunk_pipeline.m``; the top-level case is not covered yet
+     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``,
+       ``top_fail_drops::TransferErrorDropsOnFiveChunks``
