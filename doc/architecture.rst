@@ -143,6 +143,49 @@ and the per-plane fail flags in the op status. Program and erase failure,
 busy timeouts, the retry ladder and host transfer unwinding are listed as
 known gaps in the README.
 
+Offline record and padding
+--------------------------
+
+``sm_chunk_record`` sits beside the chunk table and owns the offline record
+of every die: a bitmap RAM with two halves per die (one for each record
+block's copy), and per die the current block, the next word line, the
+generation and the usable blocks. The chunk pipeline tells it of every row
+that goes offline from an event. It sets the bit with a read-modify-write of
+the RAM and marks the die pending.
+
+One record writer serves the whole device. It takes a pending die
+round-robin, copies the die's 1,024 bits into a staging register, and sends
+an erase when the block must change and then the program to ``sm_sched``. Record
+and padding ops share the scan op port of ``sm_chunk`` and carry
+``DEST_MEDIA``. Their program data never touches DRAM. A source stage in
+front of each encoder's buffer read port answers requests of media ops
+itself, with the staging register for codeword 0 of each page of a record
+and zeros elsewhere, and keeps the order of the answers it interleaves with
+``sm_wbuf``'s. Only one record program is ever on a die, so the staging
+register never changes under a transfer.
+
+Starts, ends and frees of media ops never reach ``sm_recover``. A route stage
+at the top level passes their ends to ``sm_chunk`` and frees their op ids
+itself, merged with ``sm_recover``'s frees. ``sm_sched`` treats a media
+program as filled from the moment it is queued, and keeps media ops through
+a cancel, so a disable waits for them instead of dropping them.
+
+At the rebuild the record chunks of each die are started first. Decoded
+data of their last word lines is taken from the decoder output as it passes
+to ``sm_dma`` (codewords of scan ops are dropped there), marked by the probe's
+tag and entry fields, and written into the die's half of the RAM. Once both
+record chunks have ended, the newest valid copy is chosen, and the other
+chunks of the die start. Each start first reads its bit, and a set bit ends
+the chunk offline without probes.
+
+At a normal shutdown ``sm_regs`` waits for the drain, then pulses the pad
+start. The pad walker sends every chunk of the table through the pipeline
+once. An open chunk is closed there, its window release is requested, and
+one pad request (chunk, first word line, count) is queued. A pad issuer
+turns each request into program ops and keeps at most 63 media ops in flight
+with the record writer's one. ``sm_regs`` reports SHST complete when the walk
+and every media op have ended and the units are idle.
+
 Protocol models
 ---------------
 

@@ -52,6 +52,12 @@ A word line is unsafe until three later word lines of its chunk have been
 programmed, or until its chunk is full. Unsafe sectors are kept in the DRAM
 buffer and reads of them are served from there.
 
+Block 511 of both planes, chunks 1022 and 1023 of every parallel unit, holds
+the offline record (see `Offline record`_). These two chunks always read
+offline in the chunk information log, so a write to them fails with Offline
+Chunk and a reset with Invalid Reset. The geometry page still counts 1,024
+chunks per parallel unit.
+
 Addresses
 ~~~~~~~~~
 
@@ -277,19 +283,21 @@ Disable
   Reserved word lines that never started fail, and each chunk's reservation
   pointer returns to the first of them, since a program already on the die
   still moves WP up to it. Erases that never started leave their chunks as
-  they were, with the reset-pending mark cleared. CSTS.RDY then falls once
-  every unit has drained and the dies are idle, and every I/O queue is
-  deleted. The chunk table, wear indexes and offline state survive.
+  they were, with the reset-pending mark cleared. Record writes and padding
+  programs are never cancelled. CSTS.RDY then falls once every unit has
+  drained, every record write has ended and the dies are idle, and every I/O
+  queue is deleted. The chunk table, wear indexes and offline state survive.
 
 Normal shutdown
-  CC.SHN = 01 stops fetch and lets every fetched command finish. CSTS.SHST
-  reads 01 while it drains and 10 when the dies are idle. RDY stays 1 and the
-  queues stay until CC.EN is cleared, after which SHST reads 00 again. Unsafe word lines of
-  open chunks are then still only in DRAM, which a later build closes by
-  padding (see `Known gaps`_).
+  CC.SHN = 01 stops fetch and lets every fetched command finish. Every open
+  chunk is then padded (see `Shutdown padding`_), and CSTS.SHST reads 10
+  once the padding and any record writes have ended and the dies are idle.
+  SHST reads 01 until then. RDY stays 1 and the queues stay until CC.EN is
+  cleared, after which SHST reads 00 again.
 
 Abrupt shutdown
-  CC.SHN = 10 (or 11) drains as a disable does and then reports SHST = 10.
+  CC.SHN = 10 (or 11) drains as a disable does, pads nothing, and then
+  reports SHST = 10.
   Clearing CC.EN during a shutdown turns it into a disable.
 
 CAP.TO is 1 s. It covers DRAIN_LIMIT at its reset value (233 ms), the longest
@@ -585,10 +593,12 @@ Page layout
   Sector ``s`` sits at column ``4376*s`` and its codeword ``k`` at
   ``4376*s + 1094*k``, 1,024 data bytes then 70 parity bytes. Columns 17,504
   and 17,505 hold the programmed mark, written 0x00 0x00 with every page the
-  controller programs. The mark reads programmed when its 16 bits hold at
-  least 8 zero bits. Columns 18,430 and 18,431 of page 0 of each block and
-  plane hold the factory bad-block marker: 0xFF 0xFF is good. The controller
-  never writes columns 17,506 and above.
+  controller programs. Columns 17,506 and 17,507 hold the padding mark,
+  written 0x00 0x00 on the pages of a padding word line and 0xFF 0xFF on
+  every other page. Either mark reads set when its 16 bits hold at least 8
+  zero bits. Columns 18,430 and 18,431 of page 0 of each block and plane
+  hold the factory bad-block marker: 0xFF 0xFF is good. The controller never
+  writes columns 17,508 and above.
 
 The sequences are as follows.
 
@@ -599,8 +609,8 @@ Read page          00h, column (2), row (3), 30h; busy for tR
 Change column      06h, column (2), row (3), E0h, then read cycles from that
                    column onward
 Program            for each page ``p`` of the word line: 80h, column 0 (2),
-                   row of page ``3w + p`` (3), 8,753 data latch cycles for
-                   columns 0 to 17,505, then 1Ah for the lower and middle
+                   row of page ``3w + p`` (3), 8,754 data latch cycles for
+                   columns 0 to 17,507, then 1Ah for the lower and middle
                    pages (no busy) or 10h for the upper page (busy for tPROG)
 Erase              60h, row of page 0 (3), D0h; busy for tBERS
 Status             78h, row (3), one read cycle; the answer's byte is the
@@ -645,7 +655,9 @@ as erased.
 Chunk table rebuild
 -------------------
 
-At the first enable after ``rst_n`` every chunk of every die is probed.
+At the first enable after ``rst_n`` every chunk of every die is probed. On
+each die the two record chunks (1022 and 1023) are probed first, and the
+record they hold is read before any other chunk of the die is started.
 
 1. Page 0 of the chunk's block is read, then the marker word and the
    programmed mark. A set marker makes the chunk offline. Otherwise an erased
@@ -653,13 +665,106 @@ At the first enable after ``rst_n`` every chunk of every die is probed.
 2. Otherwise a binary search over word lines 1 to 63 reads the programmed
    mark of each probed word line's lower page and finds the first erased word
    line ``w``. WP is ``12w``, or 768 when none is erased.
-3. The first codeword of the last programmed word line's lower page is
-   decoded. The chunk is closed when WP is 768 or that codeword does not
+3. When WP is below 768, the padding mark of the lower page of word line
+   ``w - 1`` is read, then that of ``w - 2`` and ``w - 3`` while each reads
+   set. The padding word lines found are excluded from WP, and the chunk is
+   then closed.
+4. Otherwise the first codeword of the last programmed word line's lower page
+   is decoded. The chunk is closed when WP is 768 or that codeword does not
    decode, and open otherwise.
 
-A word line that does not decode counts as programmed, so its sectors read
-back flagged and no data behind it is hidden, and the chunk can still be
-reset. Wear indexes restart at zero, because they are not kept on the media.
+A chunk whose bit is set in its die's record is made offline at once, without
+probes. A word line that does not decode counts as programmed, so its
+sectors read back flagged and no data behind it is hidden, and the chunk can
+still be reset. Wear indexes restart at zero, because they are not kept on
+the media.
+
+The record chunks take steps 1 and 2 only, and their last programmed word
+line is then decoded whether or not the block is full. They always end
+offline.
+
+Offline record
+--------------
+
+A chunk taken offline at run time stays offline after ``rst_n`` because its
+die keeps a record of it in block 511. The record of a die is a bitmap of its
+1,024 chunks. A chunk's bit is set when the chunk goes offline from any other
+state by a program failure, an erase failure or a busy timeout of its die.
+Factory bad blocks are not recorded, because their marker already makes them
+offline.
+
+Every record write programs the next erased word line of the die's current
+record block with the whole bitmap. The data of the word line is as follows,
+and every codeword carries its BCH parity.
+
+=========================  ==============================================
+Codeword                   Data bytes
+=========================  ==============================================
+codeword 0 of sector 0 of  0 to 127: the bitmap, chunk ``c`` in bit
+each of the three pages    ``c % 8`` of byte ``c / 8``. 128 to 131: 0x52,
+                           0x45, 0x43, 0x44. 132: the generation. Zero
+                           elsewhere.
+every other codeword       zero
+=========================  ==============================================
+
+The generation grows by one with every record write, modulo 256. Generation
+``a`` is newer than ``b`` when ``(a - b) mod 256`` lies between 1 and 127.
+Record programs have the programmed mark and no padding mark.
+
+The rebuild decodes the first codeword of the last programmed word line of
+each record block. A copy is valid when it decodes and holds the four bytes
+at 128 to 131. The newest valid copy is the die's record and its block
+becomes the current block. With no valid copy the record is empty and the
+current block is that of plane 0, unless it has a factory marker. Record
+writes continue at the first erased word line of the current block.
+
+When the current block is full, the other block is erased and the record is
+written at its word line 0, which makes it the current block. The old block
+keeps the older record until it is next erased, so the record always
+survives a reset that cuts the erase or the program short.
+
+Record writes run one at a time on the whole device, each one after the
+event that set its bit. Bits set while a write is waiting or running go
+into the next write of their die. The following rules apply.
+
+- The completion of a command whose program or erase failed does not wait
+  for the record. A ``rst_n`` after that completion but before the record's
+  program ends loses the bit, and the rebuild then finds the chunk by its
+  probes alone.
+- A record program that fails counts its block as full, so the same bitmap
+  is written again at word line 0 of the other block after its erase.
+- A record block whose erase fails, or that carries a factory marker, is not
+  used again until the next ``rst_n``. With one usable block left, a full
+  block is erased and written again from word line 0 in place.
+- A die with no usable record block, or whose record op timed out or was
+  dropped, takes no more record writes until the next ``rst_n``.
+- Record writes use op table entries and the encoder like host programs.
+  The controller keeps 64 of the 1,024 op table entries for record and
+  padding ops, so admission holds at most 960 op credits.
+- A disable, an abrupt shutdown and a normal shutdown all wait for record
+  writes to end before RDY falls or SHST reads 10.
+
+Shutdown padding
+----------------
+
+A normal shutdown makes every acknowledged sector safe before SHST reads 10.
+Once every fetched command has finished and the dies are idle, each chunk
+that is open and has no reset pending, with WP = ``12w`` below 768, is
+padded. Padding programs word lines ``w`` to ``min(w + 2, 63)`` in order,
+each with zero data, valid BCH parity, the programmed mark and the padding
+mark. The chunk is then closed with its WP unchanged, and a window it held is
+released, so its sectors are read from NAND from then on.
+
+Padding programs use op table entries and the encoder like host programs,
+and pass through the same die queues. A padding program that fails takes its
+chunk offline, as a host program failure does, and its bit is recorded. The
+remaining padding word lines of that chunk are not programmed. SHST reads 10
+only after every padding program and every record write has ended.
+
+A chunk closed by padding reads back closed after ``rst_n`` with the same WP,
+because the rebuild excludes padding word lines from WP. Reads below WP are
+served as before. Writes fail with Write Next Unit, and the chunk must be
+reset before it is written again.
 
 Known gaps
 ----------
@@ -670,9 +775,4 @@ These rules are specified for builds to come and are not implemented yet.
   (its destination word lines), unused credits returned after the check.
 - The read-retry ladder over RETRY_LEVELS offsets.
 - Program and erase failure handling, busy timeouts and die offline.
-- A normal shutdown pads every open chunk with word lines tagged as padding in
-  the spare bytes until its data is safe. The rebuild excludes them from WP
-  and marks the chunk closed.
-- Chunks taken offline at run time are recorded in a reserved block of their
-  die, which the rebuild applies, so they stay offline after ``rst_n``.
 - Abort, asynchronous events, interrupt coalescing and the other log pages.
