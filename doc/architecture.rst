@@ -179,12 +179,15 @@ chunks of the die start. Each start first reads its bit, and a set bit ends
 the chunk offline without probes.
 
 At a normal shutdown ``sm_regs`` waits for the drain, then pulses the pad
-start. The pad walker sends every chunk of the table through the pipeline
-once. An open chunk is closed there, its window release is requested, and
-one pad request (chunk, first word line, count) is queued. A pad issuer
-turns each request into program ops and keeps at most 63 media ops in flight
-with the record writer's one. ``sm_regs`` reports SHST complete when the walk
-and every media op have ended and the units are idle.
+start. The pad walker (``sm_chunk_pad``) sends every chunk of the table
+through the pipeline once. An open chunk is closed there and one pad request
+(chunk and WP) is queued. The pad issuer turns each request into program ops
+and keeps at most 63 media ops in flight, leaving one id for the record
+writer. The last padding op of a chunk is marked in its entry field. Its
+pass comes back into the pipeline as a pad end that releases the chunk's
+window, and a failed padding op comes back as one that takes the chunk
+offline and keeps the window. ``sm_regs`` reports SHST complete when the
+walk and every media op have ended and the units are idle again.
 
 Protocol models
 ---------------

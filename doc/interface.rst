@@ -665,23 +665,25 @@ record they hold is read before any other chunk of the die is started.
 2. Otherwise a binary search over word lines 1 to 63 reads the programmed
    mark of each probed word line's lower page and finds the first erased word
    line ``w``. WP is ``12w``, or 768 when none is erased.
-3. When WP is below 768, the padding mark of the lower page of word line
-   ``w - 1`` is read, then that of ``w - 2`` and ``w - 3`` while each reads
-   set. The padding word lines found are excluded from WP, and the chunk is
-   then closed.
-4. Otherwise the first codeword of the last programmed word line's lower page
-   is decoded. The chunk is closed when WP is 768 or that codeword does not
-   decode, and open otherwise.
+3. The padding mark of the lower page of the last programmed word line is
+   read, then that of the one below it while each reads set, for at most
+   three word lines. The padding word lines found are excluded from WP, and
+   the chunk is then closed.
+4. Otherwise the chunk is closed when WP is 768. Below that, the first
+   codeword of the last programmed word line's lower page is decoded, and the
+   chunk is closed when it does not decode and open otherwise.
 
 A chunk whose bit is set in its die's record is made offline at once, without
-probes. A word line that does not decode counts as programmed, so its
+probes, with WP = 0. A word line that does not decode counts as programmed, so its
 sectors read back flagged and no data behind it is hidden, and the chunk can
 still be reset. Wear indexes restart at zero, because they are not kept on
 the media.
 
 The record chunks take steps 1 and 2 only, and their last programmed word
-line is then decoded whether or not the block is full. They always end
-offline.
+line is then decoded whether or not the block is full. When that codeword
+does not decode, the word line below it is decoded instead, because only the
+last record program can have been cut short. The record chunks always end
+offline with WP = 0.
 
 Offline record
 --------------
@@ -691,7 +693,10 @@ die keeps a record of it in block 511. The record of a die is a bitmap of its
 1,024 chunks. A chunk's bit is set when the chunk goes offline from any other
 state by a program failure, an erase failure or a busy timeout of its die.
 Factory bad blocks are not recorded, because their marker already makes them
-offline.
+offline. Record ops are the only ops still sent to a die after its busy
+timeout. A die that answers again takes the record of its own timeout, and
+one that stays busy times out the record op as well, so its chunks come back
+after ``rst_n`` from their probes alone.
 
 Every record write programs the next erased word line of the die's current
 record block with the whole bitmap. The data of the word line is as follows,
@@ -712,8 +717,8 @@ The generation grows by one with every record write, modulo 256. Generation
 Record programs have the programmed mark and no padding mark.
 
 The rebuild decodes the first codeword of the last programmed word line of
-each record block. A copy is valid when it decodes and holds the four bytes
-at 128 to 131. The newest valid copy is the die's record and its block
+each record block, or of the one below it (see `Chunk table rebuild`_). A
+copy is valid when it decodes and holds the four bytes at 128 to 131. The newest valid copy is the die's record and its block
 becomes the current block. With no valid copy the record is empty and the
 current block is that of plane 0, unless it has a factory marker. Record
 writes continue at the first erased word line of the current block.
@@ -735,7 +740,8 @@ into the next write of their die. The following rules apply.
   is written again at word line 0 of the other block after its erase.
 - A record block whose erase fails, or that carries a factory marker, is not
   used again until the next ``rst_n``. With one usable block left, a full
-  block is erased and written again from word line 0 in place.
+  block is erased and written again from word line 0 in place. A ``rst_n``
+  between that erase and the program then loses the whole record of the die.
 - A die with no usable record block, or whose record op timed out or was
   dropped, takes no more record writes until the next ``rst_n``.
 - Record writes use op table entries and the encoder like host programs.
@@ -752,13 +758,19 @@ Once every fetched command has finished and the dies are idle, each chunk
 that is open and has no reset pending, with WP = ``12w`` below 768, is
 padded. Padding programs word lines ``w`` to ``min(w + 2, 63)`` in order,
 each with zero data, valid BCH parity, the programmed mark and the padding
-mark. The chunk is then closed with its WP unchanged, and a window it held is
-released, so its sectors are read from NAND from then on.
+mark. The chunk is closed with its WP unchanged when its padding is queued.
+A window it held is released once its last padding word line has passed, so
+its sectors are read from NAND from then on.
+
+Offline chunks are never padded, because no program may go to a failed
+block. Their unsafe sectors stay in the buffer while the controller stays
+powered, but SHST = 10 does not make them safe on the media.
 
 Padding programs use op table entries and the encoder like host programs,
 and pass through the same die queues. A padding program that fails takes its
 chunk offline, as a host program failure does, and its bit is recorded. The
-remaining padding word lines of that chunk are not programmed. SHST reads 10
+remaining padding word lines of that chunk are not programmed, and its window
+keeps the unsafe sectors readable. SHST reads 10
 only after every padding program and every record write has ended.
 
 A chunk closed by padding reads back closed after ``rst_n`` with the same WP,
