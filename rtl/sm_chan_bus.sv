@@ -71,6 +71,7 @@ module sm_chan_bus
   logic [7:0] feature_q;
   logic started_q;  // first data word seen
   logic prog_waited_q;  // a read transfer passed a ready program page
+  logic padding_q;  // the program is a padding word line
 
   // BUS OUTPUT AND INPUT FLOPS
   logic [D-1:0] ce_n_q;
@@ -225,6 +226,10 @@ module sm_chan_bus
           setup_col  = pick_req.second ? COL_W'(MARK_COLUMN) : COL_W'(MARKER_COLUMN);
           setup_sink = pick_req.second ? SINK_MARK : SINK_MARKER;
         end
+        OPK_SCAN_PAD: begin
+          setup_col  = COL_W'(PAD_MARK_COLUMN);
+          setup_sink = SINK_MARK;
+        end
         default: begin
           setup_col  = COL_W'(MARK_COLUMN);
           setup_sink = SINK_MARK;
@@ -302,9 +307,11 @@ module sm_chan_bus
     din_word_valid = 1'b1;
     din_word       = 16'h0000;
     if (kind_q == SEQ_PROG) begin
-      if (left_q != WORD_CNT_W'(1)) begin
+      if (left_q > WORD_CNT_W'(2)) begin
         din_word_valid = pg_word_valid;
         din_word       = pg_word;
+      end else if (left_q == WORD_CNT_W'(1)) begin
+        din_word = padding_q ? 16'h0000 : 16'hFFFF;
       end
     end else if (left_q == WORD_CNT_W'(2)) begin
       din_word = {8'h00, feature_q};
@@ -313,7 +320,7 @@ module sm_chan_bus
 
   assign din_emit = (phase_q == PH_DIN) && din_word_valid;
   assign din_last = din_emit && (left_q == WORD_CNT_W'(1));
-  assign pg_word_take = din_emit && (kind_q == SEQ_PROG) && (left_q != WORD_CNT_W'(1));
+  assign pg_word_take = din_emit && (kind_q == SEQ_PROG) && (left_q > WORD_CNT_W'(2));
 
   always_comb begin
     ending = 1'b0;
@@ -410,6 +417,7 @@ module sm_chan_bus
       cmd3_q     <= (pick_req.page == 2'd2) ? NAND_PROG_2 : NAND_PROG_PAGE_NEXT;
       sink_q     <= setup_sink;
       feature_q  <= pick_req.feature;
+      padding_q  <= (pick_op.dest == DEST_MEDIA) && (pick_op.chunk[CHUNK_W-1:1] != (CHUNK_W - 1)'(RECORD_BLOCK));
       if (pick_req.kind == SEQ_SETF) begin
         addr_q <= {32'h0, NAND_FEAT_READ_OFS};
       end else if (setup_addr_count == 3'd3) begin

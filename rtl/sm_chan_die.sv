@@ -194,7 +194,7 @@ module sm_chan_die
           end
         end
         ST_XFER: begin
-          if (op_q.kind == OPK_SCAN_PAGE || (op_q.kind == OPK_SCAN_MARKER && second_q)) begin
+          if ((op_q.kind inside {OPK_SCAN_PAGE, OPK_SCAN_PAD}) || (op_q.kind == OPK_SCAN_MARKER && second_q)) begin
             finish            = 1'b1;
             finish_programmed = (mark_zeros >= 5'd8);
           end else if ((op_q.kind == OPK_READ || op_q.kind == OPK_SCAN_DECODE) && !retry_read) begin

@@ -56,6 +56,7 @@ module sm_chan_pgbuf
   logic             owner_valid_q;
   logic [LUN_W-1:0] owner_lun_q;
   logic [ OP_W-1:0] owner_op_q;
+  sm_enc_source_e   owner_source_q;
   logic [REQ_W-1:0] req_count_q;
   logic             alloc_q;
   logic             claim;
@@ -84,6 +85,7 @@ module sm_chan_pgbuf
   assign enc_req.op    = owner_op_q;
   assign enc_req.index = req_count_q[REQ_W-1:2];
   assign enc_req.cw    = req_count_q[1:0];
+  assign enc_req.source = owner_source_q;
   assign enc_take      = enc_valid && enc_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,6 +112,13 @@ module sm_chan_pgbuf
   always_ff @(posedge clk) begin
     if (claim) begin
       owner_op_q <= die_op[claim_lun].id;
+      if (die_op[claim_lun].dest != DEST_MEDIA) begin
+        owner_source_q <= ENC_SRC_BUFFER;
+      end else if (die_op[claim_lun].chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK)) begin
+        owner_source_q <= ENC_SRC_RECORD;
+      end else begin
+        owner_source_q <= ENC_SRC_ZERO;
+      end
     end
   end
 

@@ -7,7 +7,7 @@ package sm_chan_pkg;
   localparam int CW_WORDS = CW_BYTES / 2;  // 547
   localparam int SECTOR_WORDS = SECTOR_RAW_BYTES / 2;  // 2,188
   localparam int PAGE_DATA_WORDS = PAGE_CW_BYTES / 2;  // 8,752 codeword words of a page
-  localparam int PROG_WORDS = PAGE_DATA_WORDS + 1;  // 8,753 with the programmed mark
+  localparam int PROG_WORDS = PAGE_DATA_WORDS + 2;  // 8,754 with the programmed and padding marks
   localparam int WORD_CNT_W = $clog2(PROG_WORDS + 1);
   localparam int CW_BEAT_W = $clog2(CW_BEATS64);
   localparam int CW_WORD_W = $clog2(CW_WORDS);

@@ -12,3 +12,7 @@ checkers/sm_sched_checker.sv
 checkers/sm_vector_checker.sv
 checkers/sm_wbuf_checker.sv
 checkers/sm_wbuf_count_checker.sv
+checkers/sm_chunk_record_checker.sv
+checkers/sm_chunk_pad_checker.sv
+checkers/sm_media_route_checker.sv
+checkers/sm_enc_source_checker.sv

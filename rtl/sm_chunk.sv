@@ -35,7 +35,19 @@ module sm_chunk
     input  logic           [CHUNK_IDX_W-1:0] admin_chunk_rd_idx,
     output logic                             chunk_admin_rd_ready,
     output logic                             chunk_admin_rd_valid,
-    output sm_chunk_info_t                   chunk_admin_rd
+    output sm_chunk_info_t                   chunk_admin_rd,
+
+    // OFFLINE RECORD
+    input  logic        [NUM_DECODERS-1:0]       bch_chunk_dec_valid,  // beat taken by sm_dma
+    input  logic        [NUM_DECODERS-1:0][63:0] bch_chunk_dec_data,
+    input  logic        [NUM_DECODERS-1:0]       bch_chunk_dec_last,
+    input  sm_cw_meta_t [NUM_DECODERS-1:0]       bch_chunk_dec_meta,
+    input  logic                                 sched_chunk_media_end_valid,
+    input  sm_op_end_t                           sched_chunk_media_end,
+    output logic                                 chunk_sched_media_end_ready,
+    output logic        [   CHUNKS_PER_PU-1:0]   chunk_bch_record_image,
+    output logic        [                 7:0]   chunk_bch_record_generation,
+    output logic                                 chunk_regs_media_idle
 );
 
   // GEOMETRY
@@ -68,12 +80,13 @@ module sm_chunk
   typedef enum logic [1:0] {
     SCAN_PHASE_MARKER,
     SCAN_PHASE_SEARCH,
-    SCAN_PHASE_DECODE
+    SCAN_PHASE_DECODE,
+    SCAN_PHASE_PAD
   } scan_phase_e;
 
   typedef struct packed {
     scan_phase_e     phase;
-    logic [1:0]      unused;
+    logic [1:0]      pads;    // padding word lines found below the first erased one
     logic [WL_W-1:0] found;   // word lines known programmed, minus one
     logic [WL_W-1:0] step;    // one-hot probe distance
   } scan_scratch_t;
@@ -83,12 +96,16 @@ module sm_chunk
     REQ_RELEASE,
     REQ_ADMIN,
     REQ_CHECK,
-    REQ_SCAN_START
+    REQ_SCAN_START,
+    REQ_PAD_WALK,   // close an open chunk and pad it
+    REQ_PAD_END     // a chunk's padding passed or failed
   } req_kind_e;
 
   typedef struct packed {
     req_kind_e              kind;
     logic [CHUNK_IDX_W-1:0] chunk;
+    logic                   scan_offline;  // scan start of a chunk set in the record
+    logic                   pad_failed;
     sm_check_req_t          check;
     sm_chunk_event_t        cev;
     logic [WIN_W-1:0]       window;  // release
@@ -236,6 +253,12 @@ module sm_chunk
   logic                                       w_probe_q;
   sm_op_kind_e                                w_probe_kind_q;
   logic          [                PAGE_W-1:0] w_probe_page_q;
+  logic                                       w_found_q;
+  logic          [                    WL_W:0] w_found_wl_q;
+  logic                                       w_found_bad_q;
+  logic                                       w_found_decoded_q;
+  logic                                       w_offline_q;
+  logic                                       w_pad_q;
 
   chunk_row_t                                 wb_row_q;
 
@@ -255,16 +278,25 @@ module sm_chunk
   logic          [$clog2(ATTACH_DEPTH+1)-1:0] attach_count;
   logic          [                       1:0] writes_in_flight;
   logic                                       ev_eligible;
+  logic                                       record_room;
+  logic                                       scan_start_offline;
+  logic                                       pad_walk_valid;
+  logic          [           CHUNK_IDX_W-1:0] pad_walk_chunk;
+  logic                                       pad_walk_ready;
+  logic                                       pad_done_valid;
+  logic          [           CHUNK_IDX_W-1:0] pad_done_chunk;
+  logic                                       pad_done_failed;
+  logic                                       pad_done_ready;
 
   // Write checks, resets of offline chunks and failed first word lines of
   // free chunks can each push one message to sm_wbuf, so they issue only
   // with room for it behind everything already in the pipeline.
-  assign writes_in_flight = 2'(s1_valid_q && ((s1_req_q.kind == REQ_CHECK) || (s1_req_q.kind == REQ_EVENT)))
-                          + 2'(e_valid_q && ((e_req_q.kind == REQ_CHECK) || (e_req_q.kind == REQ_EVENT)));
+  assign writes_in_flight = 2'(s1_valid_q && (s1_req_q.kind inside {REQ_CHECK, REQ_EVENT, REQ_PAD_END}))
+                          + 2'(e_valid_q && (e_req_q.kind inside {REQ_CHECK, REQ_EVENT, REQ_PAD_END}));
   assign attach_room = (32'(attach_count) + 32'(writes_in_flight) + 32'(w_to_wbuf_q && w_valid_q))
                      < ATTACH_DEPTH;
   assign chk_eligible = chk_valid && ((chk_head.kind == CHK_READ) || attach_room);
-  assign ev_eligible = ev_valid && ((ev_head.kind != CEV_RP_RETURN) || attach_room);
+  assign ev_eligible = ev_valid && ((ev_head.kind != CEV_RP_RETURN) || attach_room) && record_room;
 
   always_comb begin
     s0_req   = '0;
@@ -273,6 +305,10 @@ module sm_chunk
       s0_req.kind  = REQ_EVENT;
       s0_req.chunk = ev_head.chunk;
       s0_req.cev   = ev_head;
+    end else if (pad_done_valid && record_room && attach_room) begin
+      s0_req.kind       = REQ_PAD_END;
+      s0_req.chunk      = pad_done_chunk;
+      s0_req.pad_failed = pad_done_failed;
     end else if (rel_valid) begin
       s0_req.kind   = REQ_RELEASE;
       s0_req.chunk  = rel_head.chunk;
@@ -285,8 +321,12 @@ module sm_chunk
       s0_req.chunk = chk_head.chunk;
       s0_req.check = chk_head;
     end else if (scan_start_valid) begin
-      s0_req.kind  = REQ_SCAN_START;
-      s0_req.chunk = scan_start_chunk;
+      s0_req.kind         = REQ_SCAN_START;
+      s0_req.chunk        = scan_start_chunk;
+      s0_req.scan_offline = scan_start_offline;
+    end else if (pad_walk_valid) begin
+      s0_req.kind  = REQ_PAD_WALK;
+      s0_req.chunk = pad_walk_chunk;
     end else begin
       s0_valid = 1'b0;
     end
@@ -303,6 +343,8 @@ module sm_chunk
   assign adm_pop          = s0_issue && (s0_req.kind == REQ_ADMIN);
   assign chk_pop          = s0_issue && (s0_req.kind == REQ_CHECK);
   assign scan_start_ready = s0_issue && (s0_req.kind == REQ_SCAN_START);
+  assign pad_walk_ready   = s0_issue && (s0_req.kind == REQ_PAD_WALK);
+  assign pad_done_ready   = s0_issue && (s0_req.kind == REQ_PAD_END);
 
   // TABLE BANKS
   logic [NUM_PU-1:0][TABLE_ROW_W-1:0] bank_rdata;
@@ -385,6 +427,15 @@ module sm_chunk
   logic          [PAGE_W-1:0] e_probe_page;
   logic                       can_alloc;
   logic          [ WIN_W-1:0] free_window;
+  logic                       e_record_chunk;
+  logic                       e_found;  // a record chunk's probes ended
+  logic          [    WL_W:0] e_found_wl;
+  logic                       e_found_bad;
+  logic                       e_found_decoded;
+  logic                       e_offline;  // the row went offline at run time
+  logic                       e_pad;  // the row was closed for padding
+
+  assign e_record_chunk = (e_req_q.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
 
   // newest copy of the row: the write stage, then the row written last cycle
   assign e_row = e_from_w_q ? w_row_q : (e_from_wb_q ? wb_row_q : e_ram_row_q);
@@ -398,6 +449,7 @@ module sm_chunk
     logic          [    WL_W-1:0] probe_next;
     scan_scratch_t                scratch_start;
     logic          [  PAGE_W-1:0] found_page;
+    logic          [  PAGE_W-1:0] scratch_page;  // lower page of the word line last found
     logic                         programmed;
 
     scratch             = scan_scratch_t'(e_row.wear);
@@ -417,12 +469,17 @@ module sm_chunk
     programmed          = (e_req_q.cev.scan != SCAN_ERASED);
     found_new           = programmed ? probe_wl : scratch.found;
     found_page          = (PAGE_W'(found_new) << 1) + PAGE_W'(found_new);
+    scratch_page        = (PAGE_W'(scratch.found) << 1) + PAGE_W'(scratch.found);
     probe_next          = found_new | (scratch.step >> 1);
     scratch_start       = '0;
     scratch_start.phase = SCAN_PHASE_MARKER;
 
     e_rsp               = '0;
     e_rsp.status        = ST_SUCCESS;
+    e_found_wl          = '0;
+    e_pad               = 1'b0;
+    e_found_bad         = 1'b0;
+    e_found_decoded     = 1'b0;
 
     case (e_req_q.kind)
       REQ_CHECK: begin
@@ -524,6 +581,7 @@ module sm_chunk
                 if (e_req_q.cev.scan == SCAN_MARKER_SET) begin
                   e_new.state = CHUNK_OFFLINE;
                   e_final     = 1'b1;
+                  e_found_bad = 1'b1;
                 end else if (e_req_q.cev.scan == SCAN_ERASED) begin
                   e_new.state = CHUNK_FREE;
                   e_final     = 1'b1;
@@ -539,31 +597,68 @@ module sm_chunk
                 scratch_new.found = found_new;
                 scratch_new.step  = scratch.step >> 1;
                 if (scratch.step[0]) begin
-                  // every probe done: found_new + 1 word lines are programmed
-                  if (&found_new) begin
-                    e_new.state = CHUNK_CLOSED;
-                    e_new.wp    = WP_FULL;
-                    e_final     = 1'b1;
-                  end else begin
-                    scratch_new.phase = SCAN_PHASE_DECODE;
-                    e_new.wp          = (WP_W'(found_page) << 2) + WP_W'(SECTORS_PER_WL);
-                    e_probe           = 1'b1;
-                    e_probe_kind      = OPK_SCAN_DECODE;
-                    e_probe_page      = found_page;
-                  end
+                  // Every probe is done and found_new + 1 word lines are
+                  // programmed. A full record block is still decoded.
+                  scratch_new.phase = e_record_chunk ? SCAN_PHASE_DECODE : SCAN_PHASE_PAD;
+                  scratch_new.pads  = '0;
+                  e_new.wp          = (WP_W'(found_page) << 2) + WP_W'(SECTORS_PER_WL);
+                  e_probe           = 1'b1;
+                  e_probe_kind      = e_record_chunk ? OPK_SCAN_DECODE : OPK_SCAN_PAD;
+                  e_probe_page      = found_page;
                 end else begin
                   e_probe      = 1'b1;
                   e_probe_page = (PAGE_W'(probe_next) << 1) + PAGE_W'(probe_next);
+                end
+              end
+              // Padding word lines sit only at the end, at most three. WP
+              // stops below them and the chunk is closed.
+              SCAN_PHASE_PAD: begin
+                if (e_req_q.cev.scan == SCAN_PROGRAMMED) begin
+                  scratch_new.pads = scratch.pads + 1'b1;
+                  e_new.wp         = WP_W'(scratch_page) << 2;
+                  if ((scratch.found == '0) || (scratch.pads == 2'd2)) begin
+                    e_new.state = CHUNK_CLOSED;
+                    e_final     = 1'b1;
+                  end else begin
+                    scratch_new.found = scratch.found - 1'b1;
+                    e_probe           = 1'b1;
+                    e_probe_kind      = OPK_SCAN_PAD;
+                    e_probe_page      = scratch_page - PAGE_W'(PAGES_PER_WL);
+                  end
+                end else if ((scratch.pads != '0) || (&scratch.found)) begin
+                  e_new.state = CHUNK_CLOSED;
+                  e_final     = 1'b1;
+                end else begin
+                  scratch_new.phase = SCAN_PHASE_DECODE;
+                  e_probe           = 1'b1;
+                  e_probe_kind      = OPK_SCAN_DECODE;
+                  e_probe_page      = scratch_page;
                 end
               end
               default: begin
                 // a word line that does not decode still counts as written
                 e_new.state = ((e_req_q.cev.scan == SCAN_GOOD) || (e_req_q.cev.scan == SCAN_PROGRAMMED))
                             ? CHUNK_OPEN : CHUNK_CLOSED;
-                e_final = 1'b1;
+                // A record program cut short leaves the copy below it.
+                if (e_record_chunk && (e_req_q.cev.scan != SCAN_GOOD) && (scratch.found != '0)
+                    && !scratch.pads[0]) begin
+                  scratch_new.found   = scratch.found - 1'b1;
+                  scratch_new.pads[0] = 1'b1;
+                  e_probe             = 1'b1;
+                  e_probe_kind        = OPK_SCAN_DECODE;
+                  e_probe_page        = scratch_page - PAGE_W'(PAGES_PER_WL);
+                end else begin
+                  e_final = 1'b1;
+                end
+                e_found_wl = (WL_W + 1)'(scratch.found) + (WL_W + 1)'(scratch.pads[0]) + 1'b1;
+                e_found_decoded = (e_req_q.cev.scan == SCAN_GOOD);
               end
             endcase
             e_new.wear = 16'(scratch_new);
+            if (e_final && e_record_chunk) begin
+              e_new.state = CHUNK_OFFLINE;
+              e_new.wp    = '0;
+            end
             if (e_final) begin
               e_new.rp            = e_new.wp[SECTOR_W-1:0];
               e_new.wear          = '0;
@@ -614,19 +709,50 @@ module sm_chunk
         end
       end
 
+      // Every fetched command has ended, so an open chunk holds no reserved
+      // word line and its window only keeps sectors the padding makes safe.
+      REQ_PAD_WALK: begin
+        if ((e_row.state == CHUNK_OPEN) && !e_row.reset_pending) begin
+          e_pad       = 1'b1;
+          e_dirty     = 1'b1;
+          e_new.state = CHUNK_CLOSED;
+          e_new.rp    = e_row.wp[SECTOR_W-1:0];
+        end
+      end
+
+      REQ_PAD_END: begin
+        e_dirty = 1'b1;
+        if (e_req_q.pad_failed) begin
+          e_new.state = CHUNK_OFFLINE;
+        end else if ((e_row.state == CHUNK_CLOSED) && e_row.win_valid && !e_row.reset_pending) begin
+          e_new.win_valid = 1'b0;
+          e_request       = 1'b1;
+        end
+      end
+
       REQ_SCAN_START: begin
-        e_new        = '0;
-        e_new.state  = CHUNK_FREE;
-        e_new.wear   = 16'(scratch_start);
-        e_dirty      = 1'b1;
-        e_probe      = 1'b1;
-        e_probe_kind = OPK_SCAN_MARKER;
-        e_probe_page = '0;
+        e_new   = '0;
+        e_dirty = 1'b1;
+        if (e_req_q.scan_offline) begin
+          e_new.state = CHUNK_OFFLINE;
+          e_final     = 1'b1;
+        end else begin
+          e_new.state  = CHUNK_FREE;
+          e_new.wear   = 16'(scratch_start);
+          e_probe      = 1'b1;
+          e_probe_kind = OPK_SCAN_MARKER;
+          e_probe_page = '0;
+        end
       end
 
       default: begin
       end
     endcase
+
+    e_found = e_final && e_record_chunk && (e_req_q.kind == REQ_EVENT);
+    e_offline = (((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind != CEV_SCAN_RESULT))
+                 || ((e_req_q.kind == REQ_PAD_END) && e_req_q.pad_failed))
+             && (e_new.state == CHUNK_OFFLINE) && (e_row.state != CHUNK_OFFLINE);
 
     e_rsp.state     = e_new.state;
     e_rsp.wp        = e_new.wp;
@@ -660,7 +786,13 @@ module sm_chunk
       w_to_wbuf_q <= 1'b0;
       w_final_q   <= 1'b0;
       w_probe_q   <= 1'b0;
+      w_found_q   <= 1'b0;
+      w_offline_q <= 1'b0;
+      w_pad_q     <= 1'b0;
     end else begin
+      w_pad_q     <= e_valid_q && e_pad;
+      w_found_q   <= e_valid_q && e_found;
+      w_offline_q <= e_valid_q && e_offline;
       w_valid_q   <= e_valid_q;
       w_dirty_q   <= e_valid_q && e_dirty;
       w_to_wbuf_q <= e_valid_q && (e_attach || e_request);
@@ -678,6 +810,9 @@ module sm_chunk
       w_rsp_q        <= e_rsp;
       w_probe_kind_q <= e_probe_kind;
       w_probe_page_q <= e_probe_page;
+      w_found_wl_q      <= e_found_wl;
+      w_found_bad_q     <= e_found_bad;
+      w_found_decoded_q <= e_found_decoded;
     end
     if (w_valid_q) begin
       wb_row_q <= w_row_q;
@@ -716,6 +851,23 @@ module sm_chunk
   );
 
   // SCAN
+  logic                      lookup_valid;
+  logic [          PU_W-1:0] lookup_pu;
+  logic [       CHUNK_W-1:0] lookup_chunk;
+  logic                      lookup_ready;
+  logic                      answer_valid;
+  logic                      answer_offline;
+  logic [        NUM_PU-1:0] record_ready;
+  logic                      probe_op_valid;
+  sm_op_t                    probe_op;
+  logic                      probe_op_ready;
+  logic                      record_op_valid;
+  sm_op_t                    record_op;
+  logic                      record_op_ready;
+  logic                      record_end_ready;
+  logic                      record_idle;
+  logic                      end_record;
+
   sm_chunk_scan #(
       .NUM_PU    (NUM_PU),
       .PU_W      (PU_W),
@@ -726,17 +878,111 @@ module sm_chunk
       .scan_start            (regs_all_ctrl.scan_start),
       .start_valid           (scan_start_valid),
       .start_chunk           (scan_start_chunk),
+      .start_offline         (scan_start_offline),
       .start_ready           (scan_start_ready),
+      .record_ready          (record_ready),
+      .lookup_valid          (lookup_valid),
+      .lookup_pu             (lookup_pu),
+      .lookup_chunk          (lookup_chunk),
+      .lookup_ready          (lookup_ready),
+      .answer_valid          (answer_valid),
+      .answer_offline        (answer_offline),
       .final_valid           (w_valid_q && w_final_q),
       .final_pu              (w_pu_q),
       .probe_valid           (w_valid_q && w_probe_q),
       .probe_kind            (w_probe_kind_q),
       .probe_chunk           (w_chunk_q),
       .probe_page            (w_probe_page_q),
-      .chunk_sched_scan_valid(chunk_sched_scan_valid),
-      .chunk_sched_scan      (chunk_sched_scan),
-      .sched_chunk_scan_ready(sched_chunk_scan_ready),
+      .chunk_sched_scan_valid(probe_op_valid),
+      .chunk_sched_scan      (probe_op),
+      .sched_chunk_scan_ready(probe_op_ready),
       .scan_done             (chunk_regs_scan_done)
   );
+
+  // OFFLINE RECORD
+  sm_chunk_record #(
+      .NUM_PU(NUM_PU),
+      .PU_W  (PU_W)
+  ) u_record (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .scan_start      (regs_all_ctrl.scan_start),
+      .found_valid     (w_valid_q && w_found_q),
+      .found_pu        (w_pu_q),
+      .found_plane     (w_chunk_q[0]),
+      .found_wl        (w_found_wl_q),
+      .found_bad       (w_found_bad_q),
+      .found_decoded   (w_found_decoded_q),
+      .dec_valid       (bch_chunk_dec_valid),
+      .dec_data        (bch_chunk_dec_data),
+      .dec_last        (bch_chunk_dec_last),
+      .dec_meta        (bch_chunk_dec_meta),
+      .record_ready    (record_ready),
+      .lookup_valid    (lookup_valid),
+      .lookup_pu       (lookup_pu),
+      .lookup_chunk    (lookup_chunk),
+      .lookup_ready    (lookup_ready),
+      .answer_valid    (answer_valid),
+      .answer_offline  (answer_offline),
+      .offline_valid   (w_valid_q && w_offline_q),
+      .offline_pu      (w_pu_q),
+      .offline_chunk   (w_chunk_q[CHUNK_W-1:0]),
+      .offline_room    (record_room),
+      .op_valid        (record_op_valid),
+      .op              (record_op),
+      .op_ready        (record_op_ready),
+      .end_valid       (sched_chunk_media_end_valid && end_record),
+      .op_end          (sched_chunk_media_end),
+      .end_ready       (record_end_ready),
+      .image           (chunk_bch_record_image),
+      .image_generation(chunk_bch_record_generation),
+      .idle            (record_idle)
+  );
+
+  // SHUTDOWN PADDING
+  logic   pad_op_valid;
+  sm_op_t pad_op;
+  logic   pad_op_ready;
+  logic   pad_end_ready;
+  logic   pad_idle;
+
+  sm_chunk_pad #(
+      .NUM_PU(NUM_PU),
+      .PU_W  (PU_W)
+  ) u_pad (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pad_start (regs_all_ctrl.pad_start),
+      .walk_valid(pad_walk_valid),
+      .walk_chunk(pad_walk_chunk),
+      .walk_ready(pad_walk_ready),
+      .pad_valid (w_valid_q && w_pad_q),
+      .pad_chunk (w_chunk_q),
+      .pad_wp    (w_row_q.wp),
+      .done_valid (pad_done_valid),
+      .done_chunk (pad_done_chunk),
+      .done_failed(pad_done_failed),
+      .done_ready (pad_done_ready),
+      .op_valid  (pad_op_valid),
+      .op        (pad_op),
+      .op_ready  (pad_op_ready),
+      .end_valid (sched_chunk_media_end_valid && !end_record),
+      .op_end    (sched_chunk_media_end),
+      .end_ready (pad_end_ready),
+      .idle      (pad_idle)
+  );
+
+  // OPS TO THE SCHEDULER
+  // Probes go ahead of media ops, which only run once the rebuild is over.
+  assign chunk_sched_scan_valid = probe_op_valid || record_op_valid || pad_op_valid;
+  assign chunk_sched_scan       = probe_op_valid ? probe_op : (record_op_valid ? record_op : pad_op);
+  assign probe_op_ready         = sched_chunk_scan_ready && probe_op_valid;
+  assign record_op_ready        = sched_chunk_scan_ready && !probe_op_valid;
+  assign pad_op_ready           = sched_chunk_scan_ready && !probe_op_valid && !record_op_valid;
+
+  // MEDIA OP ENDS
+  assign end_record = (sched_chunk_media_end.op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
+  assign chunk_sched_media_end_ready = end_record ? record_end_ready : pad_end_ready;
+  assign chunk_regs_media_idle = record_idle && pad_idle;
 
 endmodule

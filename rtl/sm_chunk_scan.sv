@@ -12,7 +12,17 @@ module sm_chunk_scan
 
     output logic                   start_valid,
     output logic [CHUNK_IDX_W-1:0] start_chunk,
+    output logic                   start_offline,  // set in the die's record
     input  logic                   start_ready,
+
+    // RECORD
+    input  logic [ NUM_PU-1:0] record_ready,
+    output logic               lookup_valid,
+    output logic [   PU_W-1:0] lookup_pu,
+    output logic [CHUNK_W-1:0] lookup_chunk,
+    input  logic               lookup_ready,
+    input  logic               answer_valid,
+    input  logic               answer_offline,
 
     input logic            final_valid,  // a chunk's row got its final value
     input logic [PU_W-1:0] final_pu,
@@ -34,6 +44,14 @@ module sm_chunk_scan
   localparam int DONE_W = $clog2(TOTAL_CHUNKS + 1);
   localparam int PROBE_DEPTH = SCAN_SLOTS * NUM_PU;
   localparam int PROBE_W = $bits(sm_op_kind_e) + CHUNK_IDX_W + PAGE_W;
+
+  function automatic logic [PU_W-1:0] die_pu(input logic [DIE_W-1:0] die);
+    if (DIES_PER_CHANNEL == 1) begin
+      return PU_W'(die[DIE_W-1:LUN_W]);
+    end else begin
+      return PU_W'(die);
+    end
+  endfunction
 
   function automatic logic [DIE_W-1:0] pu_die(input logic [PU_W-1:0] pu);
     if (DIES_PER_CHANNEL == 1) begin
@@ -69,17 +87,29 @@ module sm_chunk_scan
   assign scan_done = done_q;
 
   // PER-DIE PROGRESS
-  logic [NUM_PU-1:0][    NEXT_W-1:0] next_q;
-  logic [NUM_PU-1:0][SLOT_CNT_W-1:0] busy_q;
-  logic [NUM_PU-1:0][    NEXT_W-1:0] next_d;
-  logic [NUM_PU-1:0][SLOT_CNT_W-1:0] busy_d;
-  logic                              start_valid_q;
-  logic [  PU_W-1:0]                 start_pu_q;
-  logic [  PU_W-1:0]                 pointer_q;
-  logic                              start_taken;
-  logic                              pointer_eligible;
+  // Each die starts its two record chunks first and the others only once
+  // its record has been read back. Chunk c is start number (c + 2) % 1024.
+  typedef enum logic [1:0] {
+    START_PICK,
+    START_LOOKUP,
+    START_ANSWER,
+    START_OFFER
+  } start_state_e;
 
-  assign start_taken = start_valid_q && start_ready;
+  logic         [ NUM_PU-1:0][    NEXT_W-1:0] next_q;
+  logic         [ NUM_PU-1:0][SLOT_CNT_W-1:0] busy_q;
+  logic         [ NUM_PU-1:0][    NEXT_W-1:0] next_d;
+  logic         [ NUM_PU-1:0][SLOT_CNT_W-1:0] busy_d;
+  start_state_e                               start_state_q;
+  logic         [   PU_W-1:0]                 start_pu_q;
+  logic         [   PU_W-1:0]                 pointer_q;
+  logic                                       offline_q;
+  logic                                       start_taken;
+  logic                                       pointer_eligible;
+  logic                                       pointer_record;
+  logic         [CHUNK_W-1:0]                 start_number;
+
+  assign start_taken = (start_state_q == START_OFFER) && start_ready;
 
   always_comb begin
     next_d = next_q;
@@ -94,35 +124,64 @@ module sm_chunk_scan
     end
   end
 
-  assign pointer_eligible = active_q
+  assign pointer_record = (next_d[pointer_q] < NEXT_W'(2));
+  assign pointer_eligible = active_q && (start_state_q == START_PICK)
                          && (next_d[pointer_q] != NEXT_W'(CHUNKS_PER_PU))
-                         && (busy_d[pointer_q] != SLOT_CNT_W'(SCAN_SLOTS));
+                         && (busy_d[pointer_q] != SLOT_CNT_W'(SCAN_SLOTS))
+                         && (pointer_record || record_ready[pointer_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_q        <= '0;
       busy_q        <= '0;
-      start_valid_q <= 1'b0;
+      start_state_q <= START_PICK;
       start_pu_q    <= '0;
       pointer_q     <= '0;
+      offline_q     <= 1'b0;
     end else if (scan_start && !active_q && !done_q) begin
       next_q        <= '0;
       busy_q        <= '0;
-      start_valid_q <= 1'b0;
+      start_state_q <= START_PICK;
       pointer_q     <= '0;
     end else begin
       next_q <= next_d;
       busy_q <= busy_d;
-      if (!start_valid_q || start_taken) begin
-        start_valid_q <= pointer_eligible;
-        start_pu_q    <= pointer_q;
-        pointer_q     <= (pointer_q == PU_W'(NUM_PU - 1)) ? '0 : pointer_q + 1'b1;
-      end
+      case (start_state_q)
+        START_PICK: begin
+          pointer_q <= (pointer_q == PU_W'(NUM_PU - 1)) ? '0 : pointer_q + 1'b1;
+          if (pointer_eligible) begin
+            start_pu_q    <= pointer_q;
+            offline_q     <= 1'b0;
+            start_state_q <= pointer_record ? START_OFFER : START_LOOKUP;
+          end
+        end
+        START_LOOKUP: begin
+          if (lookup_ready) begin
+            start_state_q <= START_ANSWER;
+          end
+        end
+        START_ANSWER: begin
+          if (answer_valid) begin
+            offline_q     <= answer_offline;
+            start_state_q <= START_OFFER;
+          end
+        end
+        default: begin
+          if (start_ready) begin
+            start_state_q <= START_PICK;
+          end
+        end
+      endcase
     end
   end
 
-  assign start_valid = start_valid_q;
-  assign start_chunk = {pu_die(start_pu_q), next_q[start_pu_q][CHUNK_W-1:0]};
+  assign start_number  = next_q[start_pu_q][CHUNK_W-1:0] + CHUNK_W'(CHUNKS_PER_PU - 2);
+  assign start_valid   = (start_state_q == START_OFFER);
+  assign start_chunk   = {pu_die(start_pu_q), start_number};
+  assign start_offline = offline_q;
+  assign lookup_valid  = (start_state_q == START_LOOKUP);
+  assign lookup_pu     = start_pu_q;
+  assign lookup_chunk  = start_number;
 
   // PROBE QUEUE
   // Every chunk in flight owns at most one probe, so the queue never fills.
@@ -161,6 +220,11 @@ module sm_chunk_scan
     chunk_sched_scan.page     = out_page;
     chunk_sched_scan.nsectors = 3'd1;
     chunk_sched_scan.dest     = DEST_SCAN;
+    // The decoded record copy is told apart at the decoder output by these.
+    if ((out_kind == OPK_SCAN_DECODE) && (out_chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK))) begin
+      chunk_sched_scan.tag   = TAG_W'(die_pu(out_chunk[CHUNK_IDX_W-1:CHUNK_W]));
+      chunk_sched_scan.entry = {{(ENTRY_W - 2) {1'b0}}, out_chunk[0], 1'b1};
+    end
   end
 
   assign chunk_sched_scan_valid = probe_out_valid;

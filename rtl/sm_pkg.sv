@@ -47,9 +47,11 @@ package sm_pkg;
   localparam int PAGE_BYTES         = 18432;
   localparam int PAGE_CW_BYTES      = SECTORS_PER_PAGE * SECTOR_RAW_BYTES;      // 17,504
   localparam int MARK_COLUMN        = PAGE_CW_BYTES;                            // programmed mark, two bytes written 0x00
-  localparam int PAGE_PROG_BYTES    = PAGE_CW_BYTES + 2;                        // bytes a page program transfers
+  localparam int PAGE_PROG_BYTES    = PAGE_CW_BYTES + 4;                        // bytes a page program transfers, marks included
   localparam int MARKER_COLUMN      = PAGE_BYTES - 2;                           // factory bad-block marker, 18,430, never written
   localparam int TOTAL_CHUNKS       = NUM_CHANNELS * DIES_PER_CHANNEL * CHUNKS_PER_PU;
+  localparam int PAD_MARK_COLUMN    = MARK_COLUMN + 2;                          // padding mark, 17,506
+  localparam int RECORD_BLOCK       = BLOCKS_PER_PLANE - 1;                     // offline record, both planes
 
   localparam int CHUNK_W  = $clog2(CHUNKS_PER_PU);          // 10
   localparam int SECTOR_W = $clog2(SECTORS_PER_CHUNK);      // 10
@@ -78,6 +80,7 @@ package sm_pkg;
   localparam int RING_ENTRIES     = 48;
   localparam int UNIT_W           = 9;                      // completion units, 4 per entry
   localparam int RETRY_W          = 4;                      // read offset level 0 to 8
+  localparam int MEDIA_OPS        = 64;                     // op ids kept for record and padding ops
 
   // HOST PORTS
   localparam int HOST_ADDR_W      = 64;
@@ -172,6 +175,7 @@ package sm_pkg;
     logic cancel;         // cancel work that has not started, complete it with the abort status
     logic drop_cqe;       // completions with no room may be dropped and counted
     logic scan_start;     // one-cycle pulse: rebuild the chunk table from the media
+    logic pad_start;      // one-cycle pulse: pad every open chunk
     logic queues_clear;   // one-cycle pulse: delete every I/O queue, forget admin queue state
   } sm_ctrl_t;
 
@@ -431,13 +435,15 @@ package sm_pkg;
     OPK_ERASE,
     OPK_SCAN_MARKER,                  // page 0: marker and programmed mark words
     OPK_SCAN_PAGE,                    // programmed mark word of a page
-    OPK_SCAN_DECODE                   // first codeword of a page, through the decoder
+    OPK_SCAN_DECODE,                  // first codeword of a page, through the decoder
+    OPK_SCAN_PAD                      // padding mark word of a page
   } sm_op_kind_e;
 
   typedef enum logic [1:0] {
     DEST_HOST,
     DEST_COPY,
-    DEST_SCAN
+    DEST_SCAN,
+    DEST_MEDIA                        // record or padding program and record erase, no command
   } sm_dest_e;
 
   typedef struct packed {
@@ -498,11 +504,19 @@ package sm_pkg;
     logic [5:0]  corrected;
   } sm_cw_status_t;
 
+  // where an encoder takes a codeword's data from
+  typedef enum logic [1:0] {
+    ENC_SRC_BUFFER,                   // the op's slot in the write buffer
+    ENC_SRC_ZERO,                     // padding
+    ENC_SRC_RECORD                    // the offline record image
+  } sm_enc_source_e;
+
   // encode request: codeword cw of sector index of the op's word line
   typedef struct packed {
     logic [OP_W-1:0] op;
     logic [3:0]      index;
     logic [1:0]      cw;
+    sm_enc_source_e  source;
   } sm_enc_req_t;
 
   // COMPLETION UNITS (sm_dma to sm_recover)

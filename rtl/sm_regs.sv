@@ -54,6 +54,7 @@ module sm_regs
     input logic                          wbuf_regs_idle,
     input logic [NUM_CHANNELS-1:0]       chan_regs_idle,
     input logic                          chunk_regs_scan_done,
+    input logic                          chunk_regs_media_idle,  // record writes and padding
     input logic [NUM_CHANNELS-1:0][31:0] chan_regs_busy_count
 );
 
@@ -191,6 +192,7 @@ module sm_regs
   logic                              cfs_q;
   logic           [             1:0] shst_q;
   logic                              scanned_q;
+  logic                              padded_q;
   logic                              abrupt_q;
   logic           [            31:0] drain_count_q;
   logic           [    SETTLE_W-1:0] settle_q;
@@ -497,7 +499,7 @@ module sm_regs
     end else begin
       all_idle_q <= msix_idle && queue_regs_idle && admin_regs_idle && dma_regs_idle && vector_regs_idle
                  && recover_regs_idle && sched_regs_idle && wbuf_regs_idle && (&chan_regs_idle)
-                 && (chunk_regs_scan_done || !scanned_q);
+                 && (chunk_regs_scan_done || !scanned_q) && chunk_regs_media_idle;
     end
   end
 
@@ -515,11 +517,13 @@ module sm_regs
       cfs_q         <= 1'b0;
       shst_q        <= 2'b00;
       scanned_q     <= 1'b0;
+      padded_q      <= 1'b0;
       abrupt_q      <= 1'b0;
       drain_count_q <= '0;
       settle_q      <= '0;
     end else begin
       ctrl_q.scan_start   <= 1'b0;
+      ctrl_q.pad_start    <= 1'b0;
       ctrl_q.queues_clear <= 1'b0;
 
       // idle and start settling
@@ -581,6 +585,7 @@ module sm_regs
             ctrl_q.fetch <= 1'b0;
             shst_q       <= 2'b01;
             settle_q     <= '0;
+            padded_q     <= 1'b0;
           end
         end
         CTRL_SHUTDOWN: begin
@@ -592,8 +597,16 @@ module sm_regs
             drain_count_q <= '0;
             settle_q      <= '0;
           end else if (settle_q == SETTLE_W'(IDLE_SETTLE)) begin
-            ctrl_state_q <= CTRL_SHUT_DONE;
-            shst_q       <= 2'b10;
+            // Padding starts once every fetched command has ended, and the
+            // shutdown completes when the units are idle again after it.
+            if (!padded_q) begin
+              ctrl_q.pad_start <= 1'b1;
+              padded_q         <= 1'b1;
+              settle_q         <= '0;
+            end else begin
+              ctrl_state_q <= CTRL_SHUT_DONE;
+              shst_q       <= 2'b10;
+            end
           end
         end
         CTRL_DRAIN: begin

@@ -34,6 +34,8 @@ sm_vector_walk.sv
 sm_vector.sv
 sm_chunk_pool.sv
 sm_chunk_scan.sv
+sm_chunk_record.sv
+sm_chunk_pad.sv
 sm_chunk.sv
 sm_wbuf_fill.sv
 sm_wbuf_rd.sv
@@ -61,4 +63,6 @@ sm_bch.sv
 sm_recover_op.sv
 sm_recover_tag.sv
 sm_recover.sv
+sm_enc_source.sv
+sm_media_route.sv
 sm_top.sv

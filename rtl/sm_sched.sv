@@ -72,7 +72,7 @@ module sm_sched
   endfunction
 
   function automatic logic is_read_kind(input sm_op_kind_e kind);
-    return kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
+    return kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD};
   endfunction
 
   // PER-DIE SIGNALS
@@ -371,8 +371,8 @@ module sm_sched
         .enq_valid         (enq_valid[d]),
         .enq_retry         (e1_retry_q),
         .enq_op            (e1_op_q),
-        .enq_fill_done     (lookup_done[0]),
-        .enq_fill_failed   (lookup_failed[0]),
+        .enq_fill_done     (lookup_done[0] || (e1_op_q.dest == DEST_MEDIA)),
+        .enq_fill_failed   (lookup_failed[0] && (e1_op_q.dest != DEST_MEDIA)),
         .next_wr_valid     (die_next_wr_valid[d]),
         .next_wr_addr      (die_next_wr_addr[d]),
         .next_wr_data      (die_next_wr_data[d]),
@@ -396,8 +396,8 @@ module sm_sched
         .refill_queue      (refill_queue_q),
         .refill_op         (table_rd_data),
         .refill_next       (next_rd_data),
-        .refill_fill_done  (lookup_done[1]),
-        .refill_fill_failed(lookup_failed[1]),
+        .refill_fill_done  (lookup_done[1] || (table_rd_data.dest == DEST_MEDIA)),
+        .refill_fill_failed(lookup_failed[1] && (table_rd_data.dest != DEST_MEDIA)),
         .read_pending      (read_pending[d]),
         .block             (block[d]),
         .offer_valid       (offer_valid[d]),

@@ -84,6 +84,7 @@ module sm_sched_die
   logic                      enq_insert;
   logic                      pe_ready;
   logic                      scan_head;
+  logic                      media_head;  // record or padding op, never cancelled
   logic                      choose_pe;
   logic   [3:0]              guard_limit;
   logic                      arm;
@@ -130,7 +131,7 @@ module sm_sched_die
   logic       [MARK_IDX_W-1:0] mark_index;
   logic       [    PAGE_W-1:0] mark_write_page;
 
-  assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
+  assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD};
   assign enq_queue = enq_read ? 1'(QR) : 1'(QP);
   assign enq_new = enq_valid && !enq_retry;
   assign enq_insert = enq_valid && enq_retry;
@@ -144,6 +145,7 @@ module sm_sched_die
   // clears the mark.
   assign head_program = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_PROGRAM);
   assign head_erase = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_ERASE);
+  assign media_head = pf_valid_q[QP] && (pf_op_q[QP].dest == DEST_MEDIA);
 
   always_comb begin
     beyond_fail = 1'b0;
@@ -168,7 +170,7 @@ module sm_sched_die
 
   always_comb begin
     pe_ready = 1'b0;
-    if (pf_valid_q[QP] && !cancel) begin
+    if (pf_valid_q[QP] && (!cancel || media_head)) begin
       case (pf_op_q[QP].kind)
         OPK_PROGRAM: pe_ready = program_ready;
         OPK_ERASE:   pe_ready = armed_q && barrier_ok_q;
@@ -181,8 +183,9 @@ module sm_sched_die
   assign choose_pe = pe_ready && (!pf_valid_q[QR] || (guard_q >= guard_limit));
   // Scan probes keep running through a cancel, because the drain waits for
   // the rebuild to finish. Everything else at a head is dropped instead.
-  assign scan_head   = pf_valid_q[QR] && (pf_op_q[QR].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE});
-  assign offer_valid = (choose_pe || pf_valid_q[QR]) && (!cancel || scan_head) && !block;
+  assign scan_head   = pf_valid_q[QR]
+                    && (pf_op_q[QR].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD});
+  assign offer_valid = (choose_pe || pf_valid_q[QR]) && (!cancel || scan_head || (choose_pe && media_head)) && !block;
   assign offer_op = choose_pe ? pf_op_q[QP] : pf_op_q[QR];
 
   // REFILL AND DROP REQUESTS
@@ -199,9 +202,9 @@ module sm_sched_die
     // recover while fills of its word line are still on their way. No drop
     // is taken while a mark is waiting to be set.
     if (head_program) begin
-      drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && !mark_set;
+      drop_req[QP] = pf_fill_done_q && ((cancel && !media_head) || pf_fill_failed_q || beyond_q) && !mark_set;
     end else begin
-      drop_req[QP] = pf_valid_q[QP] && cancel && !mark_set;
+      drop_req[QP] = pf_valid_q[QP] && cancel && !media_head && !mark_set;
     end
   end
 

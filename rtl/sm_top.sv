@@ -276,6 +276,24 @@ module sm_top
   sm_op_t          recover_sched_retry;
   logic            sched_recover_retry_ready;
 
+  // MEDIA OP ROUTING
+  logic            sched_route_start_valid;
+  sm_op_t          sched_route_start;
+  logic            route_sched_start_ready;
+  logic            sched_route_end_valid;
+  sm_op_end_t      sched_route_end;
+  logic            route_sched_end_ready;
+  logic            route_sched_free_valid;
+  logic [OP_W-1:0] route_sched_free;
+  logic            sched_route_free_ready;
+  logic            sched_chunk_media_end_valid;
+  sm_op_end_t      sched_chunk_media_end;
+  logic            chunk_sched_media_end_ready;
+  logic            route_regs_idle;
+  logic            chunk_regs_media_idle;
+  logic [CHUNKS_PER_PU-1:0] chunk_bch_record_image;
+  logic [7:0]      chunk_bch_record_generation;
+
   // DMA AND WBUF
   logic            dma_wbuf_wr_valid;
   sm_dram_wr_t     dma_wbuf_wr;
@@ -332,6 +350,13 @@ module sm_top
   logic          [NUM_ENCODERS-1:0][127:0] wbuf_bch_data;
   logic          [NUM_ENCODERS-1:0]        wbuf_bch_data_last;
   logic          [NUM_ENCODERS-1:0]        bch_wbuf_data_ready;
+  logic          [NUM_ENCODERS-1:0]        bch_src_rd_valid;
+  sm_enc_req_t   [NUM_ENCODERS-1:0]        bch_src_rd_req;
+  logic          [NUM_ENCODERS-1:0]        src_bch_rd_ready;
+  logic          [NUM_ENCODERS-1:0]        src_bch_data_valid;
+  logic          [NUM_ENCODERS-1:0][127:0] src_bch_data;
+  logic          [NUM_ENCODERS-1:0]        src_bch_data_last;
+  logic          [NUM_ENCODERS-1:0]        bch_src_data_ready;
 
   // REGISTERS
   sm_regs u_regs (
@@ -376,6 +401,7 @@ module sm_top
     .wbuf_regs_idle        (wbuf_regs_idle),
     .chan_regs_idle        (chan_regs_idle),
     .chunk_regs_scan_done  (chunk_regs_scan_done),
+    .chunk_regs_media_idle (chunk_regs_media_idle && route_regs_idle),
     .chan_regs_busy_count  (chan_regs_busy_count)
   );
 
@@ -654,7 +680,17 @@ module sm_top
     .admin_chunk_rd_idx       (admin_chunk_rd_idx),
     .chunk_admin_rd_ready     (chunk_admin_rd_ready),
     .chunk_admin_rd_valid     (chunk_admin_rd_valid),
-    .chunk_admin_rd           (chunk_admin_rd)
+    .chunk_admin_rd           (chunk_admin_rd),
+    .bch_chunk_dec_valid      (bch_dma_valid & dma_bch_ready),
+    .bch_chunk_dec_data       (bch_dma_data),
+    .bch_chunk_dec_last       (bch_dma_last),
+    .bch_chunk_dec_meta       (bch_dma_meta),
+    .sched_chunk_media_end_valid(sched_chunk_media_end_valid),
+    .sched_chunk_media_end    (sched_chunk_media_end),
+    .chunk_sched_media_end_ready(chunk_sched_media_end_ready),
+    .chunk_bch_record_image   (chunk_bch_record_image),
+    .chunk_bch_record_generation(chunk_bch_record_generation),
+    .chunk_regs_media_idle    (chunk_regs_media_idle)
   );
 
   // WRITE BUFFER
@@ -769,18 +805,46 @@ module sm_top
     .chan_sched_done_valid     (chan_sched_done_valid),
     .chan_sched_done           (chan_sched_done),
     .sched_chan_done_ready     (sched_chan_done_ready),
-    .sched_recover_start_valid (sched_recover_start_valid),
-    .sched_recover_start       (sched_recover_start),
-    .recover_sched_start_ready (recover_sched_start_ready),
-    .sched_recover_end_valid   (sched_recover_end_valid),
-    .sched_recover_end         (sched_recover_end),
-    .recover_sched_end_ready   (recover_sched_end_ready),
-    .recover_sched_free_valid  (recover_sched_free_valid),
-    .recover_sched_free        (recover_sched_free),
-    .sched_recover_free_ready  (sched_recover_free_ready),
+    .sched_recover_start_valid (sched_route_start_valid),
+    .sched_recover_start       (sched_route_start),
+    .recover_sched_start_ready (route_sched_start_ready),
+    .sched_recover_end_valid   (sched_route_end_valid),
+    .sched_recover_end         (sched_route_end),
+    .recover_sched_end_ready   (route_sched_end_ready),
+    .recover_sched_free_valid  (route_sched_free_valid),
+    .recover_sched_free        (route_sched_free),
+    .sched_recover_free_ready  (sched_route_free_ready),
     .recover_sched_retry_valid (recover_sched_retry_valid),
     .recover_sched_retry       (recover_sched_retry),
     .sched_recover_retry_ready (sched_recover_retry_ready)
+  );
+
+  // MEDIA OP ROUTING
+  sm_media_route u_media_route (
+    .clk                (clk),
+    .rst_n              (rst_n_sync),
+    .sched_start_valid  (sched_route_start_valid),
+    .sched_start        (sched_route_start),
+    .sched_start_ready  (route_sched_start_ready),
+    .sched_end_valid    (sched_route_end_valid),
+    .sched_end          (sched_route_end),
+    .sched_end_ready    (route_sched_end_ready),
+    .recover_start_valid(sched_recover_start_valid),
+    .recover_start      (sched_recover_start),
+    .recover_start_ready(recover_sched_start_ready),
+    .recover_end_valid  (sched_recover_end_valid),
+    .recover_end        (sched_recover_end),
+    .recover_end_ready  (recover_sched_end_ready),
+    .media_end_valid    (sched_chunk_media_end_valid),
+    .media_end          (sched_chunk_media_end),
+    .media_end_ready    (chunk_sched_media_end_ready),
+    .recover_free_valid (recover_sched_free_valid),
+    .recover_free       (recover_sched_free),
+    .recover_free_ready (sched_recover_free_ready),
+    .sched_free_valid   (route_sched_free_valid),
+    .sched_free         (route_sched_free),
+    .sched_free_ready   (sched_route_free_ready),
+    .idle               (route_regs_idle)
   );
 
   // NAND CHANNELS
@@ -844,18 +908,42 @@ module sm_top
     .chan_bch_enc_valid  (chan_bch_enc_valid),
     .chan_bch_enc_req    (chan_bch_enc_req),
     .bch_chan_enc_ready  (bch_chan_enc_ready),
-    .bch_wbuf_rd_valid   (bch_wbuf_rd_valid),
-    .bch_wbuf_rd_req     (bch_wbuf_rd_req),
-    .wbuf_bch_rd_ready   (wbuf_bch_rd_ready),
-    .wbuf_bch_data_valid (wbuf_bch_data_valid),
-    .wbuf_bch_data       (wbuf_bch_data),
-    .wbuf_bch_data_last  (wbuf_bch_data_last),
-    .bch_wbuf_data_ready (bch_wbuf_data_ready),
+    .bch_wbuf_rd_valid   (bch_src_rd_valid),
+    .bch_wbuf_rd_req     (bch_src_rd_req),
+    .wbuf_bch_rd_ready   (src_bch_rd_ready),
+    .wbuf_bch_data_valid (src_bch_data_valid),
+    .wbuf_bch_data       (src_bch_data),
+    .wbuf_bch_data_last  (src_bch_data_last),
+    .bch_wbuf_data_ready (bch_src_data_ready),
     .bch_chan_enc_valid  (bch_chan_enc_valid),
     .bch_chan_enc_data   (bch_chan_enc_data),
     .bch_chan_enc_last   (bch_chan_enc_last),
     .chan_bch_enc_ready  (chan_bch_enc_ready)
   );
+
+  // ENCODER DATA SOURCES
+  for (genvar e = 0; e < NUM_ENCODERS; e++) begin : g_enc_source
+    sm_enc_source u_enc_source (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .rd_valid         (bch_src_rd_valid[e]),
+      .rd_req           (bch_src_rd_req[e]),
+      .rd_ready         (src_bch_rd_ready[e]),
+      .data_valid       (src_bch_data_valid[e]),
+      .data             (src_bch_data[e]),
+      .data_last        (src_bch_data_last[e]),
+      .data_ready       (bch_src_data_ready[e]),
+      .wbuf_rd_valid    (bch_wbuf_rd_valid[e]),
+      .wbuf_rd_req      (bch_wbuf_rd_req[e]),
+      .wbuf_rd_ready    (wbuf_bch_rd_ready[e]),
+      .wbuf_data_valid  (wbuf_bch_data_valid[e]),
+      .wbuf_data        (wbuf_bch_data[e]),
+      .wbuf_data_last   (wbuf_bch_data_last[e]),
+      .wbuf_data_ready  (bch_wbuf_data_ready[e]),
+      .record_image     (chunk_bch_record_image),
+      .record_generation(chunk_bch_record_generation)
+    );
+  end
 
   // COMPLETION HUB
   sm_recover u_recover (

@@ -294,11 +294,11 @@ module sm_vector_admit
   logic signed [FILL_SPARE_W-1:0] fill_spare_next;
 
   // Credits come back from the scheduler and from entries that made no op.
-  // The count never passes NUM_OPS.
+  // The count never passes the op table less the ids kept for media ops.
   assign credits_sum = CREDIT_SUM_W'(credits_q) + CREDIT_SUM_W'(sched_vector_credit)
                      + CREDIT_SUM_W'(credit_return_q) - CREDIT_SUM_W'(charge_q);
-  assign credits_next = (credits_sum > CREDIT_SUM_W'(NUM_OPS)) ? CREDIT_W'(NUM_OPS)
-                                                               : CREDIT_W'(credits_sum);
+  assign credits_next = (credits_sum > CREDIT_SUM_W'(NUM_OPS - MEDIA_OPS)) ? CREDIT_W'(NUM_OPS - MEDIA_OPS)
+                                                                           : CREDIT_W'(credits_sum);
 
   // A slot pop and the end of its promise arrive together, and the promise
   // ends a cycle later here, when the free count already shows the pop. The
@@ -337,7 +337,7 @@ module sm_vector_admit
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credits_q          <= CREDIT_W'(NUM_OPS);
+      credits_q          <= CREDIT_W'(NUM_OPS - MEDIA_OPS);
       slots_promised_q   <= '0;
       fill_promised_q    <= '0;
       slots_spare_q      <= '0;

@@ -233,7 +233,8 @@ module sm_chunk_checker
   else $error("scan done dropped");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   chunk_sched_scan_valid |-> (chunk_sched_scan.dest == DEST_SCAN) && !chunk_regs_scan_done)
+                   chunk_sched_scan_valid |-> ((chunk_sched_scan.dest == DEST_SCAN) && !chunk_regs_scan_done)
+                                           || (chunk_sched_scan.dest == DEST_MEDIA))
   else $error("scan probe outside the scan");
 
   assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> !chunk_regs_scan_done)

@@ -215,7 +215,7 @@ module sm_recover_checker
         started_q[recover_sched_free] <= 1'b0;
       end
       if (end_take && !started_q[sched_recover_end.op.id]
-          && (sched_recover_end.op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE})) begin
+          && (sched_recover_end.op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD})) begin
         probe_dropped_q[sched_recover_end.op.id] <= 1'b1;
       end
       if (start_take) begin

@@ -156,6 +156,11 @@ module sm_regs_checker
                    (cancel_q && !regs_all_ctrl.cancel) |-> (chunk_regs_scan_done || !scan_started_q))
   else $error("regs: drain ended before the chunk table rebuild finished");
 
+  // Padding starts only after every fetched command has ended.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_all_ctrl.pad_start |-> (all_idle && !regs_all_ctrl.fetch && !regs_all_ctrl.cancel))
+  else $error("regs: padding started while units were busy or fetching");
+
   // MSI-X
   assert property (@(posedge clk) disable iff (!rst_n) table_start |-> table_ready)
   else $error("regs: table access started while the table was busy or not yet cleared");

@@ -178,7 +178,7 @@ module sm_sched_checker
 
       assert property (@(posedge clk) disable iff (!rst_n)
                        sched_chan_op_valid[ch][lun] && cancel
-                       |-> sched_chan_op[ch][lun].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE})
+                       |-> sched_chan_op[ch][lun].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD})
       else $error("sched: op other than a scan probe offered while cancelling");
 
       // A program starts only with its data complete and not failed.
@@ -311,7 +311,7 @@ module sm_sched_checker
   // above a failed word line of its chunk, and a scan probe never is.
   assert property (@(posedge clk) disable iff (!rst_n)
                    drop_valid
-                   |-> (cancel && !(drop_op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE}))
+                   |-> (cancel && !(drop_op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD}))
                        || (drop_op.kind == OPK_PROGRAM && (fill_failed[drop_op.id] || drop_beyond)))
   else $error("sched: op %0d dropped without a cause", drop_op.id);
 

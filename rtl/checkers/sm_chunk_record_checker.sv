@@ -1,0 +1,72 @@
+// Checks of the offline record: its queues, its op handshake and the staged image.
+module sm_chunk_record_checker
+  import sm_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     op_valid,
+    input logic                     op_ready,
+    input sm_op_t                   op,
+    input logic                     end_valid,
+    input logic                     end_ready,
+    input logic                     lookup_valid,
+    input logic                     lookup_ready,
+    input logic                     offline_valid,
+    input logic                     offline_in_ready,
+    input logic [NUM_DECODERS-1:0]  capture_push,
+    input logic [NUM_DECODERS-1:0]  capture_in_ready,
+    input logic                     waiting_end,
+    input logic [CHUNKS_PER_PU-1:0] image
+);
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("record op")
+  ) u_op_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (op_valid),
+      .ready  (op_ready),
+      .payload(op)
+  );
+
+  assert property (@(posedge clk) disable iff (!rst_n) (lookup_valid && !lookup_ready) |=> lookup_valid)
+  else $error("record: lookup dropped before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) offline_valid |-> offline_in_ready)
+  else $error("record: offline notice queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (capture_push & ~capture_in_ready) == '0)
+  else $error("record: decoded record queue overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   op_valid |-> (op.dest == DEST_MEDIA)
+                             && (op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK)))
+  else $error("record: op outside the record block");
+
+  // The encoders read the image while the program is on its way.
+  assert property (@(posedge clk) disable iff (!rst_n) (op_valid || waiting_end) |=> $stable(image))
+  else $error("record: image changed under a record op");
+
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid && end_ready |-> waiting_end)
+  else $error("record: op end with no record op out");
+
+endmodule
+
+bind sm_chunk_record sm_chunk_record_checker u_record_checker (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .op_valid        (op_valid),
+    .op_ready        (op_ready),
+    .op              (op),
+    .end_valid       (end_valid),
+    .end_ready       (end_ready),
+    .lookup_valid    (lookup_valid),
+    .lookup_ready    (lookup_ready),
+    .offline_valid   (offline_valid),
+    .offline_in_ready(off_in_ready),
+    .capture_push    (cap_push),
+    .capture_in_ready(cap_in_ready),
+    .waiting_end     (w_state_q == W_WAIT),
+    .image           (image)
+);

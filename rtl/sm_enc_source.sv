@@ -1,0 +1,111 @@
+// Encoder data source: buffer reads pass to sm_wbuf, padding and record codewords are made here.
+module sm_enc_source
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // FROM THE ENCODER
+    input  logic                rd_valid,
+    input  sm_enc_req_t         rd_req,
+    output logic                rd_ready,
+    output logic                data_valid,
+    output logic        [127:0] data,
+    output logic                data_last,
+    input  logic                data_ready,
+
+    // TO THE WRITE BUFFER
+    output logic                wbuf_rd_valid,
+    output sm_enc_req_t         wbuf_rd_req,
+    input  logic                wbuf_rd_ready,
+    input  logic                wbuf_data_valid,
+    input  logic        [127:0] wbuf_data,
+    input  logic                wbuf_data_last,
+    output logic                wbuf_data_ready,
+
+    // RECORD IMAGE
+    input logic [CHUNKS_PER_PU-1:0] record_image,
+    input logic [              7:0] record_generation
+);
+
+  localparam int BEATS = CW_DATA_BYTES / 16;  // 64
+  localparam int BEAT_W = $clog2(BEATS);
+  localparam int ORDER_DEPTH = 4;
+  localparam int IMAGE_BEATS = CHUNKS_PER_PU / 128;  // 8
+  localparam logic [31:0] RECORD_MAGIC = 32'h4443_4552;  // "RECD", byte 128 first
+
+  typedef struct packed {
+    logic made;    // answered here
+    logic record;  // the record image, else zeros
+  } order_t;
+
+  // ANSWER ORDER
+  // Answers leave in request order, so a made codeword waits for the buffer
+  // reads ahead of it and holds back the ones behind it.
+  logic                               order_in_ready;
+  logic                               order_valid;
+  order_t                             order_head;
+  logic                               order_pop;
+  logic                               made_request;
+  logic                               take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  order_t                             order_new;
+
+  assign made_request = (rd_req.source != ENC_SRC_BUFFER);
+  assign wbuf_rd_valid = rd_valid && !made_request && order_in_ready;
+  assign wbuf_rd_req = rd_req;
+  assign rd_ready = order_in_ready && (made_request || wbuf_rd_ready);
+  assign take = rd_valid && rd_ready;
+  assign order_new.made = made_request;
+  assign order_new.record = (rd_req.source == ENC_SRC_RECORD) && (rd_req.index[1:0] == 2'd0)
+                         && (rd_req.cw == 2'd0);
+
+  sm_fifo #(
+      .WIDTH($bits(order_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take),
+      .in_ready (order_in_ready),
+      .in_data  (order_new),
+      .out_valid(order_valid),
+      .out_ready(order_pop),
+      .out_data (order_head),
+      .count    (order_count)
+  );
+
+  // DATA
+  logic [BEAT_W-1:0] beat_q;
+  logic              beat_taken;
+  logic [     127:0] made_beat;
+
+  always_comb begin
+    made_beat = '0;
+    if (order_head.record) begin
+      if (beat_q < BEAT_W'(IMAGE_BEATS)) begin
+        made_beat = record_image[128*beat_q[2:0]+:128];
+      end else if (beat_q == BEAT_W'(IMAGE_BEATS)) begin
+        made_beat = {88'd0, record_generation, RECORD_MAGIC};
+      end
+    end
+  end
+
+  assign data_valid      = order_valid && (order_head.made || wbuf_data_valid);
+  assign data            = order_head.made ? made_beat : wbuf_data;
+  assign data_last       = order_head.made ? (beat_q == BEAT_W'(BEATS - 1)) : wbuf_data_last;
+  assign wbuf_data_ready = order_valid && !order_head.made && data_ready;
+  assign beat_taken      = data_valid && data_ready;
+  assign order_pop       = beat_taken && (beat_q == BEAT_W'(BEATS - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (beat_taken) begin
+      beat_q <= beat_q + 1'b1;
+    end
+  end
+
+endmodule
