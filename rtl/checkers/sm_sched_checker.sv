@@ -178,13 +178,16 @@ module sm_sched_checker
 
       assert property (@(posedge clk) disable iff (!rst_n)
                        sched_chan_op_valid[ch][lun] && cancel
-                       |-> sched_chan_op[ch][lun].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD})
-      else $error("sched: op other than a scan probe offered while cancelling");
+                       |-> (sched_chan_op[ch][lun].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD})
+                           || (sched_chan_op[ch][lun].dest == DEST_MEDIA))
+      else $error("sched: op other than a scan probe or media op offered while cancelling");
 
-      // A program starts only with its data complete and not failed.
+      // A program starts only with its data complete and not failed. A media
+      // program makes its own data.
       assert property (@(posedge clk) disable iff (!rst_n)
                        sched_chan_op_valid[ch][lun] && sched_chan_op[ch][lun].kind == OPK_PROGRAM
-                       |-> fill_done[sched_chan_op[ch][lun].id] && !fill_failed[sched_chan_op[ch][lun].id])
+                       |-> (sched_chan_op[ch][lun].dest == DEST_MEDIA)
+                           || (fill_done[sched_chan_op[ch][lun].id] && !fill_failed[sched_chan_op[ch][lun].id]))
       else $error("sched: program %0d started without its data", sched_chan_op[ch][lun].id);
     end
 
@@ -212,11 +215,13 @@ module sm_sched_checker
   // The end reaches recover only after the notice, so the command cannot
   // complete and free its tag under them.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   drop_valid && drop_op.kind == OPK_PROGRAM |-> fill_done[drop_op.id])
+                   drop_valid && drop_op.kind == OPK_PROGRAM && (drop_op.dest != DEST_MEDIA)
+                   |-> fill_done[drop_op.id])
   else $error("sched: program %0d dropped before its fill notice", drop_op.id);
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    sched_recover_end_valid && sched_recover_end.op.kind == OPK_PROGRAM
+                   && (sched_recover_end.op.dest != DEST_MEDIA)
                    |-> fill_done[sched_recover_end.op.id])
   else $error("sched: end of program %0d reported before its fill notice", sched_recover_end.op.id);
 
