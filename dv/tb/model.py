@@ -7,7 +7,7 @@ from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_
                      SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR, ST_INVALID_NS, ST_INVALID_OPCODE,
                      ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_OFFLINE_CHUNK, ST_SUCCESS, ST_TOO_MANY_OPEN,
                      ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT, ST_WRITE_NEXT_UNIT, WORDLINES_PER_BLOCK,
-                     status_name)
+                     PAD_MARK_COLUMN, RECORD_BLOCK, status_name)
 
 CORRECTABLE = 40
 
@@ -75,6 +75,7 @@ class Model:
         self.chunks = {}
         self.image = None
         self.transitions = []
+        self.records = {}  # (channel, lun): chunks set in the die's offline record at the last scan
 
     # CHUNKS
     def chunk(self, index):
@@ -451,6 +452,10 @@ class Model:
                 if self.image is not None:
                     for number in self.image.chunks_of(channel, lun):
                         indices.add(unit * 1024 + number)
+                records = self.record_of(die)
+                self.records[(channel, lun)] = records
+                for number in records | {2 * RECORD_BLOCK, 2 * RECORD_BLOCK + 1}:
+                    indices.add(unit * 1024 + number)
         for index in sorted(indices):
             old = previous.get(index)
             chunk = self.chunk(index)
@@ -466,8 +471,35 @@ class Model:
                         chunk.data[sector] = data
         return sorted(indices)
 
+    def record_of(self, die):
+        """Chunks set in the newest valid record copy of a die."""
+        best = None
+        for plane in (0, 1):
+            programmed = [wordline for wordline in range(WORDLINES_PER_BLOCK)
+                          if self._mark_set(die.page_content(RECORD_BLOCK, plane, PAGES_PER_WORDLINE * wordline))]
+            # a record program cut short leaves the copy below it
+            for wordline in programmed[::-1][:2]:
+                page = die.page_content(RECORD_BLOCK, plane, PAGES_PER_WORDLINE * wordline)
+                copy = bytes(page[:CODEWORD_BYTES])
+                if bch.is_codeword(copy):
+                    if copy[128:132] == b"RECD" and (best is None or 1 <= (copy[132] - best[0]) % 256 <= 127):
+                        best = (copy[132], copy)
+                    break
+        if best is None:
+            return set()
+        return {number for number in range(1024) if best[1][number // 8] >> (number % 8) & 1}
+
+    def normal_shutdown(self):
+        """Padding closes every open chunk with its WP unchanged."""
+        for chunk in self.chunks.values():
+            if chunk.state == CHUNK_OPEN:
+                chunk.state = CHUNK_CLOSED
+
     def scan_chunk(self, index):
         die, block, plane = self.die_of(index)
+        unit, number = divmod(index, 1024)
+        if number // 2 == RECORD_BLOCK or number in self.records.get(divmod(unit, self.build.dies), set()):
+            return CHUNK_OFFLINE, 0, set()
         if (block, plane) in die.bad_blocks:
             return CHUNK_OFFLINE, 0, set()
         page0 = die.page_content(block, plane, 0)
@@ -480,6 +512,15 @@ class Model:
         first_erased = programmed.index(False) if False in programmed else WORDLINES_PER_BLOCK
         if any(programmed[first_erased:]):
             raise ModelError(f"chunk {index}: programmed marks are not a prefix, the scan result is undefined")
+        pads = 0
+        while pads < 3 and pads < first_erased:
+            page = die.page_content(block, plane, PAGES_PER_WORDLINE * (first_erased - pads - 1))
+            mark = page[PAD_MARK_COLUMN] | (page[PAD_MARK_COLUMN + 1] << 8)
+            if 16 - bin(mark).count("1") < 8:
+                break
+            pads += 1
+        if pads:
+            return CHUNK_CLOSED, (first_erased - pads) * SECTORS_PER_WORDLINE, set()
         wp = first_erased * SECTORS_PER_WORDLINE
         last = die.page_content(block, plane, PAGES_PER_WORDLINE * (first_erased - 1))
         decodes = self._decodes(bytes(last[:CODEWORD_BYTES]), die, block, plane,

@@ -4,7 +4,8 @@ import struct
 import pyuvm
 
 from . import bch, coverage
-from .config import (CHUNK_STATE_NAMES, CODEWORD_DATA_BYTES, MARK_COLUMN, OPC_VECTOR_READ, PAGES_PER_WORDLINE,
+from .config import (CHUNK_OFFLINE, CHUNK_STATE_NAMES, CODEWORD_BYTES, CODEWORD_DATA_BYTES, MARK_COLUMN,
+                     PAD_MARK_COLUMN, RECORD_BLOCK, OPC_VECTOR_READ, PAGES_PER_WORDLINE,
                      SECTORS_PER_PAGE, SECTORS_PER_WORDLINE, SECTOR_BYTES, SECTOR_RAW_BYTES)
 from .nvme import CANARY
 
@@ -103,10 +104,19 @@ class Scoreboard(pyuvm.uvm_component):
         model = self.env.model
         index = (die.channel * self.env.build.dies + die.lun) * 1024 + 2 * block + plane
         chunk = model.chunk(index)
+        if block == RECORD_BLOCK:
+            self.check_record(die, index, datas)
+            return
+        if all(content[PAD_MARK_COLUMN:PAD_MARK_COLUMN + 2] == b"\x00\x00" for content in datas):
+            self.check_padding(die, index, wordline, datas)
+            return
         for page_index, content in enumerate(datas):
             if content[MARK_COLUMN:MARK_COLUMN + 2] != b"\x00\x00":
                 self.env.fail(f"{die.name}: page {wordline * 3 + page_index} of block {block} plane {plane} "
                               f"programmed without the mark")
+            if content[PAD_MARK_COLUMN:PAD_MARK_COLUMN + 2] != b"\xff\xff":
+                self.env.fail(f"{die.name}: data page {wordline * 3 + page_index} of block {block} plane {plane} "
+                              f"programmed with a padding mark")
             for slot in range(SECTORS_PER_PAGE):
                 sector = wordline * SECTORS_PER_WORDLINE + page_index * SECTORS_PER_PAGE + slot
                 data = chunk.pending.get(sector)
@@ -120,6 +130,30 @@ class Scoreboard(pyuvm.uvm_component):
                                       f"than the host wrote")
                     self.env.fail(f"{die.name}: chunk {index} sector {sector} programmed with parity that "
                                   f"differs from the reference BCH encoder")
+
+    def check_padding(self, die, index, wordline, datas):
+        chunk = self.env.model.chunk(index)
+        if chunk.pending:
+            self.env.fail(f"{die.name}: padding of chunk {index} word line {wordline} with writes in flight")
+        for content in datas:
+            if any(content[:MARK_COLUMN]) or content[MARK_COLUMN:MARK_COLUMN + 2] != b"\x00\x00":
+                self.env.fail(f"{die.name}: padding of chunk {index} word line {wordline} is not zero codewords "
+                              f"with the programmed mark")
+
+    def check_record(self, die, index, datas):
+        unit = index // 1024
+        for content in datas:
+            copy = bytes(content[:CODEWORD_BYTES])
+            if not bch.is_codeword(copy) or copy[128:132] != b"RECD":
+                self.env.fail(f"{die.name}: record program of chunk {index} without a valid record codeword")
+            if any(copy[133:1024]) or any(content[CODEWORD_BYTES:MARK_COLUMN]):
+                self.env.fail(f"{die.name}: record program of chunk {index} with data outside the record")
+            for number in range(1024):
+                if copy[number // 8] >> (number % 8) & 1:
+                    state = self.env.model.chunk(unit * 1024 + number).state
+                    if state != CHUNK_OFFLINE:
+                        self.env.fail(f"{die.name}: record marks chunk {unit * 1024 + number}, which is not "
+                                      f"offline")
 
     def erase(self, die, block, plane, passed, cycle):
         self.erases.append((die.channel, die.lun, block, plane, passed, cycle))

@@ -124,10 +124,11 @@ Not built yet:
 
 - Vector copy, multi-plane grouping, interrupt coalescing, Abort,
   asynchronous events and the error, SMART and chunk notification log pages.
-- Padding of open chunks at a normal shutdown, so unsafe word lines are made
-  safe before CSTS.SHST reports complete.
-- The record of chunks taken offline at run time, so that they stay offline
-  after `rst_n`.
+- Tests of the offline record and of the shutdown padding. Both are built
+  and the existing suites run with them, but no test yet checks a record
+  across `rst_n` or the padding marks.
+- The record write for a die after its busy timeout, which needs record ops
+  to pass the die-offline drop of the scheduler.
 - The coverage target (line and branch coverage from Verilator), layout
   (`make pnr`) and equivalence of the routed netlists. The RAM wrappers are
   behavioural; synthesis replaces those over 4,096 bits by macro models of
