@@ -168,10 +168,19 @@ Two rules in ``sm_sched_die`` keep the failure paths exact.
   a mark with cause program failure, and a program dropped for its own failed
   fill sets one with cause transfer error. A later head program of the chunk
   above the marked word line is dropped with the mark's cause. A program at
-  or below it (written again after the chunk drained) or an erase of the
-  chunk clears the mark. A die holds as many marks as the chunks it can have
-  open. A head program waits until the die's previous program has reported,
-  so a failure is marked before the next word line of its chunk can start.
+  or below it (written again after the chunk drained), an erase of the chunk
+  leaving for the die, or the chunk's drain end clears the mark. A die holds
+  as many marks as the chunks it can have open. A head program or erase
+  waits until the die's previous program has reported, so a failure is
+  marked before the next word line or an erase of its chunk can start.
+- An erase of a chunk whose mark has the program failure cause is dropped,
+  not sent, because the chunk is offline. Its reset ends with Invalid Reset.
+
+``sm_chunk`` sends the chunk to ``sm_sched`` when its pending count reaches
+zero after a failure or a drop (the drain end). No word line reserved before
+the failure is left then, so the mark is freed. Without this, chunks that
+failed and were never written or reset again would hold every mark of their
+die.
 
 ``sm_recover`` maps the cause to the entry status: program failure to Write
 Fault, transfer error to Data Transfer Error, copy source to the copy's

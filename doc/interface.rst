@@ -514,9 +514,12 @@ Writes
   Entries to one chunk must form runs: consecutive entries with consecutive
   sectors of one chunk. A run must start at the chunk's reservation pointer
   (RP, the sector after the last accepted write, counting writes still in
-  flight) and its length must be a multiple of 12. Every entry of a run that
-  breaks a rule fails with Write Next Unit. A write entry succeeds when its
-  word line has been programmed with pass status. WP then covers it.
+  flight) and its length must be a multiple of 12. A run is checked as a
+  whole when its first entry is checked, and every entry of the run takes
+  that verdict, so a run is never split by a state change of its chunk or
+  die. Every entry of a run that breaks a rule fails with Write Next Unit. A
+  write entry succeeds when its word line has been programmed with pass
+  status. WP then covers it.
 
 Resets
   A reset sets the chunk's reset-pending mark and queues an erase. While the
@@ -586,6 +589,12 @@ Erase failure
   The reset entry fails with Write Fault and the chunk goes offline, with its
   reset-pending mark cleared.
 
+Reset behind a program failure
+  A reset checked while a program of its chunk was still queued or on the
+  die is not sent to the die when that program fails. The reset entry fails
+  with Invalid Reset, the chunk stays offline and keeps its buffer window
+  until a later reset of the offline chunk releases it.
+
 Read retry
   A codeword that does not decode is read again at each of the RETRY_LEVELS
   offsets in turn. Each retry sets the read offset with Set Features before
@@ -622,6 +631,7 @@ Reservation pointer after a drop
   has ended, programmed, failed or dropped. RP then equals WP, and the next
   write must start at WP. RP never moves back over a word line reserved
   after the drop, because no word line is reserved while the chunk drains.
+  A write to a chunk that is offline and draining fails with Offline Chunk.
   A free chunk whose only reserved word lines were all dropped stays free
   and gives its buffer window back.
 
@@ -718,7 +728,10 @@ erase in bit 0, and the per-plane fail flags in bits 2 (plane 0) and 3 (plane
 1). Only status commands are sent to a busy die. The controller polls a busy
 die first after the operation's POLL_DELAY and then every POLL_INTERVAL,
 between data bursts. After ``rst_n`` it polls every die until ready before
-giving it work.
+giving it work, and then sets its read offset to 0 with Set Features, since
+a die may still hold a retry offset from before the reset. The poll and the
+Set Features are timed with the limit of the first operation given to the
+die.
 
 A page read transfers only the wanted sectors, 4,376 bytes each, starting at
 the first wanted sector's column. The read offset set by Set Features applies
@@ -763,7 +776,9 @@ At the first enable after ``rst_n`` every chunk of every die is probed.
 
 A word line that does not decode counts as programmed, so its sectors read
 back flagged and no data behind it is hidden, and the chunk can still be
-reset. Wear indexes restart at zero, because they are not kept on the media.
+reset. A die that times out during the rebuild goes offline (see `Failures`_),
+its remaining probes end at once, and every one of its chunks is reported
+offline, because its state is unknown. The rebuild still ends. Wear indexes restart at zero, because they are not kept on the media.
 
 Known gaps
 ----------

@@ -67,6 +67,7 @@ module sm_chan_die
   logic                       second_q;
   logic                       stream_q;  // program stream granted for this op
   logic                       need_ready_q;  // die state unknown, poll before the op
+  logic                       init_offset_q;  // read offset set back to 0 after the first poll
   logic                       offline_q;  // missed its busy limit
   logic          [POLL_W-1:0] poll_timer_q;
   logic          [BUSY_W-1:0] busy_timer_q;
@@ -181,7 +182,7 @@ module sm_chan_die
       case (state_q)
         ST_WAIT: begin
           if (status_ready) begin
-            if (wait_q == WAIT_RESTORE
+            if ((wait_q == WAIT_RESTORE && !init_offset_q)
                 || (wait_q == WAIT_ARRAY && op_q.kind == OPK_ERASE)
                 || wait_q == WAIT_PROG) begin
               finish        = 1'b1;
@@ -211,18 +212,19 @@ module sm_chan_die
   // STEP STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      wait_q       <= WAIT_INIT;
-      granted_q    <= 1'b0;
-      page_q       <= '0;
-      second_q     <= 1'b0;
-      stream_q     <= 1'b0;
-      need_ready_q <= 1'b1;
-      offline_q    <= 1'b0;
-      poll_timer_q <= '0;
-      busy_timer_q <= '0;
-      marker_set_q <= 1'b0;
-      programmed_q <= 1'b0;
+      state_q       <= ST_IDLE;
+      wait_q        <= WAIT_INIT;
+      granted_q     <= 1'b0;
+      page_q        <= '0;
+      second_q      <= 1'b0;
+      stream_q      <= 1'b0;
+      need_ready_q  <= 1'b1;
+      init_offset_q <= 1'b0;
+      offline_q     <= 1'b0;
+      poll_timer_q  <= '0;
+      busy_timer_q  <= '0;
+      marker_set_q  <= 1'b0;
+      programmed_q  <= 1'b0;
     end else begin
       if (seq_grant) begin
         granted_q <= 1'b1;
@@ -268,8 +270,10 @@ module sm_chan_die
       end else if (finish) begin
         state_q      <= done_valid_q ? ST_FINISH : ST_IDLE;
         programmed_q <= finish_programmed;
+        // An op let through to the offline die later polls it ready first.
         if (finish_status == OPST_TIMEOUT) begin
-          offline_q <= 1'b1;
+          offline_q    <= 1'b1;
+          need_ready_q <= 1'b1;
         end
       end else if (seq_done) begin
         case (state_q)
@@ -303,10 +307,17 @@ module sm_chan_die
           end
           ST_WAIT: begin
             if (status_ready) begin
+              // rst_n does not reach the die, which may still hold a retry's
+              // read offset, so the first op after it sets the offset to 0.
               case (wait_q)
                 WAIT_INIT: begin
-                  need_ready_q <= 1'b0;
-                  state_q      <= first_state;
+                  need_ready_q  <= 1'b0;
+                  init_offset_q <= 1'b1;
+                  state_q       <= ST_RESTORE;
+                end
+                WAIT_RESTORE: begin
+                  init_offset_q <= 1'b0;
+                  state_q       <= first_state;
                 end
                 WAIT_SETF: state_q <= ST_ARRAY;
                 default:   state_q <= ST_XFER;

@@ -35,6 +35,11 @@ module sm_chunk
     output sm_op_t chunk_sched_scan,
     input  logic   sched_chunk_scan_ready,
 
+    // A chunk that failed or dropped a word line has drained. Its failed
+    // word line mark in the die queue can go.
+    output logic                   chunk_sched_mark_free_valid,
+    output logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free,
+
     input  logic                             admin_chunk_rd_valid,
     input  logic           [CHUNK_IDX_W-1:0] admin_chunk_rd_idx,
     output logic                             chunk_admin_rd_ready,
@@ -331,6 +336,7 @@ module sm_chunk
   sm_check_rsp_t                              w_rsp_q;
   logic                                       w_to_wbuf_q;  // attach or release request
   logic                                       w_final_q;
+  logic                                       w_mark_free_q;
   logic                                       w_probe_q;
   sm_op_kind_e                                w_probe_kind_q;
   logic          [                PAGE_W-1:0] w_probe_page_q;
@@ -497,6 +503,7 @@ module sm_chunk
   logic            [ WIN_W-1:0] free_window;
   sm_chunk_state_e              e_seen_state;  // state the host sees
   logic                         e_pending_fault;  // a program ended with no word line pending
+  logic                         e_mark_free;
 
   // newest copy of the row: the write stage, then the row written last cycle
   assign e_row = e_from_w_q ? w_row_q : (e_from_wb_q ? wb_row_q : e_ram_row_q);
@@ -537,6 +544,7 @@ module sm_chunk
     e_rsp               = '0;
     e_rsp.status        = ST_SUCCESS;
     e_pending_fault     = 1'b0;
+    e_mark_free         = 1'b0;
     pending_left        = e_row.pending - (WL_W + 1)'(e_row.pending != '0);
 
     case (e_req_q.kind)
@@ -604,12 +612,14 @@ module sm_chunk
             if (e_row.draining && (pending_left == '0)) begin
               e_new.rp       = e_new.wp[SECTOR_W-1:0];
               e_new.draining = 1'b0;
+              e_mark_free    = 1'b1;
             end
           end
           CEV_PROGRAM_FAIL: begin
             e_new.state     = CHUNK_OFFLINE;
             e_new.pending   = pending_left;
             e_pending_fault = (e_row.pending == '0);
+            e_mark_free     = (pending_left == '0);
             if (e_row.draining && (pending_left == '0)) begin
               e_new.rp       = e_row.wp[SECTOR_W-1:0];
               e_new.draining = 1'b0;
@@ -646,6 +656,7 @@ module sm_chunk
             if (pending_left == '0) begin
               e_new.rp       = e_row.wp[SECTOR_W-1:0];
               e_new.draining = 1'b0;
+              e_mark_free    = 1'b1;
             end else begin
               e_new.draining = 1'b1;
             end
@@ -703,6 +714,11 @@ module sm_chunk
               end
             endcase
             e_new.wear = 16'(scratch_new);
+            // Chunks of a die that timed out during the rebuild are
+            // unknown, so they are reported offline.
+            if (e_final && e_die_off_q) begin
+              e_new.state = CHUNK_OFFLINE;
+            end
             if (e_final) begin
               e_new.pending       = '0;
               e_new.draining      = 1'b0;
@@ -818,17 +834,19 @@ module sm_chunk
   // W: WRITE BACK AND ANSWERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_valid_q   <= 1'b0;
-      w_dirty_q   <= 1'b0;
+      w_valid_q <= 1'b0;
+      w_dirty_q <= 1'b0;
       w_to_wbuf_q <= 1'b0;
-      w_final_q   <= 1'b0;
-      w_probe_q   <= 1'b0;
+      w_final_q <= 1'b0;
+      w_probe_q <= 1'b0;
+      w_mark_free_q <= 1'b0;
     end else begin
-      w_valid_q   <= e_valid_q;
-      w_dirty_q   <= e_valid_q && e_dirty;
+      w_valid_q <= e_valid_q;
+      w_dirty_q <= e_valid_q && e_dirty;
       w_to_wbuf_q <= e_valid_q && (e_attach || e_request);
-      w_final_q   <= e_valid_q && e_final;
-      w_probe_q   <= e_valid_q && e_probe;
+      w_final_q <= e_valid_q && e_final;
+      w_mark_free_q <= e_valid_q && e_mark_free;
+      w_probe_q <= e_valid_q && e_probe;
     end
   end
 
@@ -846,6 +864,12 @@ module sm_chunk
       wb_row_q <= w_row_q;
     end
   end
+
+  // The free reaches the die queue within three cycles. A new mark of the
+  // chunk needs a new reservation, its host data and a program first, so the
+  // free never meets a mark set after the drain.
+  assign chunk_sched_mark_free_valid  = w_valid_q && w_mark_free_q;
+  assign chunk_sched_mark_free        = w_chunk_q;
 
   assign chunk_vector_rsp_valid       = w_valid_q && (w_kind_q == REQ_CHECK);
   assign chunk_vector_rsp             = w_rsp_q;

@@ -407,11 +407,14 @@ module sm_recover_op
               fixed_mask   = MASK_W'(1);
               fixed_status = ST_WRITE_FAULT;
             end else begin
-              // dropped before it reached the die: the chunk is left as it was
-              chunk_valid  = 1'b1;
-              chunk_kind   = CEV_RESET_CANCEL;
-              fixed_mask   = MASK_W'(1);
-              fixed_status = cancel ? ST_ABORT_SQ_DELETED : ST_WRITE_FAULT;
+              // Dropped before it reached the die, the chunk is left as it
+              // was. A chunk that failed a program is offline and refuses
+              // the reset as a reset of an offline chunk.
+              chunk_valid = 1'b1;
+              chunk_kind = CEV_RESET_CANCEL;
+              fixed_mask = MASK_W'(1);
+              fixed_status = (modify_cause_q == DROP_PROGRAM_FAIL) ? ST_INVALID_RESET
+                           : (cancel ? ST_ABORT_SQ_DELETED : ST_WRITE_FAULT);
             end
           end
 

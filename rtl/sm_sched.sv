@@ -25,6 +25,8 @@ module sm_sched
     input  logic          chunk_sched_scan_valid,
     input  sm_op_t        chunk_sched_scan,
     output logic          sched_chunk_scan_ready,
+    input  logic                   chunk_sched_mark_free_valid,  // no ready: taken every cycle
+    input  logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free,
     input  logic          wbuf_sched_fill_valid,
     input  sm_fill_done_t wbuf_sched_fill,
     output logic          sched_wbuf_fill_ready,
@@ -360,6 +362,26 @@ module sm_sched
     end
   end
 
+  // MARK FREE
+  logic                   mark_free_valid_q;
+  logic [DIE_IDX_W-1:0]   mark_free_die_q;
+  logic [  CHUNK_W-1:0]   mark_free_chunk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_free_valid_q <= 1'b0;
+    end else begin
+      mark_free_valid_q <= chunk_sched_mark_free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_sched_mark_free_valid) begin
+      mark_free_die_q   <= die_index(chunk_sched_mark_free[CHUNK_IDX_W-1:CHUNK_W]);
+      mark_free_chunk_q <= chunk_sched_mark_free[CHUNK_W-1:0];
+    end
+  end
+
   // DIE QUEUES
   for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
     localparam int CHANNEL = d / D;
@@ -386,6 +408,8 @@ module sm_sched
         .done_valid        (done_seen_q[CHANNEL]),
         .done_id           (done_seen_id_q[CHANNEL]),
         .done_failed       (done_seen_failed_q[CHANNEL]),
+        .mark_free_valid   (mark_free_valid_q && (mark_free_die_q == DIE_IDX_W'(d))),
+        .mark_free_chunk   (mark_free_chunk_q),
         .hold              (hold[d]),
         .refill_req        (refill_req[d]),
         .refill_addr       (refill_addr[d]),

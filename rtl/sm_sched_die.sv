@@ -33,6 +33,10 @@ module sm_sched_die
     input logic [OP_W-1:0] done_id,
     input logic            done_failed,
 
+    // MARK FREE
+    input logic               mark_free_valid,  // the chunk has drained
+    input logic [CHUNK_W-1:0] mark_free_chunk,
+
     // HEAD REFILL AND DROP
     input logic hold,  // a retry for this die is being accepted or inserted
     output logic [1:0] refill_req,
@@ -125,6 +129,9 @@ module sm_sched_die
   logic       [     MARKS-1:0] mark_clear;
   logic                        beyond_fail;
   sm_drop_cause_e              beyond_cause;
+  logic                        erase_block;
+  logic                        erase_ok_q;  // head erase checked, no program failure marked on its chunk
+  logic                        erase_drop_q;  // head erase checked, its chunk failed a program
   logic                        program_ready;
   logic                        prog_match;
   logic                        mark_set;
@@ -146,18 +153,25 @@ module sm_sched_die
 
   // FAILED WORD LINE MARKS AT THE HEAD
   // A program above a marked word line of its chunk is dropped. A program at
-  // or below it (written again after RP came back) or an erase of the chunk
-  // clears the mark.
+  // or below it (written again after the chunk drained), an erase of the
+  // chunk leaving for the die, or the chunk's drain end clears the mark. An
+  // erase of a chunk marked by a program failure is dropped, because the
+  // chunk is offline and must not be erased.
   assign head_program = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_PROGRAM);
   assign head_erase = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_ERASE);
 
   always_comb begin
     beyond_fail  = 1'b0;
     beyond_cause = DROP_NONE;
+    erase_block  = 1'b0;
     for (int m = 0; m < MARKS; m++) begin
       mark_same[m] = mark_q[m].valid && (mark_q[m].chunk == pf_op_q[QP].chunk);
-      mark_clear[m] = mark_same[m]
-                   && (head_erase || (head_program && (pf_op_q[QP].page <= mark_q[m].page)));
+      mark_clear[m] = (mark_same[m] && ((head_erase && take && choose_pe)
+                                        || (head_program && (pf_op_q[QP].page <= mark_q[m].page))))
+                   || (mark_free_valid && mark_q[m].valid && (mark_q[m].chunk == mark_free_chunk));
+      if (head_erase && mark_same[m] && (mark_q[m].cause == DROP_PROGRAM_FAIL)) begin
+        erase_block = 1'b1;
+      end
       if (head_program && mark_same[m] && (pf_op_q[QP].page > mark_q[m].page)) begin
         beyond_fail  = 1'b1;
         beyond_cause = mark_q[m].cause;
@@ -167,9 +181,10 @@ module sm_sched_die
 
   // OFFER
   // An erase is ready once the bucket of reads that entered before it has
-  // drained. A program is ready once its data is complete in the buffer and
-  // the die's previous program has reported, so a program failure is marked
-  // before a later word line of that chunk can start. The mark check of a
+  // drained. A program or erase is ready only after the die's previous
+  // program has reported, so a program failure is marked before a later word
+  // line or an erase of that chunk can start. A program also needs its data
+  // complete in the buffer. The mark check of a
   // new head or after a new mark takes a cycle, to keep the compare off the
   // offer and drop paths.
   assign program_ready = pf_fill_done_q && !pf_fill_failed_q && program_ok_q && !prog_valid_q;
@@ -179,7 +194,7 @@ module sm_sched_die
     if (pf_valid_q[QP] && !cancel) begin
       case (pf_op_q[QP].kind)
         OPK_PROGRAM: pe_ready = program_ready;
-        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q;
+        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q && erase_ok_q && !prog_valid_q;
         default:     pe_ready = 1'b1;
       endcase
     end
@@ -208,6 +223,8 @@ module sm_sched_die
     // is taken while a mark is waiting to be set.
     if (head_program) begin
       drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && !mark_set;
+    end else if (head_erase) begin
+      drop_req[QP] = (cancel || erase_drop_q) && !mark_set && !prog_valid_q;
     end else begin
       drop_req[QP] = pf_valid_q[QP] && cancel && !mark_set;
     end
@@ -218,7 +235,9 @@ module sm_sched_die
   // whose own fill failed is a transfer error, and one dropped only for the
   // cancel has no cause.
   always_comb begin
-    if (head_program && beyond_q) begin
+    if (head_erase && erase_drop_q) begin
+      drop_cause = DROP_PROGRAM_FAIL;
+    end else if (head_program && beyond_q) begin
       drop_cause = beyond_cause_q;
     end else if (head_program && pf_fill_failed_q) begin
       drop_cause = DROP_TRANSFER;
@@ -453,7 +472,11 @@ module sm_sched_die
       program_ok_q   <= 1'b0;
       beyond_q       <= 1'b0;
       beyond_cause_q <= DROP_NONE;
+      erase_ok_q     <= 1'b0;
+      erase_drop_q   <= 1'b0;
     end else begin
+      erase_ok_q     <= head_erase && !erase_block && !mark_set && !leave[QP];
+      erase_drop_q   <= head_erase && erase_block && !mark_set && !leave[QP];
       program_ok_q   <= head_program && !beyond_fail && !mark_set;
       beyond_q       <= head_program && beyond_fail && !mark_set;
       beyond_cause_q <= beyond_cause;

@@ -252,6 +252,8 @@ module sm_top
   logic            chunk_sched_scan_valid;
   sm_op_t          chunk_sched_scan;
   logic            sched_chunk_scan_ready;
+  logic                   chunk_sched_mark_free_valid;
+  logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free;
   logic            recover_chunk_ev_valid;
   sm_chunk_event_t recover_chunk_ev;
   logic            chunk_recover_ev_ready;
@@ -656,6 +658,8 @@ module sm_top
     .chunk_sched_scan_valid   (chunk_sched_scan_valid),
     .chunk_sched_scan         (chunk_sched_scan),
     .sched_chunk_scan_ready   (sched_chunk_scan_ready),
+    .chunk_sched_mark_free_valid(chunk_sched_mark_free_valid),
+    .chunk_sched_mark_free      (chunk_sched_mark_free),
     .admin_chunk_rd_valid     (admin_chunk_rd_valid),
     .admin_chunk_rd_idx       (admin_chunk_rd_idx),
     .chunk_admin_rd_ready     (chunk_admin_rd_ready),
@@ -766,6 +770,8 @@ module sm_top
     .chunk_sched_scan_valid    (chunk_sched_scan_valid),
     .chunk_sched_scan          (chunk_sched_scan),
     .sched_chunk_scan_ready    (sched_chunk_scan_ready),
+    .chunk_sched_mark_free_valid(chunk_sched_mark_free_valid),
+    .chunk_sched_mark_free      (chunk_sched_mark_free),
     .wbuf_sched_fill_valid     (wbuf_sched_fill_valid),
     .wbuf_sched_fill           (wbuf_sched_fill),
     .sched_wbuf_fill_ready     (sched_wbuf_fill_ready),

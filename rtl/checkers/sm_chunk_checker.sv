@@ -39,6 +39,7 @@ module sm_chunk_checker
     input logic                   e_valid,
     input logic                   e_is_program_pass,
     input logic                   e_is_erase_pass,
+    input logic                   e_row_offline,
     input logic                   e_is_scan,
     input logic [     SECTOR_W:0] e_wp_old,
     input logic [     SECTOR_W:0] e_wp_new,
@@ -185,6 +186,10 @@ module sm_chunk_checker
                     || e_is_scan)
   else $error("write pointer moved from %0d to %0d outside a program pass", e_wp_old, e_wp_new);
 
+  // A chunk that went offline is never erased, so it cannot come back free.
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_is_erase_pass |-> !e_row_offline)
+  else $error("erase passed on offline chunk 0x%0h", e_chunk);
+
   // RESERVATION POINTER AFTER A DROP
   // RP goes back only once nothing reserved is pending, and then to WP, so
   // it never moves back over a reservation.
@@ -314,6 +319,7 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .e_valid(e_valid_q),
     .e_is_program_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_PROGRAM_PASS)),
     .e_is_erase_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_ERASE_PASS)),
+    .e_row_offline(e_row.state == CHUNK_OFFLINE),
     .e_is_scan               ((e_req_q.kind == REQ_SCAN_START)
                             || ((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_SCAN_RESULT))),
     .e_wp_old(e_row.wp),

@@ -279,10 +279,11 @@ module sm_recover_checker
   else
     $error("recover: die %0d sent offline twice or without a timeout", recover_chunk_offline_die);
 
-  // Only a program dropped at its queue head carries a drop cause.
+  // Only a program or erase dropped at its queue head carries a drop cause.
   assert property (@(posedge clk) disable iff (!rst_n)
                    sched_recover_end_valid && (sched_recover_end.cause != DROP_NONE)
-                   |-> (sched_recover_end.op.kind == OPK_PROGRAM) && (sched_recover_end.status == OPST_FAIL))
+                   |-> (sched_recover_end.op.kind inside {OPK_PROGRAM, OPK_ERASE})
+                    && (sched_recover_end.status == OPST_FAIL))
   else $error("recover: drop cause on an op that was not a dropped program");
 
   // Retries stay within the configured ladder.
