@@ -1,6 +1,6 @@
 import dataclasses
 
-from . import bch
+from . import bch, record
 from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_STATE_NAMES, CODEWORDS_PER_SECTOR,
                      CODEWORD_BYTES, MARKER_COLUMN, MARK_COLUMN, MAX_OPEN_PER_PU, MAX_OPEN_TOTAL, OPC_CHUNK_RESET,
                      OPC_VECTOR_READ, OPC_VECTOR_WRITE, PAGES_PER_WORDLINE, SECTORS_PER_CHUNK, SECTORS_PER_PAGE,
@@ -30,6 +30,9 @@ class Chunk:
     pending: dict = dataclasses.field(default_factory=dict)
     unreadable: set = dataclasses.field(default_factory=set)
     busy_commands: int = 0
+    doom: int = None             # first word line that a write in flight will not program
+    doom_status: int = None      # the status its drop reports
+    drop_seen: bool = False      # a completion showed the drop, RP waits for the older programs
 
     def describe(self):
         return (f"chunk {self.index} {CHUNK_STATE_NAMES[self.state]} wp {self.wp} rp {self.rp}"
@@ -75,12 +78,18 @@ class Model:
         self.chunks = {}
         self.image = None
         self.transitions = []
+        self.stuck_units = set()     # a die op is stuck, the timeout is still to come
+        self.offline_units = set()
+        self.recorded = {}           # unit: chunks taken offline at run time, for the offline record
+        self.padding_expected = set()
 
     # CHUNKS
     def chunk(self, index):
         chunk = self.chunks.get(index)
         if chunk is None:
             chunk = Chunk(index)
+            if record.is_record_chunk(index % 1024):
+                chunk.state = CHUNK_OFFLINE
             self.chunks[index] = chunk
         return chunk
 
@@ -98,10 +107,50 @@ class Model:
                 count += 1
         return count
 
+    # DIE FAILURES
+    def die_stuck(self, unit):
+        """Every op of the unit from now on ends with the timeout."""
+        self.stuck_units.add(unit)
+
+    def die_timeout(self, unit):
+        """The timeout has been handled: the die is offline until rst_n."""
+        self.stuck_units.discard(unit)
+        self.offline_units.add(unit)
+        for chunk in self.chunks.values():
+            if self.unit_of(chunk.index) != unit:
+                continue
+            if chunk.state == CHUNK_OPEN or chunk.state == CHUNK_FREE and chunk.pending:
+                self.set_state(chunk, CHUNK_OFFLINE)
+
+    def die_lost(self, chunk):
+        unit = self.unit_of(chunk.index)
+        return unit in self.stuck_units or unit in self.offline_units
+
+    def buffered(self, chunk, sector):
+        if not chunk.window or sector < chunk.nand_floor or sector >= chunk.wp:
+            return False
+        wordline = sector // SECTORS_PER_WORDLINE
+        return chunk.wp < SECTORS_PER_CHUNK and chunk.wp < SECTORS_PER_WORDLINE * (wordline + 4)
+
     def set_state(self, chunk, state):
         if chunk.state != state:
             self.transitions.append((chunk.state, state))
+            if state == CHUNK_OFFLINE:
+                self.recorded.setdefault(self.unit_of(chunk.index), set()).add(chunk.index % 1024)
         chunk.state = state
+
+    # NORMAL SHUTDOWN
+    def shutdown_padding(self):
+        """Pad every open chunk and close it, as a normal shutdown does once the drain has ended."""
+        for chunk in self.chunks.values():
+            if chunk.state != CHUNK_OPEN or chunk.reset_pending or chunk.wp >= SECTORS_PER_CHUNK:
+                continue
+            first = chunk.wp // SECTORS_PER_WORDLINE
+            for wordline in range(first, min(first + 2, WORDLINES_PER_BLOCK - 1) + 1):
+                self.padding_expected.add((chunk.index, wordline))
+            self.set_state(chunk, CHUNK_CLOSED)
+            chunk.window = False
+            chunk.rp = chunk.wp
 
     def stored_data(self, chunk, sector):
         data = chunk.data.get(sector)
@@ -189,8 +238,20 @@ class Model:
                 entry.allowed = frozenset({ST_UNWRITTEN})
                 continue
             if sector >= chunk.wp:
-                entry.allowed = frozenset({ST_UNWRITTEN, ST_SUCCESS})
+                doomed = chunk.doom is not None and sector // SECTORS_PER_WORDLINE >= chunk.doom
+                doomed = doomed or self.die_lost(chunk)
+                entry.allowed = frozenset({ST_UNWRITTEN} if doomed else {ST_UNWRITTEN, ST_SUCCESS})
                 entry.data = chunk.pending.get(sector)
+                continue
+            if self.die_lost(chunk):
+                # Only the buffer still answers for a die that timed out.
+                if self.buffered(chunk, sector):
+                    entry.data = self.stored_data(chunk, sector)
+                    entry.source = "buffer"
+                    entry.allowed = frozenset({ST_SUCCESS})
+                else:
+                    entry.allowed = frozenset({ST_UNRECOVERED_READ})
+                    entry.bad_codewords = tuple(range(CODEWORDS_PER_SECTOR))
                 continue
             if sector in chunk.unreadable:
                 entry.allowed = frozenset({ST_UNRECOVERED_READ})
@@ -240,6 +301,10 @@ class Model:
         failed_wordlines = {}
         for run in runs:
             chunk = self.chunk(run[0].chunk)
+            if self.unit_of(chunk.index) in self.offline_units:
+                for entry in run:
+                    entry.allowed = frozenset({ST_OFFLINE_CHUNK})
+                continue
             statuses = self._check_run(chunk, run[0].sector, len(run))
             if statuses != {ST_SUCCESS}:
                 for entry in run:
@@ -247,16 +312,24 @@ class Model:
                 continue
             chunk.busy_commands += 1
             die, block, plane = self.die_of(chunk.index)
+            doomed_before = chunk.doom is not None
             for entry in run:
                 entry.wordline = entry.sector // SECTORS_PER_WORDLINE
                 chunk.pending[entry.sector] = datas[entry.index]
                 entry.data = datas[entry.index]
                 failed = failed_wordlines.get(chunk.index)
                 if failed is None and ((block, plane, entry.wordline) in die.program_failures
-                                       or "program" in die.stuck_kinds):
+                                       or "program" in die.stuck_kinds or self.die_lost(chunk)):
                     failed_wordlines[chunk.index] = entry.wordline
                     failed = entry.wordline
-                if failed is not None and entry.wordline >= failed:
+                    self._doom(chunk, entry.wordline, ST_WRITE_FAULT)
+                if doomed_before and entry.wordline >= chunk.doom:
+                    # Checked before the drop it is reserved and dropped
+                    # with the drop's cause. Checked after it, the run fails
+                    # at RP, or as a write to an offline chunk.
+                    refused = ST_OFFLINE_CHUNK if chunk.doom_status == ST_WRITE_FAULT else ST_WRITE_NEXT_UNIT
+                    entry.allowed = frozenset({chunk.doom_status, refused})
+                elif failed is not None and entry.wordline >= failed:
                     entry.allowed = frozenset({ST_WRITE_FAULT})
                 else:
                     entry.allowed = frozenset({ST_SUCCESS})
@@ -267,9 +340,16 @@ class Model:
                     continue
                 if entry.index in host_errors:
                     entry.allowed = frozenset({ST_DATA_XFER_ERROR})
+                    self._doom(self.chunk(entry.chunk), entry.wordline, ST_DATA_XFER_ERROR)
                 else:
                     entry.allowed = entry.allowed | {ST_DATA_XFER_ERROR}
         expectation.host_errors = host_errors
+
+    @staticmethod
+    def _doom(chunk, wordline, status):
+        if chunk.doom is None or wordline < chunk.doom:
+            chunk.doom = wordline
+            chunk.doom_status = status
 
     def _check_run(self, chunk, start, length):
         if chunk.state == CHUNK_OFFLINE:
@@ -288,7 +368,7 @@ class Model:
                 return {ST_WRITE_NEXT_UNIT}
             chunk.window = True
             return {ST_SUCCESS}
-        if malformed:
+        if malformed or chunk.drop_seen:
             return {ST_WRITE_NEXT_UNIT}
         return {ST_SUCCESS}
 
@@ -298,13 +378,13 @@ class Model:
                 entry.allowed = frozenset({ST_LBA_OUT_OF_RANGE})
                 continue
             chunk = self.chunk(entry.chunk)
-            if chunk.reset_pending or chunk.state == CHUNK_OFFLINE:
+            if chunk.reset_pending or chunk.state == CHUNK_OFFLINE or self.unit_of(chunk.index) in self.offline_units:
                 entry.allowed = frozenset({ST_INVALID_RESET})
                 continue
             chunk.reset_pending = True
             chunk.busy_commands += 1
             die, block, plane = self.die_of(chunk.index)
-            if (block, plane) in die.erase_failures or "erase" in die.stuck_kinds:
+            if (block, plane) in die.erase_failures or "erase" in die.stuck_kinds or self.die_lost(chunk):
                 entry.allowed = frozenset({ST_WRITE_FAULT})
             else:
                 entry.allowed = frozenset({ST_SUCCESS})
@@ -372,16 +452,26 @@ class Model:
             program_fault = any(outcome.get(entry.index) in (None, ST_WRITE_FAULT) and ST_WRITE_FAULT in entry.allowed
                                 and ST_SUCCESS not in entry.allowed and ST_DATA_XFER_ERROR not in entry.allowed
                                 and ST_ABORT_SQ_DELETED not in entry.allowed for entry in group)
+            passed = None
             for entry in group:
                 data = chunk.pending.pop(entry.sector, None)
                 if first_failed is None or entry.wordline < first_failed:
                     chunk.data[entry.sector] = data
                     chunk.unreadable.discard(entry.sector)
-            if first_failed is None:
-                chunk.wp = max(chunk.wp, group[-1].sector + 1)
-            else:
-                chunk.wp = max(chunk.wp, first_failed * SECTORS_PER_WORDLINE)
+                    passed = entry.sector
+            # WP moves only over word lines that passed. A word line dropped
+            # after an earlier failure of the chunk moves nothing, and RP
+            # returns to WP once every program reserved before the drop ended.
+            if passed is not None:
+                chunk.wp = max(chunk.wp, passed + 1)
+            if first_failed is not None:
+                chunk.drop_seen = True
+            elif chunk.busy_commands == 0:
+                chunk.doom = chunk.doom_status = None
+            if chunk.drop_seen and chunk.busy_commands == 0:
                 chunk.rp = chunk.wp
+                chunk.drop_seen = False
+                chunk.doom = chunk.doom_status = None
             if program_fault:
                 self.set_state(chunk, CHUNK_OFFLINE)
                 chunk.rp = chunk.wp
@@ -400,7 +490,7 @@ class Model:
                 continue
             chunk = self.chunk(entry.chunk)
             if entry.allowed - {ST_ABORT_SQ_DELETED} == frozenset({ST_INVALID_RESET}):
-                if chunk.state == CHUNK_OFFLINE:
+                if chunk.state == CHUNK_OFFLINE or self.unit_of(chunk.index) in self.offline_units:
                     chunk.window = False
                 continue
             chunk.reset_pending = False
@@ -418,6 +508,8 @@ class Model:
                 chunk.pending.clear()
                 chunk.unreadable.clear()
                 chunk.nand_floor = 0
+                chunk.doom = chunk.doom_status = None
+                chunk.drop_seen = False
             else:
                 self.set_state(chunk, CHUNK_OFFLINE)
 
@@ -434,11 +526,15 @@ class Model:
             chunk.pending.clear()
             chunk.reset_pending = False
             chunk.busy_commands = 0
+            chunk.doom = chunk.doom_status = None
+            chunk.drop_seen = False
 
     def power_on_scan(self):
         """Chunk table that the scan must rebuild from the media, per chunk."""
         previous = self.chunks
         self.chunks = {}
+        self.stuck_units.clear()
+        self.offline_units.clear()
         indices = set(previous)
         for channel in range(self.build.channels):
             for lun in range(self.build.dies):
@@ -451,9 +547,20 @@ class Model:
                 if self.image is not None:
                     for number in self.image.chunks_of(channel, lun):
                         indices.add(unit * 1024 + number)
+        recorded = {}
+        for channel in range(self.build.channels):
+            for lun in range(self.build.dies):
+                unit = channel * self.build.dies + lun
+                recorded[unit] = record.media_record(self.nand.die(channel, lun))
+                indices.update(unit * 1024 + number for number in recorded[unit])
+                indices.update(unit * 1024 + number for number in record.RECORD_CHUNKS)
         for index in sorted(indices):
             old = previous.get(index)
             chunk = self.chunk(index)
+            if index % 1024 in recorded[self.unit_of(index)]:
+                # The record makes the chunk offline without probes.
+                chunk.state = CHUNK_OFFLINE
+                continue
             state, wp, unreadable = self.scan_chunk(index)
             chunk.state = state
             chunk.wp = chunk.rp = wp
@@ -468,6 +575,8 @@ class Model:
 
     def scan_chunk(self, index):
         die, block, plane = self.die_of(index)
+        if record.is_record_chunk(index % 1024):
+            return CHUNK_OFFLINE, 0, set()
         if (block, plane) in die.bad_blocks:
             return CHUNK_OFFLINE, 0, set()
         page0 = die.page_content(block, plane, 0)
@@ -481,6 +590,14 @@ class Model:
         if any(programmed[first_erased:]):
             raise ModelError(f"chunk {index}: programmed marks are not a prefix, the scan result is undefined")
         wp = first_erased * SECTORS_PER_WORDLINE
+        # Padding that reached the last word line is excluded too, so a
+        # padded chunk keeps its WP across rst_n.
+        padding = 0
+        while padding < 3 and first_erased - padding > 0 and record.is_padding(
+                die.page_content(block, plane, PAGES_PER_WORDLINE * (first_erased - 1 - padding))):
+            padding += 1
+        if padding:
+            return CHUNK_CLOSED, wp - padding * SECTORS_PER_WORDLINE, set()
         last = die.page_content(block, plane, PAGES_PER_WORDLINE * (first_erased - 1))
         decodes = self._decodes(bytes(last[:CODEWORD_BYTES]), die, block, plane,
                                 PAGES_PER_WORDLINE * (first_erased - 1))
@@ -510,8 +627,8 @@ class Model:
 
     # EXPECTED LOG DESCRIPTOR
     def descriptor(self, index):
-        chunk = self.chunks.get(index) or Chunk(index)
         group, pu, number = self.build.chunk_address(index)
+        chunk = self.chunks.get(index) or Chunk(index, CHUNK_OFFLINE if record.is_record_chunk(number) else CHUNK_FREE)
         start = self.build.lba(group, pu, number, 0)
         return {"state": chunk.state, "type": 0x01, "wear": chunk.wear & 0xFF, "slba": start,
                 "sectors": SECTORS_PER_CHUNK, "wp": start + chunk.wp}
