@@ -483,21 +483,29 @@ Code    Name                        Returned when
 0x000   Successful                  read data delivered, word line programmed, or
                                     chunk erased
 0x004   Data Transfer Error         the entry's data could not be moved over the
-                                    host port, or its LBA or PRP list could not
-                                    be read
+                                    host port, its LBA or PRP list could not be
+                                    read, or its word line was dropped after a
+                                    transfer error (see `Failures`_)
 0x008   Aborted, SQ Deletion        CC.EN cleared or the SQ deleted before the
                                     entry finished
 0x080   LBA Out of Range            an address field is out of range
-0x280   Write Fault                 the entry's word line failed to program, or
-                                    the reset's erase failed
+0x280   Write Fault                 the entry's word line failed to program or
+                                    timed out, it was dropped after a program
+                                    failure of its chunk, or the reset's erase
+                                    failed or timed out
 0x281   Unrecovered Read Error      a codeword stayed uncorrectable after the
-                                    last retry, or a sector below WP reads erased
-0x2C0   Offline Chunk               write to an offline chunk
-0x2C1   Invalid Reset               reset of a chunk that is offline or has a
-                                    reset pending
+                                    last retry, a sector below WP reads erased,
+                                    or the die timed out or is offline and the
+                                    sector is not in the buffer
+0x2C0   Offline Chunk               write to an offline chunk or to any chunk
+                                    of an offline die
+0x2C1   Invalid Reset               reset of a chunk that is offline, that has a
+                                    reset pending, or that lies on an offline die
 0x2F0   Write Next Unit             write to a closed chunk or one with a reset
-                                    pending, or a run that does not start at RP
-                                    or is not whole word lines
+                                    pending, a run that does not start at RP or
+                                    is not whole word lines, or a write to a
+                                    chunk still draining after a dropped word
+                                    line
 0x2F1   Too Many Open Chunks        write to a free chunk when its unit has 4
                                     open chunks or 128 are open in all
 0x2F2   Unwritten                   read at or above WP, or of a chunk with a
@@ -514,9 +522,12 @@ Writes
   Entries to one chunk must form runs: consecutive entries with consecutive
   sectors of one chunk. A run must start at the chunk's reservation pointer
   (RP, the sector after the last accepted write, counting writes still in
-  flight) and its length must be a multiple of 12. Every entry of a run that
-  breaks a rule fails with Write Next Unit. A write entry succeeds when its
-  word line has been programmed with pass status. WP then covers it.
+  flight) and its length must be a multiple of 12. A run is checked as a
+  whole when its first entry is checked, and every entry of the run takes
+  that verdict, so a run is never split by a state change of its chunk or
+  die. Every entry of a run that breaks a rule fails with Write Next Unit. A
+  write entry succeeds when its word line has been programmed with pass
+  status. WP then covers it.
 
 Resets
   A reset sets the chunk's reset-pending mark and queues an erase. While the
@@ -527,7 +538,7 @@ Resets
 The chunk states move as follows: free to open when its first word line
 passes, open to closed when WP reaches 768, any state to free when an erase
 passes, and to offline on a factory marker, a program or erase failure, or a
-timeout of its die.
+timeout of its die (see `Failures`_).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -567,6 +578,109 @@ programmed. On a data write for a read command, the entries whose data did
 not fully reach the host fail. Every command still gets exactly one
 completion. An error on a submission entry fetch or a completion entry write
 sets CSTS.CFS.
+
+Failures
+--------
+
+Every failure is reported per entry in the completion bitmap. No sector is
+remapped, and no sector acknowledged as written is lost while its chunk is
+not reset.
+
+Program failure
+  The word line whose program ends with FAIL set fails with Write Fault on
+  each of its entries. The chunk goes offline and WP stays after the last word
+  line that passed. Every sector below WP stays readable, from the buffer
+  while its word line is unsafe and from NAND after. Word lines of the chunk
+  reserved after the failed one are dropped (see below).
+
+Erase failure
+  The reset entry fails with Write Fault and the chunk goes offline, with its
+  reset-pending mark cleared.
+
+Reset behind a program failure
+  A reset checked while a program of its chunk was still queued or on the
+  die is not sent to the die when that program fails. The reset entry fails
+  with Invalid Reset, the chunk stays offline and keeps its buffer window
+  until a later reset of the offline chunk releases it.
+
+Read retry
+  A codeword that does not decode is read again at each of the RETRY_LEVELS
+  offsets in turn. Each retry sets the read offset with Set Features before
+  the page read and sets it back to 0 after the transfer. A codeword still
+  uncorrectable after the last level fails its entry with Unrecovered Read
+  Error and none of its data reaches the host. Codewords that decoded on an
+  earlier pass are not flagged by a later pass.
+
+Dropped word lines
+  A word line is dropped, and never programmed, when its own host data did
+  not arrive, or when an earlier word line of its chunk failed and it was
+  reserved before that failure was known. Each dropped word line carries the
+  cause of the first failure of its chunk, and every one of its entries
+  reports the status of that cause:
+
+  ====================================  ======================================
+  Cause                                 Status of the dropped entries
+  ====================================  ======================================
+  program failure or program timeout    Write Fault (0x280)
+  host transfer error                   Data Transfer Error (0x004)
+  failed copy source                    the status that vector copy gives a
+                                        destination whose source failed
+  ====================================  ======================================
+
+  A word line with no failure cause that is dropped because CC.EN was
+  cleared reports Aborted, SQ Deletion. A program is dropped only after the
+  transfer of its host data has ended, so a dropped entry never completes
+  while its data is still moving.
+
+Reservation pointer after a drop
+  Once the first word line of a chunk is dropped, the chunk drains. Every
+  write or copy destination checked to a draining chunk fails with Write
+  Next Unit. The chunk drains until every word line reserved before the drop
+  has ended, programmed, failed or dropped. RP then equals WP, and the next
+  write must start at WP. RP never moves back over a word line reserved
+  after the drop, because no word line is reserved while the chunk drains.
+  A write to a chunk that is offline and draining fails with Offline Chunk.
+  A free chunk whose only reserved word lines were all dropped stays free
+  and gives its buffer window back.
+
+Busy timeout
+  A die that stays busy after any operation (page read, program, erase or
+  the Set Features of a retry) for longer than the TIMEOUT register of the
+  operation's kind (TIMEOUT_READ for a Set Features) goes offline until ``rst_n``. The operation that timed out
+  ends as follows:
+
+  - a read reports Unrecovered Read Error on every entry whose data had not
+    fully reached the host (data already transferred from the die before the
+    timeout is decoded and delivered normally, so a retry read that times out
+    while its read offset is set back still delivers what it read);
+  - a program fails with Write Fault, as a program failure;
+  - an erase fails with Write Fault, as an erase failure.
+
+  Every chunk of the die that is open, or free with word lines reserved,
+  goes offline. Every operation already queued for the die ends without a
+  NAND cycle: reads with Unrecovered Read Error, programs with Write Fault
+  (each once its host data transfer has ended), and erases with Write Fault,
+  taking their chunks offline. Entries checked after the timeout fail at
+  once, unless they are reads served from the buffer:
+
+  ==================  =======================================================
+  Entry               Outcome on an offline die
+  ==================  =======================================================
+  read                served from the buffer when its word line is unsafe,
+                      otherwise Unrecovered Read Error; at or above WP
+                      Unwritten
+  write, copy dest.   Offline Chunk
+  reset               Invalid Reset; a chunk holding a buffer window gives it
+                      up, so its unsafe sectors read as Unrecovered Read Error
+                      from then on
+  ==================  =======================================================
+
+  The unsafe sectors of the chunks taken offline stay readable from the
+  buffer until each chunk's reset releases its window. Closed chunks and free
+  chunks without reservations keep their state in the chunk information log.
+  Other dies are not affected. An entry checked while the timeout is being
+  handled (within a few hundred cycles of the die's last status poll) may end
+  either as a queued operation or as an entry checked after the timeout.
 
 NAND cycles
 -----------
@@ -624,7 +738,10 @@ erase in bit 0, and the per-plane fail flags in bits 2 (plane 0) and 3 (plane
 1). Only status commands are sent to a busy die. The controller polls a busy
 die first after the operation's POLL_DELAY and then every POLL_INTERVAL,
 between data bursts. After ``rst_n`` it polls every die until ready before
-giving it work.
+giving it work, and then sets its read offset to 0 with Set Features, since
+a die may still hold a retry offset from before the reset. The poll and the
+Set Features are timed with the limit of the first operation given to the
+die.
 
 A page read transfers only the wanted sectors, 4,376 bytes each, starting at
 the first wanted sector's column. The read offset set by Set Features applies
@@ -676,8 +793,10 @@ record they hold is read before any other chunk of the die is started.
 A chunk whose bit is set in its die's record is made offline at once, without
 probes, with WP = 0. A word line that does not decode counts as programmed, so its
 sectors read back flagged and no data behind it is hidden, and the chunk can
-still be reset. Wear indexes restart at zero, because they are not kept on
-the media.
+still be reset. A die that times out during the rebuild goes offline (see
+`Failures`_), its remaining probes end at once, and every one of its chunks
+is reported offline, because its state is unknown. The rebuild still ends.
+Wear indexes restart at zero, because they are not kept on the media.
 
 The record chunks take steps 1 and 2 only, and their last programmed word
 line is then decoded whether or not the block is full. When that codeword
@@ -702,82 +821,7 @@ Every record write programs the next erased word line of the die's current
 record block with the whole bitmap. The data of the word line is as follows,
 and every codeword carries its BCH parity.
 
-=========================  ==============================================
-Codeword                   Data bytes
-=========================  ==============================================
-codeword 0 of sector 0 of  0 to 127: the bitmap, chunk ``c`` in bit
-each of the three pages    ``c % 8`` of byte ``c / 8``. 128 to 131: 0x52,
-                           0x45, 0x43, 0x44. 132: the generation. Zero
-                           elsewhere.
-every other codeword       zero
-=========================  ==============================================
-
-The generation grows by one with every record write, modulo 256. Generation
-``a`` is newer than ``b`` when ``(a - b) mod 256`` lies between 1 and 127.
-Record programs have the programmed mark and no padding mark.
-
-The rebuild decodes the first codeword of the last programmed word line of
-each record block, or of the one below it (see `Chunk table rebuild`_). A
-copy is valid when it decodes and holds the four bytes at 128 to 131. The newest valid copy is the die's record and its block
-becomes the current block. With no valid copy the record is empty and the
-current block is that of plane 0, unless it has a factory marker. Record
-writes continue at the first erased word line of the current block.
-
-When the current block is full, the other block is erased and the record is
-written at its word line 0, which makes it the current block. The old block
-keeps the older record until it is next erased, so the record always
-survives a reset that cuts the erase or the program short.
-
-Record writes run one at a time on the whole device, each one after the
-event that set its bit. Bits set while a write is waiting or running go
-into the next write of their die. The following rules apply.
-
-- The completion of a command whose program or erase failed does not wait
-  for the record. A ``rst_n`` after that completion but before the record's
-  program ends loses the bit, and the rebuild then finds the chunk by its
-  probes alone.
-- A record program that fails counts its block as full, so the same bitmap
-  is written again at word line 0 of the other block after its erase.
-- A record block whose erase fails, or that carries a factory marker, is not
-  used again until the next ``rst_n``. With one usable block left, a full
-  block is erased and written again from word line 0 in place. A ``rst_n``
-  between that erase and the program then loses the whole record of the die.
-- A die with no usable record block, or whose record op timed out or was
-  dropped, takes no more record writes until the next ``rst_n``.
-- Record writes use op table entries and the encoder like host programs.
-  The controller keeps 64 of the 1,024 op table entries for record and
-  padding ops, so admission holds at most 960 op credits.
-- A disable, an abrupt shutdown and a normal shutdown all wait for record
-  writes to end before RDY falls or SHST reads 10.
-
-Shutdown padding
-----------------
-
-A normal shutdown makes every acknowledged sector safe before SHST reads 10.
-Once every fetched command has finished and the dies are idle, each chunk
-that is open and has no reset pending, with WP = ``12w`` below 768, is
-padded. Padding programs word lines ``w`` to ``min(w + 2, 63)`` in order,
-each with zero data, valid BCH parity, the programmed mark and the padding
-mark. The chunk is closed with its WP unchanged when its padding is queued.
-A window it held is released once its last padding word line has passed, so
-its sectors are read from NAND from then on.
-
-Offline chunks are never padded, because no program may go to a failed
-block. Their unsafe sectors stay in the buffer while the controller stays
-powered, but SHST = 10 does not make them safe on the media.
-
-Padding programs use op table entries and the encoder like host programs,
-and pass through the same die queues. A padding program that fails takes its
-chunk offline, as a host program failure does, and its bit is recorded. The
-remaining padding word lines of that chunk are not programmed, and its window
-keeps the unsafe sectors readable. SHST reads 10
-only after every padding program and every record write has ended.
-
-A chunk closed by padding reads back closed after ``rst_n`` with the same WP,
-because the rebuild excludes padding word lines from WP. Reads below WP are
-served as before. Writes fail with Write Next Unit, and the chunk must be
-reset before it is written again.
-
+=========================  =======================================
 Known gaps
 ----------
 
@@ -785,6 +829,4 @@ These rules are specified for builds to come and are not implemented yet.
 
 - Vector copy, with one op credit per entry plus one for every 12 entries
   (its destination word lines), unused credits returned after the check.
-- The read-retry ladder over RETRY_LEVELS offsets.
-- Program and erase failure handling, busy timeouts and die offline.
 - Abort, asynchronous events, interrupt coalescing and the other log pages.
