@@ -257,7 +257,8 @@ module sm_chan_die
         // A die that stayed busy past its limit stays out of service until
         // rst_n. Every later op ends at once as timed out, without a bus
         // cycle, so the die's queue drains and a scan still gets an answer.
-        if (offline_q) begin
+        // Record ops still go to it, after a poll finds it ready.
+        if (offline_q && (op_q.dest != DEST_MEDIA)) begin
           state_q <= ST_FINISH;
         end else if (need_ready_q) begin
           state_q      <= ST_WAIT;
