@@ -52,6 +52,12 @@ A word line is unsafe until three later word lines of its chunk have been
 programmed, or until its chunk is full. Unsafe sectors are kept in the DRAM
 buffer and reads of them are served from there.
 
+Block 511 of both planes, chunks 1022 and 1023 of every parallel unit, holds
+the offline record (see `Offline record`_). These two chunks always read
+offline in the chunk information log, so a write to them fails with Offline
+Chunk and a reset with Invalid Reset. The geometry page still counts 1,024
+chunks per parallel unit.
+
 Addresses
 ~~~~~~~~~
 
@@ -277,19 +283,21 @@ Disable
   Reserved word lines that never started fail, and each chunk's reservation
   pointer returns to the first of them, since a program already on the die
   still moves WP up to it. Erases that never started leave their chunks as
-  they were, with the reset-pending mark cleared. CSTS.RDY then falls once
-  every unit has drained and the dies are idle, and every I/O queue is
-  deleted. The chunk table, wear indexes and offline state survive.
+  they were, with the reset-pending mark cleared. Record writes and padding
+  programs are never cancelled. CSTS.RDY then falls once every unit has
+  drained, every record write has ended and the dies are idle, and every I/O
+  queue is deleted. The chunk table, wear indexes and offline state survive.
 
 Normal shutdown
-  CC.SHN = 01 stops fetch and lets every fetched command finish. CSTS.SHST
-  reads 01 while it drains and 10 when the dies are idle. RDY stays 1 and the
-  queues stay until CC.EN is cleared, after which SHST reads 00 again. Unsafe word lines of
-  open chunks are then still only in DRAM, which a later build closes by
-  padding (see `Known gaps`_).
+  CC.SHN = 01 stops fetch and lets every fetched command finish. Every open
+  chunk is then padded (see `Shutdown padding`_), and CSTS.SHST reads 10
+  once the padding and any record writes have ended and the dies are idle.
+  SHST reads 01 until then. RDY stays 1 and the queues stay until CC.EN is
+  cleared, after which SHST reads 00 again.
 
 Abrupt shutdown
-  CC.SHN = 10 (or 11) drains as a disable does and then reports SHST = 10.
+  CC.SHN = 10 (or 11) drains as a disable does, pads nothing, and then
+  reports SHST = 10.
   Clearing CC.EN during a shutdown turns it into a disable.
 
 CAP.TO is 1 s. It covers DRAIN_LIMIT at its reset value (233 ms), the longest
@@ -514,9 +522,12 @@ Writes
   Entries to one chunk must form runs: consecutive entries with consecutive
   sectors of one chunk. A run must start at the chunk's reservation pointer
   (RP, the sector after the last accepted write, counting writes still in
-  flight) and its length must be a multiple of 12. Every entry of a run that
-  breaks a rule fails with Write Next Unit. A write entry succeeds when its
-  word line has been programmed with pass status. WP then covers it.
+  flight) and its length must be a multiple of 12. A run is checked as a
+  whole when its first entry is checked, and every entry of the run takes
+  that verdict, so a run is never split by a state change of its chunk or
+  die. Every entry of a run that breaks a rule fails with Write Next Unit. A
+  write entry succeeds when its word line has been programmed with pass
+  status. WP then covers it.
 
 Resets
   A reset sets the chunk's reset-pending mark and queues an erase. While the
@@ -586,6 +597,12 @@ Erase failure
   The reset entry fails with Write Fault and the chunk goes offline, with its
   reset-pending mark cleared.
 
+Reset behind a program failure
+  A reset checked while a program of its chunk was still queued or on the
+  die is not sent to the die when that program fails. The reset entry fails
+  with Invalid Reset, the chunk stays offline and keeps its buffer window
+  until a later reset of the offline chunk releases it.
+
 Read retry
   A codeword that does not decode is read again at each of the RETRY_LEVELS
   offsets in turn. Each retry sets the read offset with Set Features before
@@ -622,6 +639,7 @@ Reservation pointer after a drop
   has ended, programmed, failed or dropped. RP then equals WP, and the next
   write must start at WP. RP never moves back over a word line reserved
   after the drop, because no word line is reserved while the chunk drains.
+  A write to a chunk that is offline and draining fails with Offline Chunk.
   A free chunk whose only reserved word lines were all dropped stays free
   and gives its buffer window back.
 
@@ -689,10 +707,12 @@ Page layout
   Sector ``s`` sits at column ``4376*s`` and its codeword ``k`` at
   ``4376*s + 1094*k``, 1,024 data bytes then 70 parity bytes. Columns 17,504
   and 17,505 hold the programmed mark, written 0x00 0x00 with every page the
-  controller programs. The mark reads programmed when its 16 bits hold at
-  least 8 zero bits. Columns 18,430 and 18,431 of page 0 of each block and
-  plane hold the factory bad-block marker: 0xFF 0xFF is good. The controller
-  never writes columns 17,506 and above.
+  controller programs. Columns 17,506 and 17,507 hold the padding mark,
+  written 0x00 0x00 on the pages of a padding word line and 0xFF 0xFF on
+  every other page. Either mark reads set when its 16 bits hold at least 8
+  zero bits. Columns 18,430 and 18,431 of page 0 of each block and plane
+  hold the factory bad-block marker: 0xFF 0xFF is good. The controller never
+  writes columns 17,508 and above.
 
 The sequences are as follows.
 
@@ -703,8 +723,8 @@ Read page          00h, column (2), row (3), 30h; busy for tR
 Change column      06h, column (2), row (3), E0h, then read cycles from that
                    column onward
 Program            for each page ``p`` of the word line: 80h, column 0 (2),
-                   row of page ``3w + p`` (3), 8,753 data latch cycles for
-                   columns 0 to 17,505, then 1Ah for the lower and middle
+                   row of page ``3w + p`` (3), 8,754 data latch cycles for
+                   columns 0 to 17,507, then 1Ah for the lower and middle
                    pages (no busy) or 10h for the upper page (busy for tPROG)
 Erase              60h, row of page 0 (3), D0h; busy for tBERS
 Status             78h, row (3), one read cycle; the answer's byte is the
@@ -718,7 +738,10 @@ erase in bit 0, and the per-plane fail flags in bits 2 (plane 0) and 3 (plane
 1). Only status commands are sent to a busy die. The controller polls a busy
 die first after the operation's POLL_DELAY and then every POLL_INTERVAL,
 between data bursts. After ``rst_n`` it polls every die until ready before
-giving it work.
+giving it work, and then sets its read offset to 0 with Set Features, since
+a die may still hold a retry offset from before the reset. The poll and the
+Set Features are timed with the limit of the first operation given to the
+die.
 
 A page read transfers only the wanted sectors, 4,376 bytes each, starting at
 the first wanted sector's column. The read offset set by Set Features applies
@@ -749,7 +772,9 @@ as erased.
 Chunk table rebuild
 -------------------
 
-At the first enable after ``rst_n`` every chunk of every die is probed.
+At the first enable after ``rst_n`` every chunk of every die is probed. On
+each die the two record chunks (1022 and 1023) are probed first, and the
+record they hold is read before any other chunk of the die is started.
 
 1. Page 0 of the chunk's block is read, then the marker word and the
    programmed mark. A set marker makes the chunk offline. Otherwise an erased
@@ -757,14 +782,46 @@ At the first enable after ``rst_n`` every chunk of every die is probed.
 2. Otherwise a binary search over word lines 1 to 63 reads the programmed
    mark of each probed word line's lower page and finds the first erased word
    line ``w``. WP is ``12w``, or 768 when none is erased.
-3. The first codeword of the last programmed word line's lower page is
-   decoded. The chunk is closed when WP is 768 or that codeword does not
-   decode, and open otherwise.
+3. The padding mark of the lower page of the last programmed word line is
+   read, then that of the one below it while each reads set, for at most
+   three word lines. The padding word lines found are excluded from WP, and
+   the chunk is then closed.
+4. Otherwise the chunk is closed when WP is 768. Below that, the first
+   codeword of the last programmed word line's lower page is decoded, and the
+   chunk is closed when it does not decode and open otherwise.
 
-A word line that does not decode counts as programmed, so its sectors read
-back flagged and no data behind it is hidden, and the chunk can still be
-reset. Wear indexes restart at zero, because they are not kept on the media.
+A chunk whose bit is set in its die's record is made offline at once, without
+probes, with WP = 0. A word line that does not decode counts as programmed, so its
+sectors read back flagged and no data behind it is hidden, and the chunk can
+still be reset. A die that times out during the rebuild goes offline (see
+`Failures`_), its remaining probes end at once, and every one of its chunks
+is reported offline, because its state is unknown. The rebuild still ends.
+Wear indexes restart at zero, because they are not kept on the media.
 
+The record chunks take steps 1 and 2 only, and their last programmed word
+line is then decoded whether or not the block is full. When that codeword
+does not decode, the word line below it is decoded instead, because only the
+last record program can have been cut short. The record chunks always end
+offline with WP = 0.
+
+Offline record
+--------------
+
+A chunk taken offline at run time stays offline after ``rst_n`` because its
+die keeps a record of it in block 511. The record of a die is a bitmap of its
+1,024 chunks. A chunk's bit is set when the chunk goes offline from any other
+state by a program failure, an erase failure or a busy timeout of its die.
+Factory bad blocks are not recorded, because their marker already makes them
+offline. Record ops are the only ops still sent to a die after its busy
+timeout. A die that answers again takes the record of its own timeout, and
+one that stays busy times out the record op as well, so its chunks come back
+after ``rst_n`` from their probes alone.
+
+Every record write programs the next erased word line of the die's current
+record block with the whole bitmap. The data of the word line is as follows,
+and every codeword carries its BCH parity.
+
+=========================  =======================================
 Known gaps
 ----------
 
@@ -772,9 +829,4 @@ These rules are specified for builds to come and are not implemented yet.
 
 - Vector copy, with one op credit per entry plus one for every 12 entries
   (its destination word lines), unused credits returned after the check.
-- A normal shutdown pads every open chunk with word lines tagged as padding in
-  the spare bytes until its data is safe. The rebuild excludes them from WP
-  and marks the chunk closed.
-- Chunks taken offline at run time are recorded in a reserved block of their
-  die, which the rebuild applies, so they stay offline after ``rst_n``.
 - Abort, asynchronous events, interrupt coalescing and the other log pages.

@@ -33,6 +33,10 @@ module sm_sched_die
     input logic [OP_W-1:0] done_id,
     input logic            done_failed,
 
+    // MARK FREE
+    input logic               mark_free_valid,  // the chunk has drained
+    input logic [CHUNK_W-1:0] mark_free_chunk,
+
     // HEAD REFILL AND DROP
     input logic hold,  // a retry for this die is being accepted or inserted
     output logic [1:0] refill_req,
@@ -85,6 +89,7 @@ module sm_sched_die
   logic                      enq_insert;
   logic                      pe_ready;
   logic                      scan_head;
+  logic                      media_head;  // record or padding op, never cancelled
   logic                      choose_pe;
   logic   [3:0]              guard_limit;
   logic                      arm;
@@ -125,6 +130,9 @@ module sm_sched_die
   logic       [     MARKS-1:0] mark_clear;
   logic                        beyond_fail;
   sm_drop_cause_e              beyond_cause;
+  logic                        erase_block;
+  logic                        erase_ok_q;  // head erase checked, no program failure marked on its chunk
+  logic                        erase_drop_q;  // head erase checked, its chunk failed a program
   logic                        program_ready;
   logic                        prog_match;
   logic                        mark_set;
@@ -136,7 +144,7 @@ module sm_sched_die
   sm_drop_cause_e              mark_set_cause;
   sm_drop_cause_e              mark_write_cause;
 
-  assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
+  assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD};
   assign enq_queue = enq_read ? 1'(QR) : 1'(QP);
   assign enq_new = enq_valid && !enq_retry;
   assign enq_insert = enq_valid && enq_retry;
@@ -146,18 +154,26 @@ module sm_sched_die
 
   // FAILED WORD LINE MARKS AT THE HEAD
   // A program above a marked word line of its chunk is dropped. A program at
-  // or below it (written again after RP came back) or an erase of the chunk
-  // clears the mark.
+  // or below it (written again after the chunk drained), an erase of the
+  // chunk leaving for the die, or the chunk's drain end clears the mark. An
+  // erase of a chunk marked by a program failure is dropped, because the
+  // chunk is offline and must not be erased.
   assign head_program = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_PROGRAM);
   assign head_erase = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_ERASE);
+  assign media_head = pf_valid_q[QP] && (pf_op_q[QP].dest == DEST_MEDIA);
 
   always_comb begin
     beyond_fail  = 1'b0;
     beyond_cause = DROP_NONE;
+    erase_block  = 1'b0;
     for (int m = 0; m < MARKS; m++) begin
       mark_same[m] = mark_q[m].valid && (mark_q[m].chunk == pf_op_q[QP].chunk);
-      mark_clear[m] = mark_same[m]
-                   && (head_erase || (head_program && (pf_op_q[QP].page <= mark_q[m].page)));
+      mark_clear[m] = (mark_same[m] && ((head_erase && take && choose_pe)
+                                        || (head_program && (pf_op_q[QP].page <= mark_q[m].page))))
+                   || (mark_free_valid && mark_q[m].valid && (mark_q[m].chunk == mark_free_chunk));
+      if (head_erase && mark_same[m] && (mark_q[m].cause == DROP_PROGRAM_FAIL)) begin
+        erase_block = 1'b1;
+      end
       if (head_program && mark_same[m] && (pf_op_q[QP].page > mark_q[m].page)) begin
         beyond_fail  = 1'b1;
         beyond_cause = mark_q[m].cause;
@@ -167,19 +183,20 @@ module sm_sched_die
 
   // OFFER
   // An erase is ready once the bucket of reads that entered before it has
-  // drained. A program is ready once its data is complete in the buffer and
-  // the die's previous program has reported, so a program failure is marked
-  // before a later word line of that chunk can start. The mark check of a
+  // drained. A program or erase is ready only after the die's previous
+  // program has reported, so a program failure is marked before a later word
+  // line or an erase of that chunk can start. A program also needs its data
+  // complete in the buffer. The mark check of a
   // new head or after a new mark takes a cycle, to keep the compare off the
   // offer and drop paths.
   assign program_ready = pf_fill_done_q && !pf_fill_failed_q && program_ok_q && !prog_valid_q;
 
   always_comb begin
     pe_ready = 1'b0;
-    if (pf_valid_q[QP] && !cancel) begin
+    if (pf_valid_q[QP] && (!cancel || media_head)) begin
       case (pf_op_q[QP].kind)
         OPK_PROGRAM: pe_ready = program_ready;
-        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q;
+        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q && erase_ok_q && !prog_valid_q;
         default:     pe_ready = 1'b1;
       endcase
     end
@@ -189,8 +206,9 @@ module sm_sched_die
   assign choose_pe = pe_ready && (!pf_valid_q[QR] || (guard_q >= guard_limit));
   // Scan probes keep running through a cancel, because the drain waits for
   // the rebuild to finish. Everything else at a head is dropped instead.
-  assign scan_head   = pf_valid_q[QR] && (pf_op_q[QR].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE});
-  assign offer_valid = (choose_pe || pf_valid_q[QR]) && (!cancel || scan_head) && !block;
+  assign scan_head   = pf_valid_q[QR]
+                    && (pf_op_q[QR].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD});
+  assign offer_valid = (choose_pe || pf_valid_q[QR]) && (!cancel || scan_head || (choose_pe && media_head)) && !block;
   assign offer_op = choose_pe ? pf_op_q[QP] : pf_op_q[QR];
 
   // REFILL AND DROP REQUESTS
@@ -207,9 +225,11 @@ module sm_sched_die
     // recover while fills of its word line are still on their way. No drop
     // is taken while a mark is waiting to be set.
     if (head_program) begin
-      drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && !mark_set;
+      drop_req[QP] = pf_fill_done_q && ((cancel && !media_head) || pf_fill_failed_q || beyond_q) && !mark_set;
+    end else if (head_erase) begin
+      drop_req[QP] = ((cancel && !media_head) || erase_drop_q) && !mark_set && !prog_valid_q;
     end else begin
-      drop_req[QP] = pf_valid_q[QP] && cancel && !mark_set;
+      drop_req[QP] = pf_valid_q[QP] && cancel && !media_head && !mark_set;
     end
   end
 
@@ -218,7 +238,9 @@ module sm_sched_die
   // whose own fill failed is a transfer error, and one dropped only for the
   // cancel has no cause.
   always_comb begin
-    if (head_program && beyond_q) begin
+    if (head_erase && erase_drop_q) begin
+      drop_cause = DROP_PROGRAM_FAIL;
+    end else if (head_program && beyond_q) begin
       drop_cause = beyond_cause_q;
     end else if (head_program && pf_fill_failed_q) begin
       drop_cause = DROP_TRANSFER;
@@ -453,7 +475,11 @@ module sm_sched_die
       program_ok_q   <= 1'b0;
       beyond_q       <= 1'b0;
       beyond_cause_q <= DROP_NONE;
+      erase_ok_q     <= 1'b0;
+      erase_drop_q   <= 1'b0;
     end else begin
+      erase_ok_q     <= head_erase && !erase_block && !mark_set && !leave[QP];
+      erase_drop_q   <= head_erase && erase_block && !mark_set && !leave[QP];
       program_ok_q   <= head_program && !beyond_fail && !mark_set;
       beyond_q       <= head_program && beyond_fail && !mark_set;
       beyond_cause_q <= beyond_cause;
