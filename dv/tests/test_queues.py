@@ -361,7 +361,7 @@ class ShutdownNormalAndAbrupt(QueueTest):
             env.log.info("shutdown %d done after %d cycles, SHST values seen %s", mode, cycle_now() - start,
                          sorted(states))
             if mode == 1:
-                env.model.shutdown_padding()
+                env.model.normal_shutdown()
             fetched = self.fetched_slots(1) | {(2, slot) for slot in self.fetched_slots(2)}
             for command in commands:
                 key = command.slot if command.sqid == 1 else (2, command.slot)
