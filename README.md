@@ -119,7 +119,6 @@ Missed targets:
 - Program failure under full load: the offline record write after the
   failure costs the other dies of the same channel up to 7.2% of their
   throughput (`top_fail_load::ProgramFailureUnderLoad`, limit 5%).
-
 - Timing is met only by synthesis's layout estimate. Layout (`make pnr`) has not been run, and nets of high fan-out (the chunk table's write row among them) show up to -1,339 ps with ideal clocks.
 - CI takes longer than the 10 minutes aimed at, because every top-level
   suite rebuilds the chunk table once at enable (about 150,000 cycles in the
