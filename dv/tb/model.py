@@ -81,6 +81,7 @@ class Model:
         self.stuck_units = set()     # a die op is stuck, the timeout is still to come
         self.offline_units = set()
         self.recorded = {}           # unit: chunks taken offline at run time, for the offline record
+        self.scan_lost = set()       # units that timed out in the last scan
         self.padding_expected = set()
 
     # CHUNKS
@@ -88,7 +89,7 @@ class Model:
         chunk = self.chunks.get(index)
         if chunk is None:
             chunk = Chunk(index)
-            if record.is_record_chunk(index % 1024):
+            if record.is_record_chunk(index % 1024) or self.unit_of(index) in self.scan_lost:
                 chunk.state = CHUNK_OFFLINE
             self.chunks[index] = chunk
         return chunk
@@ -339,8 +340,11 @@ class Model:
                 if entry.wordline is None:
                     continue
                 if entry.index in host_errors:
-                    entry.allowed = frozenset({ST_DATA_XFER_ERROR})
-                    self._doom(self.chunk(entry.chunk), entry.wordline, ST_DATA_XFER_ERROR)
+                    chunk = self.chunk(entry.chunk)
+                    # A program failure below it gives the word line its cause.
+                    lower = chunk.doom_status == ST_WRITE_FAULT and chunk.doom <= entry.wordline
+                    entry.allowed = frozenset({ST_DATA_XFER_ERROR, ST_WRITE_FAULT} if lower else {ST_DATA_XFER_ERROR})
+                    self._doom(chunk, entry.wordline, ST_DATA_XFER_ERROR)
                 else:
                     entry.allowed = entry.allowed | {ST_DATA_XFER_ERROR}
         expectation.host_errors = host_errors
@@ -384,7 +388,12 @@ class Model:
             chunk.reset_pending = True
             chunk.busy_commands += 1
             die, block, plane = self.die_of(chunk.index)
-            if (block, plane) in die.erase_failures or "erase" in die.stuck_kinds or self.die_lost(chunk):
+            if chunk.doom_status == ST_WRITE_FAULT:
+                # A program of the chunk will fail first, so the erase never
+                # reaches the die and the window stays.
+                entry.allowed = frozenset({ST_INVALID_RESET})
+                entry.behind_failure = True
+            elif (block, plane) in die.erase_failures or "erase" in die.stuck_kinds or self.die_lost(chunk):
                 entry.allowed = frozenset({ST_WRITE_FAULT})
             else:
                 entry.allowed = frozenset({ST_SUCCESS})
@@ -489,6 +498,10 @@ class Model:
             if entry.chunk is None or entry.allowed == frozenset({ST_LBA_OUT_OF_RANGE}):
                 continue
             chunk = self.chunk(entry.chunk)
+            if getattr(entry, "behind_failure", False):
+                chunk.reset_pending = False
+                chunk.busy_commands -= 1
+                continue
             if entry.allowed - {ST_ABORT_SQ_DELETED} == frozenset({ST_INVALID_RESET}):
                 if chunk.state == CHUNK_OFFLINE or self.unit_of(chunk.index) in self.offline_units:
                     chunk.window = False
@@ -529,12 +542,17 @@ class Model:
             chunk.doom = chunk.doom_status = None
             chunk.drop_seen = False
 
-    def power_on_scan(self):
-        """Chunk table that the scan must rebuild from the media, per chunk."""
+    def power_on_scan(self, timed_out=()):
+        """Chunk table that the scan must rebuild from the media, per chunk.
+
+        A unit in timed_out stays busy through the scan, so it is offline
+        with every chunk reported offline.
+        """
         previous = self.chunks
         self.chunks = {}
         self.stuck_units.clear()
-        self.offline_units.clear()
+        self.offline_units = set(timed_out)
+        self.scan_lost = set(timed_out)
         indices = set(previous)
         for channel in range(self.build.channels):
             for lun in range(self.build.dies):
@@ -557,6 +575,9 @@ class Model:
         for index in sorted(indices):
             old = previous.get(index)
             chunk = self.chunk(index)
+            if self.unit_of(index) in self.scan_lost:
+                chunk.state = CHUNK_OFFLINE
+                continue
             if index % 1024 in recorded[self.unit_of(index)]:
                 # The record makes the chunk offline without probes.
                 chunk.state = CHUNK_OFFLINE
@@ -628,7 +649,8 @@ class Model:
     # EXPECTED LOG DESCRIPTOR
     def descriptor(self, index):
         group, pu, number = self.build.chunk_address(index)
-        chunk = self.chunks.get(index) or Chunk(index, CHUNK_OFFLINE if record.is_record_chunk(number) else CHUNK_FREE)
+        offline = record.is_record_chunk(number) or self.unit_of(index) in self.scan_lost
+        chunk = self.chunks.get(index) or Chunk(index, CHUNK_OFFLINE if offline else CHUNK_FREE)
         start = self.build.lba(group, pu, number, 0)
         return {"state": chunk.state, "type": 0x01, "wear": chunk.wear & 0xFF, "slba": start,
                 "sectors": SECTORS_PER_CHUNK, "wp": start + chunk.wp}
