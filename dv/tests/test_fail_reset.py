@@ -2,7 +2,7 @@ import pyuvm
 
 from tb.config import (CHUNK_OFFLINE, CHUNK_OPEN, NAND_READ_1, NAND_SET_FEATURES, REG_TIMEOUT_ERASE,
                        REG_TIMEOUT_PROG, REG_TIMEOUT_READ, SECTORS_PER_WORDLINE, ST_INVALID_RESET, ST_OFFLINE_CHUNK,
-                       ST_SUCCESS, ST_UNRECOVERED_READ, ST_WRITE_FAULT)
+                       ST_SUCCESS, ST_UNWRITTEN, ST_WRITE_FAULT)
 from tb.ticker import cycle_now
 from test_record import RecordTest
 
@@ -76,8 +76,6 @@ class ResetWithStuckDieAndStaleOffset(RecordTest):
         # EVERY CHUNK OF THE BUSY DIE IS OFFLINE
         for number in (170, IMAGE_CHUNK, 500):
             await self.expect_state(env.index(*stuck, number), CHUNK_OFFLINE)
-        command = await env.read([build.lba(*stuck, IMAGE_CHUNK, 0), build.lba(*healthy, IMAGE_CHUNK, 0)])
-        self.expect(command, ST_UNRECOVERED_READ, 0b01)
         command = await env.write(env.lbas(*stuck, 600, 0, WL), env.payload(WL))
         self.expect(command, ST_OFFLINE_CHUNK, (1 << WL) - 1)
         command = await env.chunk_reset([build.lba(*stuck, 600, 0)])
@@ -91,4 +89,9 @@ class ResetWithStuckDieAndStaleOffset(RecordTest):
             self.expect(command, ST_SUCCESS, 0)
         await env.check_chunks([env.index(*unit, number) for unit in (healthy, stale)
                                 for number in (171, IMAGE_CHUNK)])
+
+        # THE BUSY DIE'S CHUNKS HAVE NO WP, AS NOTHING WAS PROBED
+        await self.expect_chunk(env.index(*stuck, IMAGE_CHUNK), CHUNK_OFFLINE, 0)
+        command = await env.read([build.lba(*stuck, IMAGE_CHUNK, 0), build.lba(*healthy, IMAGE_CHUNK, 0)])
+        self.expect(command, ST_UNWRITTEN, 0b01)
         await env.finish(reusable=False)
