@@ -6,7 +6,8 @@ TOP_PATH    := dv dv/tests
 
 TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_perf top_queues top_host \
                       top_powercut top_review \
-                      top_fail top_fail_drops top_fail_die top_fail_load top_fail_reset top_record
+                      top_fail top_fail_drops top_fail_die top_fail_load top_fail_reset top_record \
+                      top_record_faults
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -26,6 +27,7 @@ top_fail_die_MODULES := test_fail_die
 top_fail_load_MODULES := test_fail_load
 top_fail_reset_MODULES := test_fail_reset
 top_record_MODULES   := test_record
+top_record_faults_MODULES := test_record_faults
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
 

@@ -150,6 +150,21 @@ class Model:
             for wordline in range(first, min(first + 2, WORDLINES_PER_BLOCK - 1) + 1):
                 self.padding_expected.add((chunk.index, wordline))
             self.set_state(chunk, CHUNK_CLOSED)
+            chunk.rp = chunk.wp
+
+    def padding_ended(self, index, wordline, passed):
+        """A padding word line passed or failed on the die."""
+        chunk = self.chunk(index)
+        first = chunk.wp // SECTORS_PER_WORDLINE
+        last = min(first + 2, WORDLINES_PER_BLOCK - 1)
+        if not passed:
+            # The chunk goes offline as on a host program failure, and its
+            # window keeps the unsafe sectors readable.
+            self.set_state(chunk, CHUNK_OFFLINE)
+            self.padding_expected -= {(index, number) for number in range(wordline, last + 1)}
+        elif wordline == last:
+            if chunk.state == CHUNK_OPEN:
+                self.set_state(chunk, CHUNK_CLOSED)
             chunk.window = False
             chunk.rp = chunk.wp
 

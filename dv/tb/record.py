@@ -76,7 +76,7 @@ class MediaPrograms:
     def __init__(self, env):
         self.env = env
         self.records = []     # (unit, bits, generation, cycle)
-        self.paddings = []    # (chunk index, word line, cycle)
+        self.paddings = []    # (chunk index, word line, passed, cycle)
 
     def check(self, die, block, plane, wordline, datas, passed, cycle):
         """True when the program was a record write or padding, after checking it."""
@@ -110,7 +110,8 @@ class MediaPrograms:
             self.env.fail(f"{die.name}: padding program of chunk {index} word line {wordline}, which the shutdown "
                           f"did not ask for (expected {sorted(expected)[:8]})")
         expected.discard((index, wordline))
-        self.paddings.append((index, wordline, cycle))
+        self.paddings.append((index, wordline, passed, cycle))
+        self.env.model.padding_ended(index, wordline, passed)
         return True
 
     def _check_record(self, die, plane, wordline, datas, cycle):
