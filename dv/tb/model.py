@@ -167,6 +167,7 @@ class Model:
                 self.set_state(chunk, CHUNK_CLOSED)
             chunk.window = False
             chunk.rp = chunk.wp
+            chunk.nand_floor = chunk.wp
 
     def stored_data(self, chunk, sector):
         data = chunk.data.get(sector)
