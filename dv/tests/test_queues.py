@@ -350,7 +350,15 @@ class ShutdownNormalAndAbrupt(QueueTest):
             await env.regs.write(REG_CC, (control & ~(3 << 14)) | (mode << 14))
             start = cycle_now()
             states = set()
+            # A normal shutdown pads the open chunks once every fetched command has completed.
+            padded = mode != 1
             while True:
+                if not padded:
+                    fetched = self.fetched_slots(1) | {(2, slot) for slot in self.fetched_slots(2)}
+                    if all(command.completion is not None for command in commands
+                           if (command.slot if command.sqid == 1 else (2, command.slot)) in fetched):
+                        env.model.shutdown_padding()
+                        padded = True
                 status = await env.regs.read(REG_CSTS)
                 states.add((status >> 2) & 3)
                 if (status >> 2) & 3 == 2:
@@ -360,8 +368,6 @@ class ShutdownNormalAndAbrupt(QueueTest):
                 await cycles(100)
             env.log.info("shutdown %d done after %d cycles, SHST values seen %s", mode, cycle_now() - start,
                          sorted(states))
-            if mode == 1:
-                env.model.shutdown_padding()
             fetched = self.fetched_slots(1) | {(2, slot) for slot in self.fetched_slots(2)}
             for command in commands:
                 key = command.slot if command.sqid == 1 else (2, command.slot)
