@@ -160,9 +160,9 @@ First review
      - high
      - A normal shutdown reported complete while acknowledged unsafe word
        lines existed only in DRAM.
-     - Shutdown pads each open chunk until its data is safe. Specified, not
-       built.
-     - none yet (padding is not built)
+     - Shutdown pads each open chunk until its data is safe, and the rebuild
+       excludes padding word lines from WP.
+     - ``top_record::ShutdownPaddingAcrossReset``
    * - S4
      - high
      - One full CQ with many commands in flight took every tag and stopped
@@ -174,15 +174,71 @@ First review
      - medium
      - Chunks taken offline at run time came back after ``rst_n``, because
        the controller never writes the factory marker.
-     - Run-time offline chunks are recorded in a reserved block per die and
-       applied at the rebuild. Specified, not built.
-     - none yet (the offline record is not built)
+     - Run-time offline chunks are recorded in block 511 of their die and
+       applied at the rebuild.
+     - ``top_record::OfflineRecordAcrossReset``
    * - S6
      - medium
      - With a full CQ, CSTS.RDY fell only after CAP.TO had expired.
      - DRAIN_LIMIT (233 ms) plus the longest timeout fits well inside CAP.TO
        (1 s).
      - ``top_review::DisableWithFullCompletionQueue``
+
+Offline record and padding
+--------------------------
+
+The rules of the offline record and of the shutdown padding were reviewed in
+the same way once they were specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - P1
+     - medium-high
+     - A die that timed out took no more ops, so the record of its own
+       timeout never reached it and its chunks came back after ``rst_n``.
+     - Record ops are still sent to a die after its timeout, after a poll
+       finds it ready. A die that stays busy is not recorded, which the
+       specification states.
+     - ``top_record::OfflineRecordAcrossReset``
+   * - P2
+     - medium
+     - After a program failure, the unsafe word lines of the offline chunk
+       were still only in DRAM when SHST reported complete.
+     - Stated as a limit. No program may go to a failed block.
+     - none (a stated limit)
+   * - P3
+     - medium
+     - Padding that reached word line 63 was counted as data after
+       ``rst_n``, because the padding check ran only below WP 768.
+     - The rebuild reads the padding marks of the last programmed word lines
+       also when none is erased.
+     - ``top_record::ShutdownPaddingAcrossReset``
+   * - P4
+     - medium-high
+     - A record program cut by ``rst_n`` left an undecodable last word line,
+       and the rebuild lost every earlier record of the die.
+     - The rebuild decodes the word line below an undecodable last one.
+     - none yet
+   * - P5
+     - medium
+     - The padding walk released the window before the padding passed, so a
+       failed padding program left unsafe sectors to be read from NAND.
+     - The window is released when the chunk's last padding word line
+       passes, and kept when one fails.
+     - none yet
+   * - P6
+     - low
+     - With one usable record block, a ``rst_n`` between its erase in place
+       and the program lost the die's record.
+     - Stated as a limit.
+     - none (a stated limit)
 
 Protocol models
 ---------------
