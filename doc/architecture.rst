@@ -171,8 +171,10 @@ Two rules in ``sm_sched_die`` keep the failure paths exact.
   or below it (written again after the chunk drained), an erase of the chunk
   leaving for the die, or the chunk's drain end clears the mark. A die holds
   as many marks as the chunks it can have open. A head program or erase
-  waits until the die's previous program has reported, so a failure is
-  marked before the next word line or an erase of its chunk can start.
+  waits until the die's previous program has reported before it starts or
+  is dropped, so a failure is marked before the next word line or an erase
+  of its chunk can start, and a drop always takes the cause of the lowest
+  failed word line below it.
 - An erase of a chunk whose mark has the program failure cause is dropped,
   not sent, because the chunk is offline. Its reset ends with Invalid Reset.
 

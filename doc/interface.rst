@@ -607,8 +607,9 @@ Dropped word lines
   A word line is dropped, and never programmed, when its own host data did
   not arrive, or when an earlier word line of its chunk failed and it was
   reserved before that failure was known. Each dropped word line carries the
-  cause of the first failure of its chunk, and every one of its entries
-  reports the status of that cause:
+  cause of the lowest failed word line of its chunk at or below it (its own
+  transfer error counts), and every one of its entries reports the status of
+  that cause:
 
   ====================================  ======================================
   Cause                                 Status of the dropped entries

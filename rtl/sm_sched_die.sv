@@ -219,10 +219,13 @@ module sm_sched_die
     end
     drop_req[QR] = pf_valid_q[QR] && cancel && !scan_head && !block;
     // A program leaves only after its fill notice, so its end never reaches
-    // recover while fills of its word line are still on their way. No drop
-    // is taken while a mark is waiting to be set.
+    // recover while fills of its word line are still on their way. It is
+    // dropped only once the die's previous program has reported and its mark
+    // check is fresh, so its cause is that of the lowest failed word line
+    // below it, whatever the order of host data and program status.
     if (head_program) begin
-      drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && !mark_set;
+      drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && (program_ok_q || beyond_q)
+                  && !mark_set && !prog_valid_q;
     end else if (head_erase) begin
       drop_req[QP] = (cancel || erase_drop_q) && !mark_set && !prog_valid_q;
     end else begin
