@@ -228,4 +228,63 @@ the failure paths.
      - After a drop the chunk drains: writes fail with Write Next Unit until
        every word line reserved before the drop has ended, and RP then
        equals WP.
-     - ``model/chunk_pipeline.m``; the top-level case is not covered yet
+     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``
+
+Failure paths
+-------------
+
+The rules of busy timeouts, drop causes and the drain after a drop were
+reviewed in the same way once specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - P1
+     - high
+     - Failed word line marks were cleared only by a later program at or
+       below them or by an erase. Chunks that failed and were never written
+       or reset again held all four marks of their die, so a fifth failure
+       let a later word line be programmed above a dropped one.
+     - The chunk table frees a chunk's mark when its drain ends.
+     - ``top_fail_drops::TransferErrorDropsOnFiveChunks``
+   * - P2
+     - high
+     - A reset queued behind a program of its chunk could reach the die as
+       soon as the die was idle, before the program failure was marked, and
+       the passed erase brought the offline chunk back as free.
+     - An erase waits for the die's previous program to report, and an
+       erase of a chunk that failed a program is not sent. The reset fails
+       with Invalid Reset.
+     - none yet
+   * - P3
+     - medium-high
+     - A die still busy after ``rst_n`` left its chunks closed and full after
+       the rebuild.
+     - The poll after ``rst_n`` is timed, the die goes offline and its
+       chunks are rebuilt as offline.
+     - none yet
+   * - P4
+     - medium
+     - A die could keep a retry read offset across ``rst_n``, so the rebuild
+       read it at the wrong level.
+     - The first op after ``rst_n`` sets the read offset of its die to 0.
+     - none yet
+   * - P5
+     - low
+     - The cause of a dropped word line depended on whether host data or a
+       program status of an earlier word line arrived first.
+     - A program is dropped only after the die's previous program has
+       reported, so it takes the cause of the lowest failed word line below
+       it.
+     - ``top_fail_drops::ProgramFailureLateDrops`` (program failure cause
+       only)
+
+A case where the drain or the offline flag seemed to start between the
+entries of one word line is not a fault, because a write run is checked as
+a whole at its first entry.

@@ -63,7 +63,9 @@ Each feature below has a passing self-checking test in `make test`.
   blocks and unreadable word lines.
 - BCH with t = 40 per 1 KiB codeword, the read-retry ladder, and erased
   sectors below WP reported as unrecovered.
-- Program failure, erase failure and program timeout handling.
+- Program failure, erase failure and program timeout handling, with the
+  later word lines of a failed chunk dropped and reported by the cause of the
+  first failure, and the chunk drained before it takes new writes.
 - PRP lists across list pages and SLVERR or DECERR on lists and data.
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs.
@@ -101,17 +103,8 @@ Each feature below has a passing self-checking test in `make test`.
 
 ## Known issues
 
-Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
-
-- `top_queues::EnableClearUnderTraffic`: when CC.EN is cleared under write
-  traffic, sm_sched reports a dropped program as ended before its fills have
-  ended, so the command completes and its tag is freed while a fill is still
-  queued. The sm_vector checker stops the simulation.
-- `top_queues::EnableClearWithFullQueue` and
-  `top_queues::ShutdownNormalAndAbrupt`: not run, because the simulation of
-  their suite stops in the test before them.
-- `top_review::ReadsPassWritesWaitingForSlots`: the same fault, at the CC.EN
-  clear that ends the test.
+No test is listed as failing in `dv/known_failures.txt`, which `make test`
+reads.
 
 Missed targets:
 
@@ -137,8 +130,6 @@ Not built yet:
 
 Weaknesses found by review and not yet fixed:
 
-- A read retry that times out during the restore of the read offset, before
-  any codeword has been decoded, can leave its command's unit count wrong.
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
