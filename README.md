@@ -63,9 +63,12 @@ Each feature below has a passing self-checking test in `make test`.
   blocks and unreadable word lines.
 - BCH with t = 40 per 1 KiB codeword, the read-retry ladder, and erased
   sectors below WP reported as unrecovered.
-- Program failure, erase failure and program timeout handling, with the
-  later word lines of a failed chunk dropped and reported by the cause of the
-  first failure, and the chunk drained before it takes new writes.
+- Program failure and erase failure, with the later word lines of a failed
+  chunk dropped and reported by the cause of the lowest failed word line,
+  and the chunk drained before it takes new writes.
+- Busy timeouts of reads, programs, erases and the retry's read-offset
+  restore: the die goes offline with its open chunks, its queued work fails
+  at once, and buffered sectors stay readable.
 - PRP lists across list pages and SLVERR or DECERR on lists and data.
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs.
