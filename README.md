@@ -100,7 +100,7 @@ Each feature below has a passing self-checking test in `make test`.
 | clock, whole top, slow corner | 575 MHz | met with 23 ps to spare by the layout estimate; with ideal clocks, unbuffered high fan-out nets reach -1,339 ps, which layout must repair and has not been run | `make synth` |
 | clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
-| Murphi models | no error, under 5 minutes each | no error; 50 s, 175 s and 1 s | `make model` |
+| Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
 | mutants | every row killed | 6 rows: 5 killed, 1 waived as equivalent | `make mutants` |
 | CI time, lint, test, elab and mutants | 10 minutes | 31.5 minutes on 8 cores while other jobs loaded the machine | `make ci` |
 
