@@ -147,10 +147,13 @@ module sm_queue
   logic [2:0] winner_class;
   logic issue_valid;
   logic [QID_W-1:0] issue_sq;
-  logic [QID_W-1:0] issue_cq;
   logic [2:0] issue_count;
-  logic [2:0] issue_class;
-  logic [9:0] issue_fetch;
+  logic issued_valid;
+  logic [QID_W-1:0] issued_sq;
+  logic [QID_W-1:0] issued_cq;
+  logic [2:0] issued_count;
+  logic [2:0] issued_class;
+  logic [9:0] issued_fetch;
   logic receive_valid;
   logic [QID_W-1:0] receive_sq;
   logic receive_error;
@@ -175,8 +178,13 @@ module sm_queue
   sm_doorbell_t db_q;
   logic db_in_range;
   logic [QID_W-1:0] db_index;
-  logic db_exists;
-  logic [9:0] db_size;
+  logic check_valid_q;
+  sm_doorbell_t check_db_q;
+  logic [QID_W-1:0] check_index_q;
+  logic check_exists_q;
+  logic [9:0] check_size_q;
+  logic [9:0] check_head_q;
+  logic [9:0] check_tail_q;
   logic [10:0] db_entries;
   logic [9:0] db_value;
   logic [10:0] db_delta;
@@ -271,9 +279,9 @@ module sm_queue
       .busy         (busy),
       .grant_enable (fetch_enable),
       .advance      (advance),
-      .issue_valid  (issue_valid),
-      .issue_class  (issue_class),
-      .issue_count  (issue_count),
+      .issue_valid  (issued_valid),
+      .issue_class  (issued_class),
+      .issue_count  (issued_count),
       .winner_valid (winner_valid),
       .winner_index (winner_index),
       .winner_class (winner_class)
@@ -303,10 +311,13 @@ module sm_queue
       .base_rd_data          (sq_base_rd_data),
       .issue_valid           (issue_valid),
       .issue_sq              (issue_sq),
-      .issue_cq              (issue_cq),
       .issue_count           (issue_count),
-      .issue_class           (issue_class),
-      .issue_fetch           (issue_fetch),
+      .issued_valid          (issued_valid),
+      .issued_sq             (issued_sq),
+      .issued_cq             (issued_cq),
+      .issued_count          (issued_count),
+      .issued_class          (issued_class),
+      .issued_fetch          (issued_fetch),
       .receive_valid         (receive_valid),
       .receive_sq            (receive_sq),
       .receive_error         (receive_error),
@@ -406,9 +417,10 @@ module sm_queue
   assign cq_base_wr_data = admin_load ? regs_all_admin_cfg.acq[63:12] : qop_q.base[63:12];
 
   // DOORBELL CHECK
-  // A doorbell is checked in one cycle and applied in the next. The CQ head
-  // may only move over entries already posted.
-  assign queue_regs_db_ready = !db_valid_q && !apply_valid_q;
+  // A doorbell reads its queue's context in one cycle, is checked in the
+  // next and applied in the third. The CQ head may only move over entries
+  // already posted.
+  assign queue_regs_db_ready = !db_valid_q && !check_valid_q && !apply_valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -424,35 +436,55 @@ module sm_queue
     end
   end
 
+  // CONTEXT READ
   assign db_in_range = ({1'b0, db_q.qid} < (QID_W + 1)'(NUM_QUEUES));
   assign db_index = db_in_range ? db_q.qid : '0;
-  assign db_exists = db_in_range && (db_q.is_cq ? cq_valid_q[db_index] : sq_valid_q[db_index]);
-  assign db_size = db_q.is_cq ? cq_size_q[db_index] : sq_size_q[db_index];
-  assign db_entries = {1'b0, db_size} + 1'b1;
-  assign db_value = db_q.value[9:0];
-  assign db_delta    = (db_value >= cq_head_q[db_index])
-                     ? {1'b0, db_value - cq_head_q[db_index]}
-                     : db_entries - {1'b0, cq_head_q[db_index] - db_value};
-  assign db_occupied = (cq_tail_q[db_index] >= cq_head_q[db_index])
-                     ? {1'b0, cq_tail_q[db_index] - cq_head_q[db_index]}
-                     : db_entries - {1'b0, cq_head_q[db_index] - cq_tail_q[db_index]};
-  assign db_ok       = db_exists && (db_q.value[15:10] == '0) && (db_value <= db_size)
-                    && (!db_q.is_cq || (db_delta <= db_occupied));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else begin
+      check_valid_q <= db_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (db_valid_q) begin
+      check_db_q     <= db_q;
+      check_index_q  <= db_index;
+      check_exists_q <= db_in_range && (db_q.is_cq ? cq_valid_q[db_index] : sq_valid_q[db_index]);
+      check_size_q   <= db_q.is_cq ? cq_size_q[db_index] : sq_size_q[db_index];
+      check_head_q   <= cq_head_q[db_index];
+      check_tail_q   <= cq_tail_q[db_index];
+    end
+  end
+
+  // RANGE CHECK
+  assign db_entries = {1'b0, check_size_q} + 1'b1;
+  assign db_value = check_db_q.value[9:0];
+  assign db_delta    = (db_value >= check_head_q)
+                     ? {1'b0, db_value - check_head_q}
+                     : db_entries - {1'b0, check_head_q - db_value};
+  assign db_occupied = (check_tail_q >= check_head_q)
+                     ? {1'b0, check_tail_q - check_head_q}
+                     : db_entries - {1'b0, check_head_q - check_tail_q};
+  assign db_ok       = check_exists_q && (check_db_q.value[15:10] == '0) && (db_value <= check_size_q)
+                    && (!check_db_q.is_cq || (db_delta <= db_occupied));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       apply_valid_q <= 1'b0;
       apply_error_q <= 1'b0;
     end else begin
-      apply_valid_q <= db_valid_q;
-      apply_error_q <= db_valid_q && !db_ok;
+      apply_valid_q <= check_valid_q;
+      apply_error_q <= check_valid_q && !db_ok;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (db_valid_q) begin
-      apply_db_q    <= db_q;
-      apply_index_q <= db_index;
+    if (check_valid_q) begin
+      apply_db_q    <= check_db_q;
+      apply_index_q <= check_index_q;
       apply_delta_q <= db_delta[9:0];
     end
   end
@@ -614,11 +646,11 @@ module sm_queue
     end else begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         sq_inflight_q[q] <= sq_inflight_q[q]
-                          + ((issue_valid && (issue_sq == QID_W'(q))) ? INFLIGHT_W'(issue_count) : '0)
+                          + ((issued_valid && (issued_sq == QID_W'(q))) ? INFLIGHT_W'(issued_count) : '0)
                           - INFLIGHT_W'(ack_valid && (ack_sq == QID_W'(q)))
                           - INFLIGHT_W'(receive_fail && (receive_sq == QID_W'(q)));
-        if (issue_valid && (issue_sq == QID_W'(q))) begin
-          sq_fetch_q[q] <= issue_fetch;
+        if (issued_valid && (issued_sq == QID_W'(q))) begin
+          sq_fetch_q[q] <= issued_fetch;
         end
         if (receive_valid && (receive_sq == QID_W'(q))) begin
           sq_head_q[q] <= (sq_head_q[q] == sq_size_q[q]) ? '0 : sq_head_q[q] + 1'b1;
@@ -680,7 +712,7 @@ module sm_queue
     end else begin
       for (int c = 0; c < NUM_QUEUES; c++) begin
         cq_credit_q[c] <= cq_credit_q[c]
-                        - ((issue_valid && (issue_cq == QID_W'(c))) ? 10'(issue_count) : '0)
+                        - ((issued_valid && (issued_cq == QID_W'(c))) ? 10'(issued_count) : '0)
                         + ((apply_cq && (apply_index_q == QID_W'(c))) ? apply_delta_q : '0)
                         + 10'(receive_fail && (receive_cq == QID_W'(c)));
         if (post_valid && (post_cq == QID_W'(c))) begin
@@ -742,7 +774,7 @@ module sm_queue
     end
   end
 
-  assign queue_regs_idle = idle_q;
+  assign queue_regs_idle  = idle_q;
   assign queue_regs_fatal = receive_fail || write_error;
 
 endmodule

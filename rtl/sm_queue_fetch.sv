@@ -30,12 +30,15 @@ module sm_queue_fetch
     input  logic [    BASE_W-1:0]            base_rd_data,
 
     // FETCH EVENTS
-    output logic             issue_valid,
+    output logic             issue_valid,    // a burst is requested in this cycle
     output logic [QID_W-1:0] issue_sq,
-    output logic [QID_W-1:0] issue_cq,
     output logic [      2:0] issue_count,
-    output logic [      2:0] issue_class,
-    output logic [      9:0] issue_fetch,    // fetch pointer after the burst
+    output logic             issued_valid,   // the same burst, a cycle later
+    output logic [QID_W-1:0] issued_sq,
+    output logic [QID_W-1:0] issued_cq,
+    output logic [      2:0] issued_count,
+    output logic [      2:0] issued_class,
+    output logic [      9:0] issued_fetch,   // fetch pointer after the burst
     output logic             receive_valid,  // one SQE arrived, or failed
     output logic [QID_W-1:0] receive_sq,
     output logic             receive_error,
@@ -86,6 +89,9 @@ module sm_queue_fetch
   logic [10:0] size_entries_q;
   logic [10:0] fetch_sum;
   logic [HOST_ADDR_W-1:0] size_addr_q;
+  logic [4:0] page_low;
+  logic [BASE_W-5:0] base_high_next;
+  logic [BASE_W-1:0] sqe_page;
   logic [10:0] entries;
   logic [10:0] available;
   logic [10:0] to_wrap;
@@ -94,7 +100,15 @@ module sm_queue_fetch
   logic [2:0] queue_limit;
 
   // ISSUE STAGE
+  logic [9:0] credit_now;
   logic [2:0] credit_limit;
+  logic issued_valid_q;
+  logic [QID_W-1:0] issued_sq_q;
+  logic [QID_W-1:0] issued_cq_q;
+  logic [2:0] issued_count_q;
+  logic [2:0] issued_class_q;
+  logic [9:0] issued_fetch_q;
+  logic [9:0] credit_after_q;  // credit of issued_cq_q after the last burst
   logic [2:0] tag_limit;
   logic [2:0] count;
   logic issue;
@@ -133,6 +147,9 @@ module sm_queue_fetch
     end
     if (size_valid_q) begin
       busy[size_sq_q] = 1'b1;
+    end
+    if (issued_valid_q) begin
+      busy[issued_sq_q] = 1'b1;
     end
   end
 
@@ -174,6 +191,13 @@ module sm_queue_fetch
       min3(cap4(available), cap4(to_wrap)), min3(cap4({4'd0, to_page}), burst_limit)
   );
 
+  // SQE PAGE
+  // Carry select, so the fetch pointer only steers the mux behind the
+  // incrementer.
+  assign page_low = {1'b0, base_rd_data[3:0]} + {1'b0, ctx_fetch_q[9:6]};
+  assign base_high_next = base_rd_data[BASE_W-1:4] + 1'b1;
+  assign sqe_page = {page_low[4] ? base_high_next : base_rd_data[BASE_W-1:4], page_low[3:0]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       size_valid_q <= 1'b0;
@@ -190,14 +214,20 @@ module sm_queue_fetch
       size_limit_q <= queue_limit;
       size_fetch_q <= ctx_fetch_q;
       size_entries_q <= entries;
-      size_addr_q  <= {base_rd_data + BASE_W'(ctx_fetch_q[9:6]), ctx_fetch_q[5:0], 6'd0};
+      size_addr_q  <= {sqe_page, ctx_fetch_q[5:0], 6'd0};
     end
   end
 
   // ISSUE
   // Credits are read live here, so two SQs sharing one CQ never promise the
   // same free entry.
-  assign credit_limit = cap4({1'b0, cq_credit[size_cq_q]});
+  //
+  // The contexts take a burst a cycle late, to keep the credit adders off
+  // this path. A burst on the CQ of the previous one reads the credit that
+  // burst left instead, which may miss a credit returned meanwhile but never
+  // promises one twice.
+  assign credit_now = (issued_valid_q && (issued_cq_q == size_cq_q)) ? credit_after_q : cq_credit[size_cq_q];
+  assign credit_limit = cap4({1'b0, credit_now});
   assign tag_limit = (size_sq_q == '0) ? 3'(MAX_BURST) : cap4(11'(tag_credit));
   assign count = min3(min3(size_limit_q, credit_limit), tag_limit);
   assign issue        = advance && size_valid_q && fetch_enable && sq_open[size_sq_q]
@@ -234,11 +264,35 @@ module sm_queue_fetch
 
   assign issue_valid = issue;
   assign issue_sq = size_sq_q;
-  assign issue_cq = size_cq_q;
   assign issue_count = count;
-  assign issue_class = size_class_q;
   assign fetch_sum = {1'b0, size_fetch_q} + 11'(count);
-  assign issue_fetch = (fetch_sum >= size_entries_q) ? 10'(fetch_sum - size_entries_q) : fetch_sum[9:0];
+
+  // ISSUED BURST
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_valid_q <= 1'b0;
+    end else begin
+      issued_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      issued_sq_q <= size_sq_q;
+      issued_cq_q <= size_cq_q;
+      issued_count_q <= count;
+      issued_class_q <= size_class_q;
+      issued_fetch_q <= (fetch_sum >= size_entries_q) ? 10'(fetch_sum - size_entries_q) : fetch_sum[9:0];
+      credit_after_q <= credit_now - 10'(count);
+    end
+  end
+
+  assign issued_valid = issued_valid_q;
+  assign issued_sq = issued_sq_q;
+  assign issued_cq = issued_cq_q;
+  assign issued_count = issued_count_q;
+  assign issued_class = issued_class_q;
+  assign issued_fetch = issued_fetch_q;
 
   // SQE ASSEMBLY
   // Three beats wait in a buffer and the fourth completes the SQE, so the
@@ -290,6 +344,6 @@ module sm_queue_fetch
   assign receive_error = dma_queue_rsp.error;
   assign admin_taken = sqe_taken && sqe_is_admin;
   assign quiet         = (outstanding_q == '0) && !rd_valid_q && !sqe_valid_q
-                      && !ctx_valid_q && !size_valid_q && !winner_valid;
+                      && !ctx_valid_q && !size_valid_q && !issued_valid_q && !winner_valid;
 
 endmodule

@@ -136,6 +136,9 @@ module sm_queue_post
   logic                              irq_load;
   logic                              tag_free_valid_q;
   logic            [      TAG_W-1:0] tag_free_q;
+  logic            [            2:0] page_low;
+  logic            [     BASE_W-3:0] base_high_next;
+  logic            [     BASE_W-1:0] cqe_page;
 
   // INPUT BUFFERS
   // Each source has two entries of its own, so its ready comes from a flop
@@ -261,6 +264,13 @@ module sm_queue_post
     4'd0, build_req_q.status[10:8], build_req_q.status[7:0], build_phase_q, build_req_q.cid
   };
 
+  // CQE PAGE
+  // The base is read in this stage, so the page sum is a carry select and
+  // the tail bits only steer the mux.
+  assign page_low = {1'b0, base_rd_data[1:0]} + {1'b0, build_tail_q[9:8]};
+  assign base_high_next = base_rd_data[BASE_W-1:2] + 1'b1;
+  assign cqe_page = {page_low[2] ? base_high_next : base_rd_data[BASE_W-1:2], page_low[1:0]};
+
   // HOST WRITE
   // An MSI-X message goes ahead of a waiting CQE. Its data is copied to every
   // dword lane, so the lane of the address carries it whatever the offset.
@@ -285,7 +295,7 @@ module sm_queue_post
       wr_q.nbytes <= 5'd4;
       wr_q.is_msi <= 1'b1;
     end else if (build_valid_q && build_move) begin
-      wr_q.addr   <= {base_rd_data + BASE_W'(build_tail_q[9:8]), build_tail_q[7:0], 4'd0};
+      wr_q.addr   <= {cqe_page, build_tail_q[7:0], 4'd0};
       wr_q.data   <= {cqe_dw3, cqe_dw2, build_req_q.dw1, build_req_q.dw0};
       wr_q.nbytes <= 5'(CQE_BYTES);
       wr_q.is_msi <= 1'b0;
