@@ -72,19 +72,6 @@ module sm_queue
 
   localparam int BASE_W = 52;  // queue base address bits [63:12]
   localparam int INFLIGHT_W = TAG_W + 1;
-  localparam int QID_SPAN = 1 << QID_W;
-  localparam logic [3:0] SQE_SIZE_LOG2 = 4'd6;  // CC.IOSQES, 64-byte SQEs
-  localparam logic [3:0] CQE_SIZE_LOG2 = 4'd4;  // CC.IOCQES, 16-byte CQEs
-
-  typedef enum logic [2:0] {
-    QOP_IDLE,
-    QOP_CHECK,
-    QOP_APPLY,
-    QOP_QUIESCE,
-    QOP_ABORT,
-    QOP_DRAIN,
-    QOP_DONE
-  } qop_state_e;
 
   // SQ CONTEXTS
   logic [NUM_QUEUES-1:0] sq_valid_q;
@@ -115,7 +102,6 @@ module sm_queue
   logic admin_load;
   logic clear;
   logic fatal_q;
-  logic hold_q;
   logic fetch_enable;
   logic admin_pending_q;
   logic [1:0] admin_cool_q;
@@ -174,46 +160,24 @@ module sm_queue
   logic post_idle;
 
   // DOORBELLS
-  logic db_valid_q;
-  sm_doorbell_t db_q;
-  logic db_in_range;
-  logic [QID_W-1:0] db_index;
-  logic check_valid_q;
-  sm_doorbell_t check_db_q;
-  logic [QID_W-1:0] check_index_q;
-  logic check_exists_q;
-  logic [9:0] check_size_q;
-  logic [9:0] check_head_q;
-  logic [9:0] check_tail_q;
-  logic [10:0] db_entries;
-  logic [9:0] db_value;
-  logic [10:0] db_delta;
-  logic [10:0] db_occupied;
-  logic db_ok;
-  logic apply_valid_q;
-  logic apply_error_q;
-  sm_doorbell_t apply_db_q;
-  logic [QID_W-1:0] apply_index_q;
-  logic [9:0] apply_delta_q;
   logic apply_sq;
   logic apply_cq;
+  logic [QID_W-1:0] apply_index;
+  logic [9:0] apply_value;
+  logic [9:0] apply_delta;
 
   // QUEUE OPERATIONS
-  qop_state_e qop_state_q;
-  sm_qop_t qop_q;
-  logic [STATUS_W-1:0] qop_status_q;
-  logic qop_done_q;
-  logic qop_id_ok;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sm_qop_t qop;  // the operation kind is only read inside u_qop
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [QID_W-1:0] qop_index;
-  logic [QID_SPAN-1:0] sq_valid_span;
-  logic [QID_SPAN-1:0] cq_valid_span;
-  logic [STATUS_W-1:0] qop_check;
   logic create_sq;
   logic create_cq;
   logic remove_sq;
   logic remove_cq;
-  logic [QID_W-1:0] remove_sq_cq_q;
-  logic abort_valid_q;
+  logic [QID_W-1:0] remove_sq_cq;
+  logic mark_deleting;
+  logic hold;
 
   // CONTROL
   // The admin queue is loaded when the controller is enabled, and every
@@ -251,7 +215,7 @@ module sm_queue
   end
 
   // A fatal host error stops fetching until the controller is reset.
-  assign fetch_enable = regs_all_ctrl.fetch && !hold_q && !fatal_q;
+  assign fetch_enable = regs_all_ctrl.fetch && !hold && !fatal_q;
   assign admin_ok     = admin_queue_cmd_ready && !admin_pending_q && (admin_cool_q == '0);
   assign receive_fail = receive_valid && receive_error;
 
@@ -410,214 +374,64 @@ module sm_queue
   );
 
   assign sq_base_wr_en = admin_load || create_sq;
-  assign sq_base_wr_addr = admin_load ? '0 : qop_q.qid;
-  assign sq_base_wr_data = admin_load ? regs_all_admin_cfg.asq[63:12] : qop_q.base[63:12];
+  assign sq_base_wr_addr = admin_load ? '0 : qop.qid;
+  assign sq_base_wr_data = admin_load ? regs_all_admin_cfg.asq[63:12] : qop.base[63:12];
   assign cq_base_wr_en = admin_load || create_cq;
-  assign cq_base_wr_addr = admin_load ? '0 : qop_q.qid;
-  assign cq_base_wr_data = admin_load ? regs_all_admin_cfg.acq[63:12] : qop_q.base[63:12];
+  assign cq_base_wr_addr = admin_load ? '0 : qop.qid;
+  assign cq_base_wr_data = admin_load ? regs_all_admin_cfg.acq[63:12] : qop.base[63:12];
 
   // DOORBELL CHECK
-  // A doorbell reads its queue's context in one cycle, is checked in the
-  // next and applied in the third. The CQ head may only move over entries
-  // already posted.
-  assign queue_regs_db_ready = !db_valid_q && !check_valid_q && !apply_valid_q;
+  sm_queue_db u_db (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .regs_queue_db_valid       (regs_queue_db_valid),
+      .regs_queue_db             (regs_queue_db),
+      .queue_regs_db_ready       (queue_regs_db_ready),
+      .sq_valid                  (sq_valid_q),
+      .cq_valid                  (cq_valid_q),
+      .sq_size                   (sq_size_q),
+      .cq_size                   (cq_size_q),
+      .cq_head                   (cq_head_q),
+      .cq_tail                   (cq_tail_q),
+      .apply_sq                  (apply_sq),
+      .apply_cq                  (apply_cq),
+      .apply_index               (apply_index),
+      .apply_value               (apply_value),
+      .apply_delta               (apply_delta),
+      .queue_admin_db_error_valid(queue_admin_db_error_valid),
+      .queue_admin_db_error      (queue_admin_db_error)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_valid_q <= 1'b0;
-    end else begin
-      db_valid_q <= regs_queue_db_valid && queue_regs_db_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (regs_queue_db_valid && queue_regs_db_ready) begin
-      db_q <= regs_queue_db;
-    end
-  end
-
-  // CONTEXT READ
-  assign db_in_range = ({1'b0, db_q.qid} < (QID_W + 1)'(NUM_QUEUES));
-  assign db_index = db_in_range ? db_q.qid : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_valid_q <= 1'b0;
-    end else begin
-      check_valid_q <= db_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (db_valid_q) begin
-      check_db_q     <= db_q;
-      check_index_q  <= db_index;
-      check_exists_q <= db_in_range && (db_q.is_cq ? cq_valid_q[db_index] : sq_valid_q[db_index]);
-      check_size_q   <= db_q.is_cq ? cq_size_q[db_index] : sq_size_q[db_index];
-      check_head_q   <= cq_head_q[db_index];
-      check_tail_q   <= cq_tail_q[db_index];
-    end
-  end
-
-  // RANGE CHECK
-  assign db_entries = {1'b0, check_size_q} + 1'b1;
-  assign db_value = check_db_q.value[9:0];
-  assign db_delta    = (db_value >= check_head_q)
-                     ? {1'b0, db_value - check_head_q}
-                     : db_entries - {1'b0, check_head_q - db_value};
-  assign db_occupied = (check_tail_q >= check_head_q)
-                     ? {1'b0, check_tail_q - check_head_q}
-                     : db_entries - {1'b0, check_head_q - check_tail_q};
-  assign db_ok       = check_exists_q && (check_db_q.value[15:10] == '0) && (db_value <= check_size_q)
-                    && (!check_db_q.is_cq || (db_delta <= db_occupied));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      apply_valid_q <= 1'b0;
-      apply_error_q <= 1'b0;
-    end else begin
-      apply_valid_q <= check_valid_q;
-      apply_error_q <= check_valid_q && !db_ok;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (check_valid_q) begin
-      apply_db_q    <= check_db_q;
-      apply_index_q <= check_index_q;
-      apply_delta_q <= db_delta[9:0];
-    end
-  end
-
-  assign apply_sq = apply_valid_q && !apply_error_q && !apply_db_q.is_cq;
-  assign apply_cq = apply_valid_q && !apply_error_q && apply_db_q.is_cq;
-
-  assign queue_admin_db_error_valid = apply_valid_q && apply_error_q;
-  assign queue_admin_db_error = apply_db_q;
-
-  // QUEUE OPERATION CHECKS
-  assign sq_valid_span = QID_SPAN'(sq_valid_q);
-  assign cq_valid_span = QID_SPAN'(cq_valid_q);
-  assign qop_id_ok = (qop_q.qid != '0) && ({1'b0, qop_q.qid} <= (QID_W + 1)'(NUM_IO_QUEUES));
-  assign qop_index = qop_id_ok ? qop_q.qid : '0;
-
-  always_comb begin
-    qop_check = ST_SUCCESS;
-    case (qop_q.op)
-      QOP_CREATE_CQ: begin
-        if (regs_all_admin_cfg.iocqes != CQE_SIZE_LOG2) begin
-          qop_check = ST_INVALID_FIELD;
-        end else if (!qop_id_ok || cq_valid_span[qop_q.qid]) begin
-          qop_check = ST_QID_INVALID;
-        end else if (qop_q.size == '0) begin
-          qop_check = ST_QSIZE_INVALID;
-        end else if ({1'b0, qop_q.vector} >= (VEC_W + 1)'(NUM_VECTORS)) begin
-          qop_check = ST_INVALID_VECTOR;
-        end
-      end
-      QOP_CREATE_SQ: begin
-        if (regs_all_admin_cfg.iosqes != SQE_SIZE_LOG2) begin
-          qop_check = ST_INVALID_FIELD;
-        end else if (!qop_id_ok || sq_valid_span[qop_q.qid]) begin
-          qop_check = ST_QID_INVALID;
-        end else if (qop_q.size == '0) begin
-          qop_check = ST_QSIZE_INVALID;
-        end else if ((qop_q.cqid == '0) || !cq_valid_span[qop_q.cqid]) begin
-          qop_check = ST_CQ_INVALID;
-        end
-      end
-      QOP_DELETE_CQ: begin
-        if (!qop_id_ok || !cq_valid_span[qop_q.qid]) begin
-          qop_check = ST_QID_INVALID;
-        end else if (cq_sqs_q[qop_index] != '0) begin
-          qop_check = ST_INVALID_QDELETE;
-        end
-      end
-      default: begin
-        if (!qop_id_ok || !sq_valid_span[qop_q.qid]) begin
-          qop_check = ST_QID_INVALID;
-        end
-      end
-    endcase
-  end
-
-  // QUEUE OPERATION SEQUENCE
-  // Deleting an SQ first holds every fetch until the SQEs already requested
-  // have been handed on, so that sm_vector sees all of them before the abort.
-  assign queue_admin_qop_ready = (qop_state_q == QOP_IDLE);
-  assign queue_admin_qop_done_valid = qop_done_q;
-  assign queue_admin_qop_status = qop_status_q;
-  assign queue_vector_abort_sq_valid = abort_valid_q;
-  assign queue_vector_abort_sq = qop_index;
-
-  assign create_cq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_CREATE_CQ);
-  assign create_sq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_CREATE_SQ);
-  assign remove_cq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_DELETE_CQ);
-  assign remove_sq = (qop_state_q == QOP_DRAIN) && (sq_inflight_q[qop_index] == '0);
-
-  always_ff @(posedge clk) begin
-    if (admin_queue_qop_valid && queue_admin_qop_ready) begin
-      qop_q <= admin_queue_qop;
-    end
-    if (qop_state_q == QOP_CHECK) begin
-      remove_sq_cq_q <= sq_cqid_q[qop_index];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qop_state_q   <= QOP_IDLE;
-      qop_status_q  <= ST_SUCCESS;
-      qop_done_q    <= 1'b0;
-      hold_q        <= 1'b0;
-      abort_valid_q <= 1'b0;
-    end else begin
-      qop_done_q    <= 1'b0;
-      abort_valid_q <= 1'b0;
-      case (qop_state_q)
-        QOP_IDLE: begin
-          if (admin_queue_qop_valid) begin
-            qop_state_q <= QOP_CHECK;
-          end
-        end
-        QOP_CHECK: begin
-          qop_status_q <= qop_check;
-          if (qop_check != ST_SUCCESS) begin
-            qop_state_q <= QOP_DONE;
-          end else if (qop_q.op == QOP_DELETE_SQ) begin
-            qop_state_q <= QOP_QUIESCE;
-            hold_q      <= 1'b1;
-          end else begin
-            qop_state_q <= QOP_APPLY;
-          end
-        end
-        QOP_APPLY: begin
-          qop_state_q <= QOP_DONE;
-        end
-        QOP_QUIESCE: begin
-          if (fetch_quiet) begin
-            abort_valid_q <= 1'b1;
-            hold_q        <= 1'b0;
-            qop_state_q   <= QOP_ABORT;
-          end
-        end
-        QOP_ABORT: begin
-          if (vector_queue_abort_sq_done) begin
-            qop_state_q <= QOP_DRAIN;
-          end
-        end
-        QOP_DRAIN: begin
-          if (remove_sq) begin
-            qop_state_q <= QOP_DONE;
-          end
-        end
-        default: begin
-          qop_done_q  <= 1'b1;
-          qop_state_q <= QOP_IDLE;
-        end
-      endcase
-    end
-  end
+  // QUEUE OPERATIONS
+  sm_queue_qop u_qop (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .qop_valid                  (admin_queue_qop_valid),
+      .qop_in                     (admin_queue_qop),
+      .qop_ready                  (queue_admin_qop_ready),
+      .done_valid                 (queue_admin_qop_done_valid),
+      .done_status                (queue_admin_qop_status),
+      .iosqes                     (regs_all_admin_cfg.iosqes),
+      .iocqes                     (regs_all_admin_cfg.iocqes),
+      .sq_valid                   (sq_valid_q),
+      .cq_valid                   (cq_valid_q),
+      .sq_cqid                    (sq_cqid_q),
+      .cq_sqs                     (cq_sqs_q),
+      .sq_inflight                (sq_inflight_q),
+      .fetch_quiet                (fetch_quiet),
+      .qop                        (qop),
+      .qop_index                  (qop_index),
+      .create_sq                  (create_sq),
+      .create_cq                  (create_cq),
+      .remove_sq                  (remove_sq),
+      .remove_cq                  (remove_cq),
+      .remove_sq_cq               (remove_sq_cq),
+      .mark_deleting              (mark_deleting),
+      .hold                       (hold),
+      .queue_vector_abort_sq_valid(queue_vector_abort_sq_valid),
+      .queue_vector_abort_sq      (queue_vector_abort_sq),
+      .vector_queue_abort_sq_done (vector_queue_abort_sq_done)
+  );
 
   // TAG CREDIT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -655,25 +469,24 @@ module sm_queue
         if (receive_valid && (receive_sq == QID_W'(q))) begin
           sq_head_q[q] <= (sq_head_q[q] == sq_size_q[q]) ? '0 : sq_head_q[q] + 1'b1;
         end
-        if (apply_sq && (apply_index_q == QID_W'(q))) begin
-          sq_tail_q[q] <= apply_db_q.value[9:0];
+        if (apply_sq && (apply_index == QID_W'(q))) begin
+          sq_tail_q[q] <= apply_value;
         end
-        if ((qop_state_q == QOP_CHECK) && (qop_check == ST_SUCCESS)
-            && (qop_q.op == QOP_DELETE_SQ) && (qop_index == QID_W'(q))) begin
+        if (mark_deleting && (qop_index == QID_W'(q))) begin
           sq_deleting_q[q] <= 1'b1;
         end
         if (remove_sq && (qop_index == QID_W'(q))) begin
           sq_valid_q[q]    <= 1'b0;
           sq_deleting_q[q] <= 1'b0;
         end
-        if (create_sq && (qop_q.qid == QID_W'(q))) begin
+        if (create_sq && (qop.qid == QID_W'(q))) begin
           sq_valid_q[q] <= 1'b1;
-          sq_size_q[q]  <= qop_q.size;
+          sq_size_q[q]  <= qop.size;
           sq_fetch_q[q] <= '0;
           sq_head_q[q]  <= '0;
           sq_tail_q[q]  <= '0;
-          sq_cqid_q[q]  <= qop_q.cqid;
-          sq_prio_q[q]  <= qop_q.prio;
+          sq_cqid_q[q]  <= qop.cqid;
+          sq_prio_q[q]  <= qop.prio;
         end
       end
 
@@ -713,33 +526,33 @@ module sm_queue
       for (int c = 0; c < NUM_QUEUES; c++) begin
         cq_credit_q[c] <= cq_credit_q[c]
                         - ((issued_valid && (issued_cq == QID_W'(c))) ? 10'(issued_count) : '0)
-                        + ((apply_cq && (apply_index_q == QID_W'(c))) ? apply_delta_q : '0)
+                        + ((apply_cq && (apply_index == QID_W'(c))) ? apply_delta : '0)
                         + 10'(receive_fail && (receive_cq == QID_W'(c)));
         if (post_valid && (post_cq == QID_W'(c))) begin
           cq_tail_q[c]  <= post_tail;
           cq_phase_q[c] <= post_phase;
         end
-        if (apply_cq && (apply_index_q == QID_W'(c))) begin
-          cq_head_q[c] <= apply_db_q.value[9:0];
+        if (apply_cq && (apply_index == QID_W'(c))) begin
+          cq_head_q[c] <= apply_value;
         end
-        if (create_sq && (qop_q.cqid == QID_W'(c))) begin
+        if (create_sq && (qop.cqid == QID_W'(c))) begin
           cq_sqs_q[c] <= cq_sqs_q[c] + 1'b1;
         end
-        if (remove_sq && (remove_sq_cq_q == QID_W'(c))) begin
+        if (remove_sq && (remove_sq_cq == QID_W'(c))) begin
           cq_sqs_q[c] <= cq_sqs_q[c] - 1'b1;
         end
-        if (remove_cq && (qop_q.qid == QID_W'(c))) begin
+        if (remove_cq && (qop.qid == QID_W'(c))) begin
           cq_valid_q[c] <= 1'b0;
         end
-        if (create_cq && (qop_q.qid == QID_W'(c))) begin
+        if (create_cq && (qop.qid == QID_W'(c))) begin
           cq_valid_q[c]  <= 1'b1;
-          cq_size_q[c]   <= qop_q.size;
+          cq_size_q[c]   <= qop.size;
           cq_head_q[c]   <= '0;
           cq_tail_q[c]   <= '0;
           cq_phase_q[c]  <= 1'b1;
-          cq_ien_q[c]    <= qop_q.ien;
-          cq_vector_q[c] <= qop_q.vector;
-          cq_credit_q[c] <= qop_q.size;
+          cq_ien_q[c]    <= qop.ien;
+          cq_vector_q[c] <= qop.vector;
+          cq_credit_q[c] <= qop.size;
           cq_sqs_q[c]    <= '0;
         end
       end

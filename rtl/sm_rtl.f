@@ -12,8 +12,10 @@ common/sm_rr_arb.sv
 sm_regs_msix.sv
 sm_regs.sv
 sm_queue_arb.sv
+sm_queue_db.sv
 sm_queue_fetch.sv
 sm_queue_post.sv
+sm_queue_qop.sv
 sm_queue_rr.sv
 sm_queue.sv
 sm_admin_page.sv
