@@ -8,7 +8,7 @@ BUILDS  := default min max
 
 .PHONY: ci lint test model mutants format format-check clean
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
