@@ -61,6 +61,11 @@ Each feature below has a passing self-checking test in `make test`.
   chunk before and after.
 - Rebuild of the chunk table from the media after `rst_n`, with factory bad
   blocks and unreadable word lines.
+- The offline record in block 511 of every die, so chunks taken offline by a
+  program failure, an erase failure or a busy timeout stay offline after
+  `rst_n`, and the padding of every open chunk at a normal shutdown, so that
+  every acknowledged sector is safe on the media when CSTS.SHST reports
+  complete.
 - BCH with t = 40 per 1 KiB codeword, the read-retry ladder, and erased
   sectors below WP reported as unrecovered.
 - Program failure and erase failure, with the later word lines of a failed
@@ -120,11 +125,6 @@ Not built yet:
 
 - Vector copy, multi-plane grouping, interrupt coalescing, Abort,
   asynchronous events and the error, SMART and chunk notification log pages.
-- Tests of the offline record and of the shutdown padding. Both are built
-  and the existing suites run with them, but no test yet checks a record
-  across `rst_n` or the padding marks.
-- The record write for a die after its busy timeout, which needs record ops
-  to pass the die-offline drop of the scheduler.
 - The coverage target (line and branch coverage from Verilator), layout
   (`make pnr`) and equivalence of the routed netlists. The RAM wrappers are
   behavioural; synthesis replaces those over 4,096 bits by macro models of
@@ -133,6 +133,11 @@ Not built yet:
 - Mutant rows exist only for sm_bch and sm_wbuf (6 of the 30).
 
 Weaknesses found by review and not yet fixed:
+
+- No test yet cuts a record program with `rst_n`, fails a padding program,
+  fills a record block so that the record moves to the other block, or fails
+  a record program or erase. These paths of the offline record are checked
+  only by their bound assertions.
 
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
