@@ -34,7 +34,7 @@ class PaddingProgramFailure(RecordTest):
         env.nand.die(*target[:2]).program_failures.add((target[2] // 2, target[2] % 2, 3))
         control = await env.regs.read(REG_CC)
         await env.regs.write(REG_CC, (control & ~(3 << 14)) | (1 << 14))
-        env.model.normal_shutdown()
+        env.model.shutdown_padding()
         start = cycle_now()
         while (await env.regs.read(REG_CSTS)) >> 2 & 3 != 2:
             if cycle_now() - start > SHUTDOWN_LIMIT:
