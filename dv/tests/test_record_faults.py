@@ -67,6 +67,46 @@ class PaddingProgramFailure(RecordTest):
 
 
 @pyuvm.test()
+class RecordProgramFailure(RecordTest):
+    """The first record program of a die fails, so the record moves to the other block."""
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        await env.start(pairs=2)
+        unit = (6 % build.channels, 3 % build.dies)
+        number = unit[0] * build.dies + unit[1]
+        die = env.nand.die(*unit)
+        target = (*unit, 240)
+        if any(key[0] == RECORD_BLOCK for key in die.pages):
+            env.fail(f"test setup: die {unit[0]}.{unit[1]} already holds a record")
+        die.program_failures.add((RECORD_BLOCK, 0, 0))
+        die.program_failures.add((target[2] // 2, target[2] % 2, 1))
+        command = await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL))
+        self.expect(command, ST_WRITE_FAULT, ((1 << WL) - 1) << WL)
+        await self.wait_records()
+
+        # THE FAILED COPY IN PLANE 0, THE SAME RECORD AGAIN IN PLANE 1 AFTER ITS ERASE
+        programs = [(plane, wordline, passed) for channel, lun, block, plane, wordline, passed, _
+                    in env.scoreboard.programs if (channel, lun, block) == (*unit, RECORD_BLOCK)]
+        erases = [(plane, passed) for channel, lun, block, plane, passed, _ in env.scoreboard.erases
+                  if (channel, lun, block) == (*unit, RECORD_BLOCK)]
+        if programs != [(0, 0, False), (1, 0, True)] or erases != [(1, True)]:
+            env.fail(f"record programs {programs} and erases {erases} on die {unit[0]}.{unit[1]}; expected word "
+                     f"line 0 of plane 0 to fail, then plane 1 erased and written at word line 0")
+        self.expect_record(number, {target[2]})
+
+        # RST_N, THE REBUILD TAKES THE RECORD FROM PLANE 1
+        die.program_failures.discard((RECORD_BLOCK, 0, 0))
+        await env.reset()
+        await env.bring_up(pairs=2)
+        env.model.power_on_scan()
+        await self.expect_state(env.index(*target), CHUNK_OFFLINE)
+        await env.check_chunks([env.index(*target)])
+        await env.finish()
+
+
+@pyuvm.test()
 class RecordProgramCutByReset(RecordTest):
     """A power cut during a record program keeps the records written before it."""
 
