@@ -130,6 +130,31 @@ class TransferErrorDropsOnFiveChunks(FailPathTest):
 
 
 @pyuvm.test()
+class DropCauseOfLowestFailure(FailPathTest):
+    """Word line 1 fails to program, word line 2 loses its data, word line 3 follows in another command."""
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        suite_media(env)
+        await env.start(pairs=2)
+        target = (2 % build.channels, 0, 166)
+        env.nand.die(*target[:2]).program_failures.add((target[2] // 2, target[2] % 2, 1))
+        first = await env.write(env.lbas(*target, 0, 3 * WL), env.payload(3 * WL), ring=False, wait=False,
+                                write_data_errors={2 * WL + 6})
+        second = await env.write(env.lbas(*target, 3 * WL, WL), env.payload(WL), ring=False, wait=False)
+        address, _ = first.data.segments[2 * WL + 6]
+        env.host_axi.add_error(address, address + 256)
+        await env.host.ring(1)
+        await env.host.wait_all([first, second])
+        env.host_axi.clear_errors()
+        self.expect(first, ST_WRITE_FAULT, ((1 << (2 * WL)) - 1) << WL)
+        self.expect(second, ST_WRITE_FAULT, (1 << WL) - 1)
+        await self.expect_chunk(env.index(*target), CHUNK_OFFLINE, WL)
+        await env.finish()
+
+
+@pyuvm.test()
 class ResetBehindProgramFailure(FailPathTest):
     """A reset checked while a failing program of its chunk is still queued."""
 
@@ -159,29 +184,4 @@ class ResetBehindProgramFailure(FailPathTest):
         command = await env.chunk_reset([build.lba(*target, 0)])
         self.expect(command, ST_INVALID_RESET, 1)
         await self.expect_chunk(index, CHUNK_OFFLINE, WL)
-        await env.finish()
-
-
-@pyuvm.test()
-class DropCauseOfLowestFailure(FailPathTest):
-    """Word line 1 fails to program, word line 2 loses its data, word line 3 follows in another command."""
-
-    async def body(self):
-        env = self.env
-        build = env.build
-        suite_media(env)
-        await env.start(pairs=2)
-        target = (2 % build.channels, 0, 166)
-        env.nand.die(*target[:2]).program_failures.add((target[2] // 2, target[2] % 2, 1))
-        first = await env.write(env.lbas(*target, 0, 3 * WL), env.payload(3 * WL), ring=False, wait=False,
-                                write_data_errors={2 * WL + 6})
-        second = await env.write(env.lbas(*target, 3 * WL, WL), env.payload(WL), ring=False, wait=False)
-        address, _ = first.data.segments[2 * WL + 6]
-        env.host_axi.add_error(address, address + 256)
-        await env.host.ring(1)
-        await env.host.wait_all([first, second])
-        env.host_axi.clear_errors()
-        self.expect(first, ST_WRITE_FAULT, ((1 << (2 * WL)) - 1) << WL)
-        self.expect(second, ST_WRITE_FAULT, (1 << WL) - 1)
-        await self.expect_chunk(env.index(*target), CHUNK_OFFLINE, WL)
         await env.finish()
