@@ -89,8 +89,12 @@ class Model:
         chunk = self.chunks.get(index)
         if chunk is None:
             chunk = Chunk(index)
-            if record.is_record_chunk(index % 1024) or self.unit_of(index) in self.scan_lost:
+            if record.is_record_chunk(index % 1024):
                 chunk.state = CHUNK_OFFLINE
+            elif self.unit_of(index) in self.scan_lost:
+                # Its state is unknown, so every sector reads as lost.
+                chunk.state = CHUNK_OFFLINE
+                chunk.wp = chunk.rp = SECTORS_PER_CHUNK
             self.chunks[index] = chunk
         return chunk
 
@@ -562,7 +566,7 @@ class Model:
         """Chunk table that the scan must rebuild from the media, per chunk.
 
         A unit in timed_out stays busy through the scan, so it is offline
-        with every chunk reported offline.
+        with every chunk reported offline at WP 768.
         """
         previous = self.chunks
         self.chunks = {}
@@ -592,7 +596,6 @@ class Model:
             old = previous.get(index)
             chunk = self.chunk(index)
             if self.unit_of(index) in self.scan_lost:
-                chunk.state = CHUNK_OFFLINE
                 continue
             if index % 1024 in recorded[self.unit_of(index)]:
                 # The record makes the chunk offline without probes.
@@ -665,8 +668,10 @@ class Model:
     # EXPECTED LOG DESCRIPTOR
     def descriptor(self, index):
         group, pu, number = self.build.chunk_address(index)
-        offline = record.is_record_chunk(number) or self.unit_of(index) in self.scan_lost
-        chunk = self.chunks.get(index) or Chunk(index, CHUNK_OFFLINE if offline else CHUNK_FREE)
+        if index in self.chunks or self.unit_of(index) in self.scan_lost:
+            chunk = self.chunk(index)
+        else:
+            chunk = Chunk(index, CHUNK_OFFLINE if record.is_record_chunk(number) else CHUNK_FREE)
         start = self.build.lba(group, pu, number, 0)
         return {"state": chunk.state, "type": 0x01, "wear": chunk.wear & 0xFF, "slba": start,
                 "sectors": SECTORS_PER_CHUNK, "wp": start + chunk.wp}

@@ -1,8 +1,8 @@
 import pyuvm
 
 from tb.config import (CHUNK_OFFLINE, CHUNK_OPEN, NAND_READ_1, NAND_SET_FEATURES, REG_TIMEOUT_ERASE,
-                       REG_TIMEOUT_PROG, REG_TIMEOUT_READ, SECTORS_PER_WORDLINE, ST_INVALID_RESET, ST_OFFLINE_CHUNK,
-                       ST_SUCCESS, ST_UNWRITTEN, ST_WRITE_FAULT)
+                       REG_TIMEOUT_PROG, REG_TIMEOUT_READ, SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, ST_INVALID_RESET,
+                       ST_OFFLINE_CHUNK, ST_SUCCESS, ST_UNRECOVERED_READ, ST_WRITE_FAULT)
 from tb.ticker import cycle_now
 from test_record import RecordTest
 
@@ -90,8 +90,10 @@ class ResetWithStuckDieAndStaleOffset(RecordTest):
         await env.check_chunks([env.index(*unit, number) for unit in (healthy, stale)
                                 for number in (171, IMAGE_CHUNK)])
 
-        # THE BUSY DIE'S CHUNKS HAVE NO WP, AS NOTHING WAS PROBED
-        await self.expect_chunk(env.index(*stuck, IMAGE_CHUNK), CHUNK_OFFLINE, 0)
-        command = await env.read([build.lba(*stuck, IMAGE_CHUNK, 0), build.lba(*healthy, IMAGE_CHUNK, 0)])
-        self.expect(command, ST_UNWRITTEN, 0b01)
+        # THE BUSY DIE'S CHUNKS ARE UNKNOWN, SO EVERY READ OF THEM FAILS
+        for number in (IMAGE_CHUNK, 500):
+            await self.expect_chunk(env.index(*stuck, number), CHUNK_OFFLINE, SECTORS_PER_CHUNK)
+        command = await env.read([build.lba(*stuck, IMAGE_CHUNK, 0), build.lba(*healthy, IMAGE_CHUNK, 0),
+                                  build.lba(*stuck, 500, 700)])
+        self.expect(command, ST_UNRECOVERED_READ, 0b101)
         await env.finish(reusable=False)
