@@ -112,6 +112,59 @@ Each reserved word line's 12 slots are recorded against its program op. When
 the program passes they move into the window's ring, and the word line three
 before it becomes safe. Safe word lines leave the ring and drop residency.
 
+Copies
+------
+
+A copy moves data from source sectors to destination word lines without the
+host port. We build it from the write and read paths, so the destination side
+follows every write rule and the source side every read rule.
+
+- ``sm_vector`` fetches the source list and the destination list of a copy
+  and keeps the destination list in a second list store of the same shape as
+  the first, indexed by tag.
+- A copy waits in the write admission queue. It needs one buffer slot per
+  entry and n + floor(n / 12) op credits for n entries, one per source read
+  and one per destination word line. Runs are whole word lines, so a copy
+  never reserves more than floor(n / 12) of them. Credits a copy does not use
+  (buffer sources, merged NAND reads, failed checks) go back after its last
+  check.
+- Each entry takes two check slots, the source as ``CHK_READ`` and then the
+  destination as ``CHK_COPY_DST``. The destination is reserved at RP exactly
+  as a write run, in check order, with its slot and its program op.
+- A source in NAND becomes a read op with ``DEST_COPY``. Its destination slot
+  is written into the copy slot table, indexed by tag and entry, before the
+  op leaves dispatch. Corrected codewords leave ``sm_bch`` through the host
+  write lane's input, which sends a ``DEST_COPY`` codeword to the DRAM write
+  port of ``sm_wbuf`` at offset 1,024 times its codeword number in the slot
+  instead of to the host.
+- A source in the buffer takes a reader reference at its lookup, as a buffer
+  read does. ``sm_wbuf`` then copies the slot to the destination slot in 256
+  beats and drops the reader reference when the last DRAM read returns. The
+  destination's fill reference drops when its last DRAM write is
+  acknowledged.
+- A destination slot counts as filled when all four of its codewords have
+  been written once. A codeword that is read again on a retry pass after it
+  was written is not counted again.
+- The program of a destination word line waits, like a write, until all 12
+  slots are filled, so it may sit behind source reads of the same die. Reads
+  go first, which keeps it from blocking them.
+
+A source fails at its check, when a codeword is still uncorrectable after the
+last retry, or when its die times out. The failure cancels the fill of the
+destination slot, which marks the program op failed with
+``DROP_COPY_SOURCE``. From there the path is the one of a host transfer
+error: the program is dropped from its die queue, every later reserved word
+line of the chunk is dropped, RP returns to the first dropped word line, and
+the slots keep their fill reference until data still landing in them has
+been acknowledged. A failed source reports its own status with no completion
+units, because the units of its entry come with the dropped word line. The
+source status goes to ``sm_recover`` before the fill is cancelled, and the
+merge keeps the first status of an entry, so it wins over Copy Source Failed.
+
+The DRAM write port takes beats from host fills, codeword copies and slot
+copies. It grants whole bursts round robin among the three, so none of them
+starves while another has a long backlog.
+
 NAND side
 ---------
 

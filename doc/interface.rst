@@ -428,7 +428,7 @@ Opc    Command        Notes
 0x90   chunk reset    each entry names a chunk; its sector field must be 0
 0x91   vector write   entry ``i`` takes the 4 KiB at data offset ``4096*i``
 0x92   vector read    entry ``i`` lands at data offset ``4096*i``
-0x93   vector copy    not built yet, returns Invalid Opcode
+0x93   vector copy    source entry ``i`` is copied to destination entry ``i``
 =====  =============  ============================================================
 
 Submission entry
@@ -442,9 +442,10 @@ Dword     Content
 6 to 7    PRP1, may carry a dword-aligned offset
 8 to 9    PRP2, the second page or a PRP list pointer
 10 to 11  LBA list address, or the LBA itself when NLB is 0; a list is 8-byte
-          aligned and must not cross a 4 KiB page
+          aligned and must not cross a 4 KiB page (for a copy, the source list)
 12        NLB [5:0], entries minus one
-14 to 15  copy only: destination LBA list
+14 to 15  copy only: destination LBA list address, or the destination LBA itself
+          when NLB is 0, with the same rules as dwords 10 and 11
 ========  ========================================================================
 
 Completion entry
@@ -459,10 +460,10 @@ is Successful when no entry failed. Otherwise it is the status of the
 lowest-numbered failed entry.
 
 A command that fails as a whole fails every entry, so bits 0 to NLB are set:
-an opcode other than 0x90 to 0x92 (Invalid Opcode), an NSID other than 1
+an opcode other than 0x90 to 0x93 (Invalid Opcode), an NSID other than 1
 (Invalid Namespace or Format), an LBA list address that is not 8-byte aligned
 or crosses a 4 KiB page (Invalid Field), and an LBA list that cannot be read
-(Data Transfer Error).
+(Data Transfer Error). For a copy these apply to either list.
 
 Entry outcomes
 ~~~~~~~~~~~~~~
@@ -494,6 +495,10 @@ Code    Name                        Returned when
                                     open chunks or 128 are open in all
 0x2F2   Unwritten                   read at or above WP, or of a chunk with a
                                     reset pending
+0x2F3   Copy Source Failed          copy destination not programmed because a
+                                    copy source of its word line, or of an
+                                    earlier reserved word line of its chunk,
+                                    failed
 ======  ==========================  =============================================
 
 Reads
@@ -516,6 +521,44 @@ Resets
   Next Unit. When the erase passes the chunk is free with WP = 0 and its wear
   index grows by one. A reset of a free chunk erases it again.
 
+Copies
+  A copy has NLB + 1 source entries and as many destination entries. The
+  4 KiB of source ``i`` is written to destination ``i``. Each source is
+  checked as a read and fails with the status a read of it would get. Each
+  destination is checked as a write, so the destination list must form runs
+  that start at RP and cover whole word lines. Entries are checked in index
+  order, source ``i`` just before destination ``i``. A source and its
+  destination may lie in one chunk. Sources between the safe pointer and WP
+  are copied inside the buffer and the others are read from NAND, with the
+  retry ladder of a host read. The data written is the corrected data, and
+  no data crosses the host port, so the PRPs are ignored.
+
+  A destination word line is programmed only when every one of its 12 sources
+  has been read without error. When a source fails, its destination word line
+  and every later reserved word line of that chunk are not programmed, and the
+  chunk's RP returns to the first of them, as after a host transfer error. The
+  chunk's state and WP are unchanged.
+
+  Bit ``i`` of the bitmap covers source ``i`` and destination ``i`` together.
+  Entry ``i`` succeeds when the word line of destination ``i`` has been
+  programmed with pass status. Otherwise it reports the first of these that
+  applies:
+
+  1. Destination ``i`` failed its check: that status. Source ``i`` is then
+     not read.
+  2. Source ``i`` failed its check: that status.
+  3. A codeword of source ``i`` stayed uncorrectable after the last retry or
+     read erased, or its die timed out: Unrecovered Read Error.
+  4. The word line of destination ``i`` failed to program: Write Fault, and
+     the chunk goes offline as for a write.
+  5. The word line of destination ``i`` was dropped: Copy Source Failed when
+     a copy source caused the drop, Write Fault after a program failure of an
+     earlier word line, Data Transfer Error after a host transfer error of an
+     earlier write, and Aborted, SQ Deletion when CC.EN was cleared.
+
+  A write entry whose word line is dropped because of an earlier copy's
+  source failure also reports Copy Source Failed.
+
 The chunk states move as follows: free to open when its first word line
 passes, open to closed when WP reaches 768, any state to free when an erase
 passes, and to offline on a factory marker, a program or erase failure, or a
@@ -526,8 +569,9 @@ Requests that meet
 
 Commands are checked entry by entry in the order they were fetched, across all
 queues, with one exception: a read, a reset or a command that fails as a whole
-may be checked ahead of an older write that is still waiting at admission for
-buffer slots. The order between queues is the arbitration's. Entries of one
+may be checked ahead of an older write or copy that is still waiting at
+admission for buffer slots. Writes and copies are checked in fetch order among
+themselves. The order between queues is the arbitration's. Entries of one
 parallel unit reach the die in check order.
 
 - A read and a write of the same sector: the read is checked against WP. A
@@ -541,6 +585,20 @@ parallel unit reach the die in check order.
 - A program failure with reads of the same chunk in flight: a read checked
   before the failure returns data when its sector is below the final WP, and
   Unwritten otherwise.
+- A copy source and a write of its sector: the source is checked against WP
+  as a read is. A source checked before its word line's program passed fails
+  with Unwritten.
+- A copy source and a reset of its chunk: as a read and a reset. A source
+  checked before the reset is copied with its old data.
+- A copy source that becomes safe, or whose chunk's window is released, while
+  it is being copied from the buffer: the buffered data is copied. The slot
+  is not reused before the copy has read it.
+- A copy and a write to one destination chunk: as two writes.
+- A write to a chunk whose copy destination is being dropped after a source
+  failure: a run checked before RP returned is dropped with Copy Source
+  Failed, and one checked after must start at the returned RP. Which of the
+  two happens is free, so the host must wait for the copy's completion before
+  it writes that chunk again.
 - A doorbell write racing the fetch: the fetcher uses the newest tail it has
   seen. A doorbell naming entries already fetched changes nothing.
 - Completion queue entries of one queue are posted in the order the commands
@@ -666,8 +724,6 @@ Known gaps
 
 These rules are specified for builds to come and are not implemented yet.
 
-- Vector copy, with one op credit per entry plus one for every 12 entries
-  (its destination word lines), unused credits returned after the check.
 - The read-retry ladder over RETRY_LEVELS offsets.
 - Program and erase failure handling, busy timeouts and die offline.
 - A normal shutdown pads every open chunk with word lines tagged as padding in
