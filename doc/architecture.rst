@@ -119,51 +119,65 @@ A copy moves data from source sectors to destination word lines without the
 host port. We build it from the write and read paths, so the destination side
 follows every write rule and the source side every read rule.
 
-- ``sm_vector`` fetches the source list and the destination list of a copy
-  and keeps the destination list in a second list store of the same shape as
-  the first, indexed by tag.
+- ``sm_vector`` fetches the source list and then the destination list of a
+  copy. The list store holds a second half for destination lists, indexed by
+  tag like the first, and the destination runs are found as for a write.
 - A copy waits in the write admission queue. It needs one buffer slot per
   entry and n + floor(n / 12) op credits for n entries, one per source read
   and one per destination word line. Runs are whole word lines, so a copy
-  never reserves more than floor(n / 12) of them. Credits a copy does not use
-  (buffer sources, merged NAND reads, failed checks) go back after its last
-  check.
+  never reserves more than floor(n / 12) of them. A source that is not read
+  from NAND gives its credit back at its destination, and the last
+  destination gives back the word-line credits the copy did not use.
 - Each entry takes two check slots, the source as ``CHK_READ`` and then the
-  destination as ``CHK_COPY_DST``. The destination is reserved at RP exactly
-  as a write run, in check order, with its slot and its program op.
-- A source in NAND becomes a read op with ``DEST_COPY``. Its destination slot
-  is written into the copy slot table, indexed by tag and entry, before the
-  op leaves dispatch. Corrected codewords leave ``sm_bch`` through the host
-  write lane's input, which sends a ``DEST_COPY`` codeword to the DRAM write
-  port of ``sm_wbuf`` at offset 1,024 times its codeword number in the slot
-  instead of to the host.
+  destination as ``CHK_COPY_DST``. Dispatch keeps the source's outcome until
+  its destination arrives. A destination that passes is reserved at RP
+  exactly as a write run, with its slot and its program op.
+- A source in NAND becomes a read op of one sector with ``DEST_COPY``, sent
+  after its destination is reserved. The destination slot goes to the copy
+  writer in ``sm_dma`` in the same cycle. Corrected codewords leave
+  ``sm_bch`` as for a host read, and ``sm_dma_bch`` hands a ``DEST_COPY``
+  codeword to the copy writer instead of the host lane.
+- The copy writer keeps a row per tag and entry: the slot, the codewords
+  written, and the failure notice. It writes each codeword once to its 1 KiB
+  of the slot through ``sm_wbuf``'s DRAM write port and drains repeats from
+  retry passes, so the codeword that completes the slot carries the fill's
+  last flag and nothing lands after it. It reports one completion unit for
+  every codeword it takes, written or drained.
 - A source in the buffer takes a reader reference at its lookup, as a buffer
-  read does. ``sm_wbuf`` then copies the slot to the destination slot in 256
-  beats and drops the reader reference when the last DRAM read returns. The
-  destination's fill reference drops when its last DRAM write is
-  acknowledged.
-- A destination slot counts as filled when all four of its codewords have
-  been written once. A codeword that is read again on a retry pass after it
-  was written is not counted again.
+  read does. Once the destination's reservation has reached the counts,
+  ``sm_wbuf_copy`` reads the source slot on the read stream it shares with
+  ``sm_dma``, writes the 256 beats to the destination slot, and drops the
+  reader reference when the last beat has come back. The destination's fill
+  reference drops when its last write is acknowledged.
 - The program of a destination word line waits, like a write, until all 12
   slots are filled, so it may sit behind source reads of the same die. Reads
   go first, which keeps it from blocking them.
 
+A copy entry owes eight completion units, four for its source and four for
+its destination. The word line's program end pays the destination as for a
+write. A NAND source pays codeword by codeword, through the copy writer or,
+for a codeword that failed for good, through ``sm_recover``, exactly like a
+host read. A buffer source or a failed source check pays its four at
+dispatch, and a failed destination check pays all eight. Because a repeat
+codeword is paid for too, the tag never completes while copy data is still
+moving, and its rows are never reused under a late codeword.
+
 A source fails at its check, when a codeword is still uncorrectable after the
-last retry, or when its die times out. The failure cancels the fill of the
-destination slot, which marks the program op failed with
-``DROP_COPY_SOURCE``. From there the path is the one of a host transfer
-error: the program is dropped from its die queue, every later reserved word
-line of the chunk is dropped, RP returns to the first dropped word line, and
-the slots keep their fill reference until data still landing in them has
-been acknowledged. A failed source reports its own status with no completion
-units, because the units of its entry come with the dropped word line. The
-source status goes to ``sm_recover`` before the fill is cancelled, and the
-merge keeps the first status of an entry, so it wins over Copy Source Failed.
+last retry, or when its die times out. A failed check cancels the
+destination's fill through ``sm_wbuf_copy``. A failed NAND source ends its
+read op in ``sm_recover`` with a failure notice that lists the codewords that
+did decode, and the copy writer cancels the fill once those have been
+written. The cancel carries the copy flag through the fill record, so
+``sm_sched`` drops the program with ``DROP_COPY_SOURCE``. From there the path
+is the one of a host transfer error. The slots keep their fill reference
+until data still landing in them has been acknowledged. The source status
+reaches ``sm_recover`` before the cancel can, and the merge keeps the first
+status of the lowest failed entry, so the source's own status wins over Copy
+Source Failed on its entry.
 
 The DRAM write port takes beats from host fills, codeword copies and slot
-copies. It grants whole bursts round robin among the three, so none of them
-starves while another has a long backlog.
+copies. ``sm_wbuf_wrarb`` grants whole 256-byte bursts round robin among the
+three, so none of them starves while another has a long backlog.
 
 NAND side
 ---------

@@ -535,9 +535,9 @@ Copies
 
   A destination word line is programmed only when every one of its 12 sources
   has been read without error. When a source fails, its destination word line
-  and every later reserved word line of that chunk are not programmed, and the
-  chunk's RP returns to the first of them, as after a host transfer error. The
-  chunk's state and WP are unchanged.
+  and every later reserved word line of that chunk are dropped, exactly as
+  after a host transfer error of a write, with a failed copy source as the
+  cause. The chunk's state and WP are unchanged.
 
   Bit ``i`` of the bitmap covers source ``i`` and destination ``i`` together.
   Entry ``i`` succeeds when the word line of destination ``i`` has been
@@ -594,11 +594,11 @@ parallel unit reach the die in check order.
   it is being copied from the buffer: the buffered data is copied. The slot
   is not reused before the copy has read it.
 - A copy and a write to one destination chunk: as two writes.
-- A write to a chunk whose copy destination is being dropped after a source
-  failure: a run checked before RP returned is dropped with Copy Source
-  Failed, and one checked after must start at the returned RP. Which of the
-  two happens is free, so the host must wait for the copy's completion before
-  it writes that chunk again.
+- A write to a chunk whose copy destination is dropped after a source
+  failure: a run reserved before the drop was known is dropped with Copy
+  Source Failed, and a later run meets the rules of a chunk after a dropped
+  word line. Which of the two happens is free, so the host must wait for the
+  copy's completion before it writes that chunk again.
 - A doorbell write racing the fetch: the fetcher uses the newest tail it has
   seen. A doorbell naming entries already fetched changes nothing.
 - Completion queue entries of one queue are posted in the order the commands
