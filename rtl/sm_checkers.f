@@ -5,6 +5,7 @@ checkers/sm_bch_checker.sv
 checkers/sm_chan_checker.sv
 checkers/sm_chunk_checker.sv
 checkers/sm_dma_checker.sv
+checkers/sm_dma_copy_checker.sv
 checkers/sm_queue_checker.sv
 checkers/sm_recover_checker.sv
 checkers/sm_regs_checker.sv
@@ -12,3 +13,5 @@ checkers/sm_sched_checker.sv
 checkers/sm_vector_checker.sv
 checkers/sm_wbuf_checker.sv
 checkers/sm_wbuf_count_checker.sv
+checkers/sm_wbuf_copy_checker.sv
+checkers/sm_wbuf_wrarb_checker.sv

@@ -79,11 +79,22 @@ module sm_dma
     input  logic            vector_dma_bufrd_valid,
     input  sm_bufrd_req_t   vector_dma_bufrd,
     output logic            dma_vector_bufrd_ready,
+    input  logic            vector_dma_copy_dest_valid,
+    input  sm_copy_dest_t   vector_dma_copy_dest,
+    output logic            dma_vector_copy_dest_ready,
+
+    // COPY SOURCES THAT FAILED
+    input  logic          recover_dma_copy_fail_valid,
+    input  sm_copy_fail_t recover_dma_copy_fail,
+    output logic          dma_recover_copy_fail_ready,
 
     // WRITE BUFFER
     output logic                              dma_wbuf_wr_valid,
     output sm_dram_wr_t                       dma_wbuf_wr,
     input  logic                              wbuf_dma_wr_ready,
+    output logic                              dma_wbuf_copy_wr_valid,
+    output sm_dram_wr_t                       dma_wbuf_copy_wr,
+    input  logic                              wbuf_dma_copy_wr_ready,
     output logic                              dma_wbuf_rd_valid,
     output sm_dram_rd_req_t                   dma_wbuf_rd,
     input  logic                              wbuf_dma_rd_ready,
@@ -109,7 +120,7 @@ module sm_dma
 );
 
   localparam int NUM_FAILS = 2 + NUM_DECODERS;
-  localparam int NUM_REPORTS = 2 + NUM_DECODERS;
+  localparam int NUM_REPORTS = 3 + NUM_DECODERS;
   localparam int REPORT_W = $clog2(NUM_REPORTS);
   localparam int LOOKUP_FILL = 0;
   localparam int LOOKUP_WR = 1;
@@ -468,10 +479,15 @@ module sm_dma
   assign fail_tag[1]   = bufrd_done_info.tag;
 
   // DECODED DATA
-  logic          [NUM_DECODERS-1:0] bch_report_valid;
-  logic          [NUM_DECODERS-1:0] bch_report_ready;
-  sm_xfer_done_t [NUM_DECODERS-1:0] bch_report;
-  logic          [NUM_DECODERS-1:0] bch_idle;
+  logic          [NUM_DECODERS-1:0]                  bch_report_valid;
+  logic          [NUM_DECODERS-1:0]                  bch_report_ready;
+  sm_xfer_done_t [NUM_DECODERS-1:0]                  bch_report;
+  logic          [NUM_DECODERS-1:0]                  bch_idle;
+  logic          [NUM_DECODERS-1:0]                  copy_cw_valid;
+  logic          [NUM_DECODERS-1:0]                  copy_cw_ready;
+  sm_cw_meta_t   [NUM_DECODERS-1:0]                  copy_cw_meta;
+  logic          [NUM_DECODERS-1:0][DRAM_DATA_W-1:0] copy_cw_data;
+  logic          [NUM_DECODERS-1:0]                  copy_cw_last;
 
   for (genvar d = 0; d < NUM_DECODERS; d++) begin : g_decoder
     logic                           unit_valid;
@@ -500,8 +516,14 @@ module sm_dma
         .data_valid   (data_valid),
         .data_ready   (data_ready),
         .data         (data),
+        .copy_valid   (copy_cw_valid[d]),
+        .copy_ready   (copy_cw_ready[d]),
+        .copy_meta    (copy_cw_meta[d]),
+        .copy_last    (copy_cw_last[d]),
         .idle         (front_idle)
     );
+
+    assign copy_cw_data[d] = data;
 
     sm_dma_wlane #(
         .VIRTUAL   (1'b1),
@@ -552,6 +574,35 @@ module sm_dma
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
+  // COPY WRITER
+  logic          copy_report_valid;
+  logic          copy_report_ready;
+  sm_xfer_done_t copy_report;
+  logic          copy_idle;
+
+  sm_dma_copy u_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .dest_valid(vector_dma_copy_dest_valid),
+      .dest      (vector_dma_copy_dest),
+      .dest_ready(dma_vector_copy_dest_ready),
+      .fail_valid(recover_dma_copy_fail_valid),
+      .fail      (recover_dma_copy_fail),
+      .fail_ready(dma_recover_copy_fail_ready),
+      .cw_valid  (copy_cw_valid),
+      .cw_meta   (copy_cw_meta),
+      .cw_data   (copy_cw_data),
+      .cw_last   (copy_cw_last),
+      .cw_ready  (copy_cw_ready),
+      .wr_valid  (dma_wbuf_copy_wr_valid),
+      .wr_beat   (dma_wbuf_copy_wr),
+      .wr_ready  (wbuf_dma_copy_wr_ready),
+      .unit_valid(copy_report_valid),
+      .unit      (copy_report),
+      .unit_ready(copy_report_ready),
+      .idle      (copy_idle)
+  );
+
   // COMPLETION UNITS TO THE HUB
   logic          [NUM_REPORTS-1:0] report_valid;
   logic          [NUM_REPORTS-1:0] report_ready;
@@ -561,9 +612,11 @@ module sm_dma
   logic                            report_grant_valid;
   logic                            report_load;
 
-  assign report_valid = {bch_report_valid, bufrd_report_valid, fill_report_valid};
-  assign report       = {bch_report, bufrd_report, fill_report};
-  assign report_load  = !dma_recover_done_valid || recover_dma_done_ready;
+  assign report_valid = {
+    copy_report_valid, bch_report_valid, bufrd_report_valid, fill_report_valid
+  };
+  assign report = {copy_report, bch_report, bufrd_report, fill_report};
+  assign report_load = !dma_recover_done_valid || recover_dma_done_ready;
 
   sm_rr_arb #(
       .N(NUM_REPORTS)
@@ -577,8 +630,8 @@ module sm_dma
       .grant_valid(report_grant_valid)
   );
 
-  assign report_ready                                              = report_grant;
-  assign {bch_report_ready, bufrd_report_ready, fill_report_ready} = report_ready;
+  assign report_ready = report_grant;
+  assign {copy_report_ready, bch_report_ready, bufrd_report_ready, fill_report_ready} = report_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -600,7 +653,7 @@ module sm_dma
       dma_regs_idle <= 1'b0;
     end else begin
       dma_regs_idle <= rd_idle && prp_idle && fill_idle && wr_idle && bufrd_idle && (lane_idle == '1)
-                    && (bch_idle == '1) && !dma_recover_done_valid && !dma_admin_done_valid;
+                    && (bch_idle == '1) && copy_idle && !dma_recover_done_valid && !dma_admin_done_valid;
     end
   end
 

@@ -76,7 +76,7 @@ package sm_pkg;
   localparam int WIN_W            = $clog2(NUM_WINDOWS);
   localparam int WINDOWS_PER_PU   = 4;
   localparam int RING_ENTRIES     = 48;
-  localparam int UNIT_W           = 9;                      // completion units, 4 per entry
+  localparam int UNIT_W           = 10;                     // completion units, 4 per entry, 8 per copy entry
   localparam int RETRY_W          = 4;                      // read offset level 0 to 8
 
   // HOST PORTS
@@ -132,6 +132,7 @@ package sm_pkg;
   localparam logic [STATUS_W-1:0] ST_WRITE_NEXT_UNIT    = 11'h2F0;  // write not at RP or not whole word lines
   localparam logic [STATUS_W-1:0] ST_TOO_MANY_OPEN      = 11'h2F1;
   localparam logic [STATUS_W-1:0] ST_UNWRITTEN          = 11'h2F2;  // read at or past WP, or reset pending
+  localparam logic [STATUS_W-1:0] ST_COPY_SOURCE_FAILED = 11'h2F3;  // copy destination dropped for a failed source
 
   // OPCODES
   localparam logic [7:0] OPC_ADM_DELETE_SQ    = 8'h00;
@@ -422,7 +423,36 @@ package sm_pkg;
   typedef struct packed {
     logic [OP_W-1:0] op;
     logic            failed;
+    logic            copy_source;     // failed because a copy source failed
   } sm_fill_done_t;
+
+  // COPIES
+  // destination slot of a copy entry read from NAND (sm_vector to sm_dma)
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [ENTRY_W-1:0] entry;
+    logic [SLOT_W-1:0]  slot;
+  } sm_copy_dest_t;
+
+  typedef enum logic [1:0] {
+    SCOPY_COPY,                       // source slot to destination slot
+    SCOPY_DROP_SOURCE,                // destination failed its check: drop the source's reader reference
+    SCOPY_CANCEL_DEST                 // source failed its check: cancel the destination's fill
+  } sm_slot_copy_e;
+
+  // copy inside the buffer (sm_vector to sm_wbuf)
+  typedef struct packed {
+    sm_slot_copy_e     kind;
+    logic [SLOT_W-1:0] source;
+    logic [SLOT_W-1:0] dest;
+  } sm_slot_copy_t;
+
+  // NAND copy source that failed for good (sm_recover to sm_dma)
+  typedef struct packed {
+    logic [TAG_W-1:0]         tag;
+    logic [ENTRY_W-1:0]       entry;
+    logic [CW_PER_SECTOR-1:0] good;   // codewords whose data was delivered
+  } sm_copy_fail_t;
 
   // DIE OPERATIONS
   typedef enum logic [2:0] {
@@ -517,6 +547,8 @@ package sm_pkg;
     logic [TAG_W-1:0]    tag;
     logic [ENTRY_W-1:0]  entry;
     logic [STATUS_W-1:0] status;
+    logic                failed;      // flags the entry; a copy source that is not read settles units only
+    logic [3:0]          units;       // completion units settled, 4 an entry, 8 a whole copy entry
   } sm_entry_err_t;
 
   // buffer events (sm_recover to sm_wbuf)

@@ -43,6 +43,11 @@ module sm_recover
     output sm_op_t                recover_sched_retry,
     input  logic                  sched_recover_retry_ready,
 
+    // SM_DMA COPY WRITER
+    output logic          recover_dma_copy_fail_valid,
+    output sm_copy_fail_t recover_dma_copy_fail,
+    input  logic          dma_recover_copy_fail_ready,
+
     // SM_CHUNK, SM_WBUF AND SM_QUEUE
     output logic                       recover_chunk_ev_valid,
     output sm_chunk_event_t            recover_chunk_ev,
@@ -109,6 +114,9 @@ module sm_recover
       .retry_valid   (recover_sched_retry_valid),
       .retry_op      (recover_sched_retry),
       .retry_ready   (sched_recover_retry_ready),
+      .copy_valid    (recover_dma_copy_fail_valid),
+      .copy_fail     (recover_dma_copy_fail),
+      .copy_ready    (dma_recover_copy_fail_ready),
       .busy          (op_busy),
       .op_done_stray (op_done_stray),
       .cw_orphan     (op_cw_orphan)

@@ -47,6 +47,9 @@ module sm_recover_op
     output logic                       retry_valid,
     output sm_op_t                     retry_op,
     input  logic                       retry_ready,
+    output logic                       copy_valid,
+    output sm_copy_fail_t              copy_fail,
+    input  logic                       copy_ready,
 
     output logic busy,
     output logic op_done_stray,  // for the checker
@@ -78,6 +81,7 @@ module sm_recover_op
     logic                cut;      // the pass ended without pass status after its data began
     logic [CW_CNT_W-1:0] seen;     // codeword statuses of the current pass
     logic [CW_SLOTS-1:0] settled;  // delivered, or failed for good
+    logic [CW_SLOTS-1:0] bad;      // failed for good
     sm_scan_result_e     scan;
     sm_op_t              op;
   } op_rec_t;
@@ -164,6 +168,8 @@ module sm_recover_op
       .wr_data(init_active_q ? '0 : new_rec)
   );
 
+  sm_drop_cause_e modify_cause_q;  // why a dropped program ended
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       modify_valid_q   <= 1'b0;
@@ -180,6 +186,7 @@ module sm_recover_op
       modify_id_q         <= issue_id;
       modify_op_q         <= take_start ? start : op_end.op;
       modify_status_q     <= op_end.status;
+      modify_cause_q      <= op_end.cause;
       modify_marker_q     <= op_end.marker_set;
       modify_programmed_q <= op_end.programmed;
       modify_cw_q         <= cw;
@@ -251,12 +258,14 @@ module sm_recover_op
   logic            [PAGE_W+WL_RECIP_SHIFT-1:0] page_product;
   logic            [               MASK_W-1:0] sectors_mask;
   logic            [             STATUS_W-1:0] dropped_status;
+  logic            [             STATUS_W-1:0] dropped_program_status;
 
   assign page_product   = (PAGE_W + WL_RECIP_SHIFT)'(pass_op.page) * (PAGE_W + WL_RECIP_SHIFT)'(WL_RECIP);
   assign op_wl = WL_W'(page_product >> WL_RECIP_SHIFT);
   assign sectors_mask = MASK_W'((1 << pass_op.nsectors) - 1);
   assign needs_retry = ((cw_present & ~pass_rec.settled) != '0);
   assign dropped_status = cancel ? ST_ABORT_SQ_DELETED : ST_UNRECOVERED_READ;
+  assign dropped_program_status = (modify_cause_q == DROP_COPY_SOURCE) ? ST_COPY_SOURCE_FAILED : ST_DATA_XFER_ERROR;
 
   always_comb begin
     pass_rec     = rec;
@@ -317,6 +326,7 @@ module sm_recover_op
             pass_rec.settled[cw_index] = 1'b1;
           end else if (cw_final_fail) begin
             pass_rec.settled[cw_index] = 1'b1;
+            pass_rec.bad[cw_index] = 1'b1;
             tag_action = TAG_FIXED;
             fixed_units = DELTA_W'(1);
             fixed_mask = MASK_W'(1) << cw_entry_offset;
@@ -368,7 +378,7 @@ module sm_recover_op
             end else begin
               // dropped before the die: its data never arrived, or the controller is disabling
               fixed_mask   = '1;
-              fixed_status = cancel ? ST_ABORT_SQ_DELETED : ST_DATA_XFER_ERROR;
+              fixed_status = cancel ? ST_ABORT_SQ_DELETED : dropped_program_status;
               chunk_kind   = CEV_RP_RETURN;
               wbuf_kind    = WEV_RESERVE_CANCEL;
             end
@@ -453,6 +463,15 @@ module sm_recover_op
 
   assign new_rec = do_free ? '0 : pass_rec;
 
+  // A copy source read alone, freed without every codeword good, cancels its
+  // destination's fill once the codewords that did decode have landed.
+  logic [CW_PER_SECTOR-1:0] copy_good;
+  logic                     copy_failed;
+
+  assign copy_good   = pass_rec.settled[CW_PER_SECTOR*pass_op.entry[1:0]+:CW_PER_SECTOR]
+                     & ~pass_rec.bad[CW_PER_SECTOR*pass_op.entry[1:0]+:CW_PER_SECTOR];
+  assign copy_failed = do_free && (pass_op.kind == OPK_READ) && (pass_op.dest == DEST_COPY) && (copy_good != '1);
+
   // STAGE 2: OUTPUTS
   logic                                   out_valid_q;
   logic            [            OP_W-1:0] out_id_q;
@@ -474,6 +493,8 @@ module sm_recover_op
   logic                                   out_free_later_q;
   logic                                   out_retry_q;
   logic                                   out_requeue_q;
+  logic                                   out_copy_failed_q;
+  logic            [   CW_PER_SECTOR-1:0] out_copy_good_q;
 
   logic            [SECTORS_PER_PAGE-1:0] open_entry;
 
@@ -517,6 +538,8 @@ module sm_recover_op
       out_free_later_q <= free_later;
       out_retry_q <= do_retry;
       out_requeue_q <= do_requeue;
+      out_copy_failed_q <= copy_failed;
+      out_copy_good_q <= copy_good;
     end
   end
 
@@ -585,10 +608,11 @@ module sm_recover_op
   logic        [OUT_CNT_W-1:0] wbuf_count;
   logic        [OUT_CNT_W-1:0] free_count;
   logic        [OUT_CNT_W-1:0] retry_count;
+  logic        [OUT_CNT_W-1:0] copy_count;
   logic        [OUT_CNT_W-1:0] in_flight;
   logic        [OUT_CNT_W-1:0] fullest;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [          4:0] out_in_ready;  // room is checked before an event is taken
+  logic        [          5:0] out_in_ready;  // room is checked before an event is taken
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tag_in = '{
@@ -757,8 +781,28 @@ module sm_recover_op
       .count    (retry_count)
   );
 
+  sm_copy_fail_t copy_in;
+
+  assign copy_in = '{tag: out_op_q.tag, entry: out_op_q.entry, good: out_copy_good_q};
+
+  sm_fifo #(
+      .WIDTH($bits(sm_copy_fail_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_copy_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_valid_q && out_copy_failed_q),
+      .in_ready (out_in_ready[5]),
+      .in_data  (copy_in),
+      .out_valid(copy_valid),
+      .out_ready(copy_ready),
+      .out_data (copy_fail),
+      .count    (copy_count)
+  );
+
   always_comb begin
     fullest = tag_count;
+    if (copy_count > fullest) fullest = copy_count;
     if (chunk_count > fullest) fullest = chunk_count;
     if (wbuf_count > fullest) fullest = wbuf_count;
     if (free_count > fullest) fullest = free_count;
@@ -770,6 +814,6 @@ module sm_recover_op
              && ((held_owed_q + HELD_CNT_W'(in_flight)) < HELD_CNT_W'(HELD_DEPTH));
 
   assign busy = init_active_q || modify_valid_q || out_valid_q || tag_valid || chunk_ev_valid || wbuf_ev_valid
-             || free_valid || retry_valid || (held_owed_q != '0);
+             || free_valid || retry_valid || copy_valid || (held_owed_q != '0);
 
 endmodule

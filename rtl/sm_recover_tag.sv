@@ -63,7 +63,7 @@ module sm_recover_tag
 
   // INPUT QUEUES
   /* verilator lint_off UNUSEDSIGNAL */
-  sm_cmd_hdr_t         cmd_head;  // every opcode owes four units an entry
+  sm_cmd_hdr_t         cmd_head;  // four units an entry, eight for a copy
   /* verilator lint_on UNUSEDSIGNAL */
   sm_entry_err_t       err_head;
   sm_xfer_done_t       done_head;
@@ -169,8 +169,8 @@ module sm_recover_tag
       update = '{
           tag: err_head.tag,
           entry: err_head.entry,
-          completed: DELTA_W'(CW_PER_SECTOR),
-          mask: MASK_W'(1),
+          completed: DELTA_W'(err_head.units),
+          mask: MASK_W'(err_head.failed),
           status: err_head.status
       };
     end else if (grant[1]) begin
@@ -219,6 +219,7 @@ module sm_recover_tag
   logic        [      QID_W-1:0] modify_sqid_q;
   logic        [           15:0] modify_cid_q;
   logic        [    ENTRY_W-1:0] modify_last_q;
+  logic                          modify_copy_q;
   logic                          modify_forward_q;
   tag_state_t                    written_q;
   tag_state_t                    ram_state;
@@ -260,6 +261,7 @@ module sm_recover_tag
       modify_sqid_q   <= cmd_head.sqid;
       modify_cid_q    <= cmd_head.cid;
       modify_last_q   <= cmd_head.last_entry;
+      modify_copy_q   <= (cmd_head.opcode == OPC_IO_VEC_COPY);
     end
     if (modify_valid_q) begin
       written_q <= new_state;
@@ -268,6 +270,12 @@ module sm_recover_tag
 
   assign old_state = modify_forward_q ? written_q : ram_state;
 
+  // A copy entry owes its source's units as well as its destination's.
+  logic [UNIT_W-1:0] init_units;
+
+  assign init_units = modify_copy_q ? (UNIT_W'({modify_last_q, 3'b000}) + UNIT_W'(2 * CW_PER_SECTOR))
+                                    : (UNIT_W'({modify_last_q, 2'b00}) + UNIT_W'(CW_PER_SECTOR));
+
   // The merged status is that of the lowest failed entry. A newly failed
   // entry below the current lowest cannot have failed before, so comparing
   // the update's lowest entry is enough.
@@ -275,7 +283,7 @@ module sm_recover_tag
     new_state = old_state;
     if (modify_init_q) begin
       new_state           = '0;
-      new_state.remaining = UNIT_W'({modify_last_q, 2'b00}) + UNIT_W'(CW_PER_SECTOR);
+      new_state.remaining = init_units;
       new_state.status    = ST_SUCCESS;
       new_state.sqid      = modify_sqid_q;
       new_state.cid       = modify_cid_q;

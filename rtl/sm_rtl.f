@@ -20,6 +20,7 @@ sm_admin_page.sv
 sm_admin.sv
 sm_dma_bch.sv
 sm_dma_bufrd.sv
+sm_dma_copy.sv
 sm_dma_fill.sv
 sm_dma_prp.sv
 sm_dma_qlane.sv
@@ -29,17 +30,20 @@ sm_dma_wr.sv
 sm_dma.sv
 sm_vector_admit.sv
 sm_vector_dispatch.sv
+sm_vector_fill.sv
 sm_vector_front.sv
 sm_vector_walk.sv
 sm_vector.sv
 sm_chunk_pool.sv
 sm_chunk_scan.sv
 sm_chunk.sv
+sm_wbuf_copy.sv
 sm_wbuf_fill.sv
 sm_wbuf_rd.sv
 sm_wbuf_ref.sv
 sm_wbuf_win.sv
 sm_wbuf_wr.sv
+sm_wbuf_wrarb.sv
 sm_wbuf.sv
 sm_sched_alloc.sv
 sm_sched_die.sv

@@ -285,6 +285,9 @@ module sm_sched
   );
 
   // FREE LIST AND FILL FLAGS
+  logic [OP_W-1:0] drop_id;
+  logic            drop_copy;  // its own fill was a failed copy source's
+
   sm_sched_alloc #(
       .DIE_IDX_W(DIE_IDX_W)
   ) u_alloc (
@@ -318,6 +321,8 @@ module sm_sched
       .lookup_id               (lookup_id),
       .lookup_done             (lookup_done),
       .lookup_failed           (lookup_failed),
+      .copy_query_id           (drop_id),
+      .copy_query              (drop_copy),
       .idle                    (alloc_idle)
   );
 
@@ -496,6 +501,7 @@ module sm_sched
   assign refill_issue_addr = refill_addr[issue_die][issue_queue];
   assign drop_valid        = svc_grant_any && !issue_refill;
   assign drop_op           = pf_op[issue_die][issue_queue];
+  assign drop_id           = drop_op.id;
 
   always_comb begin
     refill_issue = '0;
@@ -584,6 +590,7 @@ module sm_sched
       .drop_ok                  (drop_ok),
       .drop_valid               (drop_valid),
       .drop_op                  (drop_op),
+      .drop_cause               (drop_copy ? DROP_COPY_SOURCE : DROP_NONE),
       .sched_recover_end_valid  (sched_recover_end_valid),
       .sched_recover_end        (sched_recover_end),
       .recover_sched_end_ready  (recover_sched_end_ready),

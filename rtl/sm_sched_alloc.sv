@@ -45,6 +45,10 @@ module sm_sched_alloc
     output logic [1:0]           lookup_done,
     output logic [1:0]           lookup_failed,
 
+    // a failed fill that was a copy source's, for the drop report
+    input  logic [OP_W-1:0] copy_query_id,
+    output logic            copy_query,
+
     output logic idle
 );
 
@@ -185,6 +189,8 @@ module sm_sched_alloc
   logic               ev_free_q;
   logic [   OP_W-1:0] ev_id_q;
   logic               ev_failed_q;
+  logic               ev_copy_q;
+  logic [NUM_OPS-1:0] fill_copy_q;
 
   assign take_fill = init_done_q && wbuf_sched_fill_valid;
   assign take_free = init_done_q && recover_sched_free_valid && !wbuf_sched_fill_valid;
@@ -218,6 +224,7 @@ module sm_sched_alloc
     if (take_fill) begin
       ev_id_q     <= wbuf_sched_fill.op;
       ev_failed_q <= wbuf_sched_fill.failed;
+      ev_copy_q   <= wbuf_sched_fill.copy_source;
     end else if (take_free) begin
       ev_id_q <= recover_sched_free;
     end
@@ -244,14 +251,17 @@ module sm_sched_alloc
     if (!rst_n) begin
       fill_done_q   <= '0;
       fill_failed_q <= '0;
+      fill_copy_q   <= '0;
     end else begin
       if (ev_fill_q) begin
         fill_done_q[ev_id_q]   <= 1'b1;
         fill_failed_q[ev_id_q] <= ev_failed_q;
+        fill_copy_q[ev_id_q]   <= ev_copy_q;
       end
       if (release_valid) begin
         fill_done_q[ev_id_q]   <= 1'b0;
         fill_failed_q[ev_id_q] <= 1'b0;
+        fill_copy_q[ev_id_q]   <= 1'b0;
       end
     end
   end
@@ -262,6 +272,7 @@ module sm_sched_alloc
   assign fill_valid       = ev_fill_q;
   assign fill_id          = ev_id_q;
   assign fill_failed      = ev_failed_q;
+  assign copy_query       = fill_copy_q[copy_query_id];
 
   // Lookups see the notice being applied this cycle.
   always_comb begin

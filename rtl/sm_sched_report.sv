@@ -28,6 +28,9 @@ module sm_sched_report
     input  logic   drop_valid,
     input  sm_op_t drop_op,
 
+    // why a dropped program ends without reaching the die
+    input sm_drop_cause_e drop_cause,
+
     output logic       sched_recover_end_valid,
     output sm_op_end_t sched_recover_end,
     input  logic       recover_sched_end_ready,
@@ -121,6 +124,7 @@ module sm_sched_report
   logic stage_marker_q;
   logic stage_programmed_q;
   sm_op_t stage_drop_op_q;
+  sm_drop_cause_e stage_drop_cause_q;
   sm_op_end_t stage_end;
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_in_ready;  // room is checked before a report enters the stage
@@ -203,6 +207,7 @@ module sm_sched_report
     end
     if (drop_valid) begin
       stage_drop_op_q <= drop_op;
+      stage_drop_cause_q <= drop_cause;
     end
   end
 
@@ -213,7 +218,7 @@ module sm_sched_report
       stage_end.plane_fail = '0;
       stage_end.marker_set = 1'b0;
       stage_end.programmed = 1'b0;
-      stage_end.cause      = DROP_NONE;
+      stage_end.cause      = stage_drop_cause_q;
     end else begin
       stage_end.op         = table_rd_data;
       stage_end.status     = stage_status_q;

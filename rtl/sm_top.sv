@@ -228,9 +228,18 @@ module sm_top
   logic [SLOT_W-1:0] wbuf_vector_slot;
   logic            vector_wbuf_slot_ready;
   logic [SLOT_W:0] wbuf_vector_free_count;
-  logic            vector_wbuf_slot_return_valid;
-  logic [SLOT_W-1:0] vector_wbuf_slot_return;
-  logic            wbuf_vector_slot_return_ready;
+  logic            vector_wbuf_copy_valid;
+  sm_slot_copy_t   vector_wbuf_copy;
+  logic            wbuf_vector_copy_ready;
+  logic            vector_dma_copy_dest_valid;
+  sm_copy_dest_t   vector_dma_copy_dest;
+  logic            dma_vector_copy_dest_ready;
+  logic            recover_dma_copy_fail_valid;
+  sm_copy_fail_t   recover_dma_copy_fail;
+  logic            dma_recover_copy_fail_ready;
+  logic            dma_wbuf_copy_wr_valid;
+  sm_dram_wr_t     dma_wbuf_copy_wr;
+  logic            wbuf_dma_copy_wr_ready;
   logic            vector_wbuf_reserve_valid;
   sm_reserve_t     vector_wbuf_reserve;
   logic            wbuf_vector_reserve_ready;
@@ -540,9 +549,18 @@ module sm_top
     .vector_dma_bufrd_valid (vector_dma_bufrd_valid),
     .vector_dma_bufrd       (vector_dma_bufrd),
     .dma_vector_bufrd_ready (dma_vector_bufrd_ready),
+    .vector_dma_copy_dest_valid (vector_dma_copy_dest_valid),
+    .vector_dma_copy_dest   (vector_dma_copy_dest),
+    .dma_vector_copy_dest_ready (dma_vector_copy_dest_ready),
+    .recover_dma_copy_fail_valid (recover_dma_copy_fail_valid),
+    .recover_dma_copy_fail  (recover_dma_copy_fail),
+    .dma_recover_copy_fail_ready (dma_recover_copy_fail_ready),
     .dma_wbuf_wr_valid      (dma_wbuf_wr_valid),
     .dma_wbuf_wr            (dma_wbuf_wr),
     .wbuf_dma_wr_ready      (wbuf_dma_wr_ready),
+    .dma_wbuf_copy_wr_valid (dma_wbuf_copy_wr_valid),
+    .dma_wbuf_copy_wr       (dma_wbuf_copy_wr),
+    .wbuf_dma_copy_wr_ready (wbuf_dma_copy_wr_ready),
     .dma_wbuf_rd_valid      (dma_wbuf_rd_valid),
     .dma_wbuf_rd            (dma_wbuf_rd),
     .wbuf_dma_rd_ready      (wbuf_dma_rd_ready),
@@ -612,12 +630,15 @@ module sm_top
     .wbuf_vector_slot              (wbuf_vector_slot),
     .vector_wbuf_slot_ready        (vector_wbuf_slot_ready),
     .wbuf_vector_free_count        (wbuf_vector_free_count),
-    .vector_wbuf_slot_return_valid (vector_wbuf_slot_return_valid),
-    .vector_wbuf_slot_return       (vector_wbuf_slot_return),
-    .wbuf_vector_slot_return_ready (wbuf_vector_slot_return_ready),
     .vector_wbuf_reserve_valid     (vector_wbuf_reserve_valid),
     .vector_wbuf_reserve           (vector_wbuf_reserve),
     .wbuf_vector_reserve_ready     (wbuf_vector_reserve_ready),
+    .vector_wbuf_copy_valid        (vector_wbuf_copy_valid),
+    .vector_wbuf_copy              (vector_wbuf_copy),
+    .wbuf_vector_copy_ready        (wbuf_vector_copy_ready),
+    .vector_dma_copy_dest_valid    (vector_dma_copy_dest_valid),
+    .vector_dma_copy_dest          (vector_dma_copy_dest),
+    .dma_vector_copy_dest_ready    (dma_vector_copy_dest_ready),
     .sched_vector_opid_valid       (sched_vector_opid_valid),
     .sched_vector_opid             (sched_vector_opid),
     .vector_sched_opid_ready       (vector_sched_opid_ready),
@@ -701,12 +722,15 @@ module sm_top
     .wbuf_vector_slot              (wbuf_vector_slot),
     .vector_wbuf_slot_ready        (vector_wbuf_slot_ready),
     .wbuf_vector_free_count        (wbuf_vector_free_count),
-    .vector_wbuf_slot_return_valid (vector_wbuf_slot_return_valid),
-    .vector_wbuf_slot_return       (vector_wbuf_slot_return),
-    .wbuf_vector_slot_return_ready (wbuf_vector_slot_return_ready),
     .vector_wbuf_reserve_valid     (vector_wbuf_reserve_valid),
     .vector_wbuf_reserve           (vector_wbuf_reserve),
     .wbuf_vector_reserve_ready     (wbuf_vector_reserve_ready),
+    .vector_wbuf_copy_valid        (vector_wbuf_copy_valid),
+    .vector_wbuf_copy              (vector_wbuf_copy),
+    .wbuf_vector_copy_ready        (wbuf_vector_copy_ready),
+    .dma_wbuf_copy_wr_valid        (dma_wbuf_copy_wr_valid),
+    .dma_wbuf_copy_wr              (dma_wbuf_copy_wr),
+    .wbuf_dma_copy_wr_ready        (wbuf_dma_copy_wr_ready),
     .dma_wbuf_wr_valid             (dma_wbuf_wr_valid),
     .dma_wbuf_wr                   (dma_wbuf_wr),
     .wbuf_dma_wr_ready             (wbuf_dma_wr_ready),
@@ -888,6 +912,9 @@ module sm_top
     .recover_sched_retry_valid (recover_sched_retry_valid),
     .recover_sched_retry       (recover_sched_retry),
     .sched_recover_retry_ready (sched_recover_retry_ready),
+    .recover_dma_copy_fail_valid (recover_dma_copy_fail_valid),
+    .recover_dma_copy_fail     (recover_dma_copy_fail),
+    .dma_recover_copy_fail_ready (dma_recover_copy_fail_ready),
     .recover_chunk_ev_valid    (recover_chunk_ev_valid),
     .recover_chunk_ev          (recover_chunk_ev),
     .chunk_recover_ev_ready    (chunk_recover_ev_ready),

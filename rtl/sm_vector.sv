@@ -58,14 +58,15 @@ module sm_vector
     input logic [SLOT_W-1:0] wbuf_vector_slot,
     output logic vector_wbuf_slot_ready,
     input logic [SLOT_W:0] wbuf_vector_free_count,
-    output logic vector_wbuf_slot_return_valid,
-    output logic [SLOT_W-1:0] vector_wbuf_slot_return,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic wbuf_vector_slot_return_ready,  // slots are taken only for passed checks
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic vector_wbuf_reserve_valid,
     output sm_reserve_t vector_wbuf_reserve,
     input logic wbuf_vector_reserve_ready,
+    output logic vector_wbuf_copy_valid,
+    output sm_slot_copy_t vector_wbuf_copy,
+    input logic wbuf_vector_copy_ready,
+    output logic vector_dma_copy_dest_valid,
+    output sm_copy_dest_t vector_dma_copy_dest,
+    input logic dma_vector_copy_dest_ready,
 
     input  logic              sched_vector_opid_valid,
     input  logic   [OP_W-1:0] sched_vector_opid,
@@ -78,6 +79,7 @@ module sm_vector
 
 
   localparam int PAIRS = NUM_TAGS * MAX_ENTRIES / 2;
+  localparam int LIST_PAIRS = 2 * PAIRS;  // source lists, then copy destination lists
 
   // CONTROL
   logic cancel_q;
@@ -92,24 +94,24 @@ module sm_vector
 
   // LIST STORE
   logic                   lba_even_wr_en;
-  logic [     PAIR_W-1:0] lba_even_wr_addr;
+  logic [LIST_ADDR_W-1:0] lba_even_wr_addr;
   logic [ LBA_WORD_W-1:0] lba_even_wr_data;
   logic                   lba_odd_wr_en;
-  logic [     PAIR_W-1:0] lba_odd_wr_addr;
+  logic [LIST_ADDR_W-1:0] lba_odd_wr_addr;
   logic [ LBA_WORD_W-1:0] lba_odd_wr_data;
   logic                   run_wr_en;
-  logic [      TAG_W-1:0] run_wr_addr;
+  logic [ RUN_ADDR_W-1:0] run_wr_addr;
   logic [MAX_ENTRIES-1:0] run_wr_data;
   logic                   lba_rd_en;
-  logic [     PAIR_W-1:0] lba_rd_addr;
+  logic [LIST_ADDR_W-1:0] lba_rd_addr;
   logic [ LBA_WORD_W-1:0] lba_even_rd_data;
   logic [ LBA_WORD_W-1:0] lba_odd_rd_data;
   logic                   run_rd_en;
-  logic [      TAG_W-1:0] run_rd_addr;
+  logic [ RUN_ADDR_W-1:0] run_rd_addr;
   logic [MAX_ENTRIES-1:0] run_rd_data;
 
   sm_ram_1r1w #(
-      .DEPTH(PAIRS),
+      .DEPTH(LIST_PAIRS),
       .WIDTH(LBA_WORD_W)
   ) u_lba_even (
       .clk    (clk),
@@ -122,7 +124,7 @@ module sm_vector
   );
 
   sm_ram_1r1w #(
-      .DEPTH(PAIRS),
+      .DEPTH(LIST_PAIRS),
       .WIDTH(LBA_WORD_W)
   ) u_lba_odd (
       .clk    (clk),
@@ -135,7 +137,7 @@ module sm_vector
   );
 
   sm_ram_1r1w #(
-      .DEPTH(NUM_TAGS),
+      .DEPTH(2 * NUM_TAGS),
       .WIDTH(MAX_ENTRIES)
   ) u_runs (
       .clk    (clk),
@@ -207,17 +209,17 @@ module sm_vector
   );
 
   // ADMISSION
-  logic                          adm_valid;
-  logic                          adm_ready;
-  logic         [     TAG_W-1:0] adm_tag;
-  sm_cmd_kind_e                  adm_kind;
-  logic         [   ENTRY_W-1:0] adm_last;
-  logic         [  STATUS_W-1:0] adm_status;
-  logic                          adm_reserved;
-  logic                          credit_return;
-  logic                          write_entry_done;
-  logic                          slot_taken;
-  logic         [FILL_CNT_W-1:0] fill_used;
+  logic                            adm_valid;
+  logic                            adm_ready;
+  logic         [       TAG_W-1:0] adm_tag;
+  sm_cmd_kind_e                    adm_kind;
+  logic         [     ENTRY_W-1:0] adm_last;
+  logic         [    STATUS_W-1:0] adm_status;
+  logic                            adm_reserved;
+  logic         [CREDIT_RET_W-1:0] credit_return;
+  logic                            write_entry_done;
+  logic                            slot_taken;
+  logic         [  FILL_CNT_W-1:0] fill_used;
 
   sm_vector_admit u_admit (
       .clk                   (clk),
@@ -318,13 +320,16 @@ module sm_vector
       .vector_recover_err_valid    (vector_recover_err_valid),
       .vector_recover_err          (vector_recover_err),
       .recover_vector_err_ready    (recover_vector_err_ready),
+      .vector_dma_copy_dest_valid  (vector_dma_copy_dest_valid),
+      .vector_dma_copy_dest        (vector_dma_copy_dest),
+      .dma_vector_copy_dest_ready  (dma_vector_copy_dest_ready),
+      .vector_wbuf_copy_valid      (vector_wbuf_copy_valid),
+      .vector_wbuf_copy            (vector_wbuf_copy),
+      .wbuf_vector_copy_ready      (wbuf_vector_copy_ready),
       .credit_return               (credit_return),
       .write_entry_done            (write_entry_done),
       .slot_taken                  (slot_taken),
       .fill_used                   (fill_used)
   );
-
-  assign vector_wbuf_slot_return_valid = 1'b0;
-  assign vector_wbuf_slot_return       = '0;
 
 endmodule

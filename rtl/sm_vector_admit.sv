@@ -21,7 +21,7 @@ module sm_vector_admit
     // RESOURCES
     input logic sched_vector_credit,
     input logic [SLOT_W:0] wbuf_vector_free_count,
-    input logic credit_return,  // an admitted entry made no op
+    input logic [CREDIT_RET_W-1:0] credit_return,  // admitted credits that made no op
     input logic write_entry_done,  // an admitted write entry left the check
     input logic slot_taken,  // a slot left the free list
     input logic [FILL_CNT_W-1:0] fill_used,  // fills queued or waiting on their reservation
@@ -62,10 +62,13 @@ module sm_vector_admit
     fail_e              fail;
   } read_cmd_t;
 
+  // A copy also holds a credit for each destination word line.
   typedef struct packed {
     logic [TAG_W-1:0]   tag;
     logic [SEQ_W-1:0]   seq;
     logic [ENTRY_W-1:0] last;
+    logic               copy;
+    logic [NEED_W-1:0]  credit_last;  // credits minus one
   } write_cmd_t;
 
   // INTAKE
@@ -87,12 +90,24 @@ module sm_vector_admit
     endcase
   end
 
-  assign is_write   = (cmd_kind == CMD_WRITE);
-  assign cmd_ready  = is_write ? write_in_ready : read_in_ready;
-  assign read_push  = cmd_valid && cmd_ready && !is_write;
+  assign is_write = (cmd_kind == CMD_WRITE) || (cmd_kind == CMD_COPY);
+  assign cmd_ready = is_write ? write_in_ready : read_in_ready;
+  assign read_push = cmd_valid && cmd_ready && !is_write;
   assign write_push = cmd_valid && cmd_ready && is_write;
-  assign read_in    = '{tag: cmd_tag, seq: seq_q, last: cmd_last, kind: cmd_kind, fail: cmd_fail};
-  assign write_in   = '{tag: cmd_tag, seq: seq_q, last: cmd_last};
+  assign read_in = '{tag: cmd_tag, seq: seq_q, last: cmd_last, kind: cmd_kind, fail: cmd_fail};
+  assign write_in = '{
+          tag: cmd_tag,
+          seq: seq_q,
+          last: cmd_last,
+          copy: (cmd_kind == CMD_COPY),
+          credit_last:
+          NEED_W
+          '(
+          cmd_last
+          ) + (
+          (cmd_kind == CMD_COPY) ? NEED_W'(wl_credits(cmd_last)) : '0
+          )
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -280,7 +295,7 @@ module sm_vector_admit
   logic signed [FILL_SPARE_W-1:0] fill_spare_q;
   logic        [      NEED_W-1:0] charge_q;  // entries of the last take
   logic        [      NEED_W-1:0] write_charge_q;  // entries of the last take of a write
-  logic                           credit_return_q;
+  logic        [CREDIT_RET_W-1:0] credit_return_q;
   logic                           write_entry_done_q;
   logic        [             1:0] slot_taken_q;  // pops the free count may not show yet
   logic                           read_charged;
@@ -344,20 +359,20 @@ module sm_vector_admit
       fill_spare_q       <= '0;
       charge_q           <= '0;
       write_charge_q     <= '0;
-      credit_return_q    <= 1'b0;
+      credit_return_q    <= '0;
       write_entry_done_q <= 1'b0;
       slot_taken_q       <= '0;
     end else begin
-      credits_q          <= credits_next;
-      slots_promised_q   <= slots_promised_next;
-      fill_promised_q    <= fill_promised_next;
-      slots_spare_q      <= slots_spare_next;
-      fill_spare_q       <= fill_spare_next;
-      charge_q           <= write_charged ? write_need : read_charged ? read_need : '0;
-      write_charge_q     <= write_charged ? write_need : '0;
-      credit_return_q    <= credit_return;
+      credits_q <= credits_next;
+      slots_promised_q <= slots_promised_next;
+      fill_promised_q <= fill_promised_next;
+      slots_spare_q <= slots_spare_next;
+      fill_spare_q <= fill_spare_next;
+      charge_q <= write_charged ? (write_head_q.credit_last + 1'b1) : read_charged ? read_need : '0;
+      write_charge_q <= write_charged ? write_need : '0;
+      credit_return_q <= credit_return;
       write_entry_done_q <= write_entry_done;
-      slot_taken_q       <= {slot_taken_q[0], slot_taken};
+      slot_taken_q <= {slot_taken_q[0], slot_taken};
     end
   end
 
@@ -381,7 +396,7 @@ module sm_vector_admit
   logic [NEED_W-1:0] write_room_ask;
 
   assign read_ask = NEED_W'(read_head_q.last) + charge_q;
-  assign write_ask = NEED_W'(write_head_q.last) + charge_q;
+  assign write_ask = write_head_q.credit_last + charge_q;
   assign write_room_ask = NEED_W'(write_head_q.last) + write_charge_q;
 
   assign read_free = read_failed || read_aborted_q || read_list_error_q || cancel;
@@ -466,7 +481,7 @@ module sm_vector_admit
     if (take_write) begin
       take = '{
           tag: write_head_q.tag,
-          kind: CMD_WRITE,
+          kind: write_head_q.copy ? CMD_COPY : CMD_WRITE,
           last: write_head_q.last,
           status: write_status,
           reserved: !write_free

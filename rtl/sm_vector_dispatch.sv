@@ -50,11 +50,19 @@ module sm_vector_dispatch
     output sm_entry_err_t vector_recover_err,
     input  logic          recover_vector_err_ready,
 
+    // COPIES
+    output logic          vector_dma_copy_dest_valid,
+    output sm_copy_dest_t vector_dma_copy_dest,
+    input  logic          dma_vector_copy_dest_ready,
+    output logic          vector_wbuf_copy_valid,
+    output sm_slot_copy_t vector_wbuf_copy,
+    input  logic          wbuf_vector_copy_ready,
+
     // RESOURCE RETURNS
-    output logic                  credit_return,
-    output logic                  write_entry_done,
-    output logic                  slot_taken,
-    output logic [FILL_CNT_W-1:0] fill_used
+    output logic [CREDIT_RET_W-1:0] credit_return,
+    output logic                    write_entry_done,
+    output logic                    slot_taken,
+    output logic [  FILL_CNT_W-1:0] fill_used
 );
 
   localparam int COUNT_W = $clog2(ENTRY_DEPTH + 1);
@@ -71,19 +79,27 @@ module sm_vector_dispatch
     logic [WIN_W-1:0]    window;
   } check_answer_t;
 
-  typedef struct packed {
-    sm_reserve_t        reserve;
-    logic [TAG_W-1:0]   tag;
-    logic [ENTRY_W-1:0] entry;
-  } reserve_fill_t;
-
   typedef enum logic [2:0] {
     ROUTE_ERROR,
     ROUTE_BUFFER,
     ROUTE_NAND,
     ROUTE_WRITE,
-    ROUTE_ERASE
+    ROUTE_ERASE,
+    ROUTE_SOURCE   // copy source, held until its destination arrives
   } route_e;
+
+  // the source of the copy entry at the head
+  typedef struct packed {
+    logic [STATUS_W-1:0] status;
+    logic                hit;
+    logic [SLOT_W-1:0]   slot;
+    logic                credit;
+    logic [DIE_W-1:0]    die;
+    logic [CHUNK_W-1:0]  chunk;
+    logic [WL_W-1:0]     wl;
+    logic [1:0]          page;
+    logic [1:0]          slice;
+  } copy_source_t;
 
   // ENTRY QUEUE
   // Every entry waits here in check order. Its issue needed a free place, so
@@ -132,7 +148,7 @@ module sm_vector_dispatch
   sm_lookup_rsp_t queued_hit;
   logic           queued_hit_pop;
 
-  assign info_in.read   = (entry.kind == CMD_READ);
+  assign info_in.read   = (entry.kind == CMD_READ) || ((entry.kind == CMD_COPY) && !entry.dest);
   assign info_in.chunk  = {entry.die, entry.chunk};
   assign info_in.sector = entry_sector;
 
@@ -220,8 +236,8 @@ module sm_vector_dispatch
   check_answer_t              rsp_q;
   logic          [SLOT_W-1:0] hit_slot_q;
 
-  assign queued_lookup = queued.check && (queued.kind == CMD_READ) && queued_rsp.win_valid
-                      && (queued_rsp.status == ST_SUCCESS);
+  assign queued_lookup = queued.check && ((queued.kind == CMD_READ) || ((queued.kind == CMD_COPY) && !queued.dest))
+                      && queued_rsp.win_valid && (queued_rsp.status == ST_SUCCESS);
   assign queued_ready = queued_valid && (!queued.check || queued_rsp_valid)
                      && (!queued_lookup || queued_hit_valid);
   assign head_load = queued_ready && (!head_valid_q || head_pop);
@@ -255,38 +271,49 @@ module sm_vector_dispatch
   // The route is found as an entry enters the head stage. A later entry of a
   // write run takes the run's status, which the head's pop can set in that
   // same cycle.
-  logic                  pend_valid_q;
-  logic                  pend_closed_q;
-  logic   [   DIE_W-1:0] pend_die_q;
-  logic   [ CHUNK_W-1:0] pend_chunk_q;
-  logic   [    WL_W-1:0] pend_wl_q;
-  logic   [         1:0] pend_page_q;
-  logic   [         1:0] pend_first_q;
-  logic   [         1:0] pend_slice_q;  // last sector taken
-  logic   [         2:0] pend_count_q;
-  logic   [   TAG_W-1:0] pend_tag_q;
-  logic   [ ENTRY_W-1:0] pend_entry_q;  // first entry
-  logic   [ ENTRY_W-1:0] pend_last_q;  // last entry taken
-  logic   [STATUS_W-1:0] run_status_q;
-  logic   [   WIN_W-1:0] run_window_q;
-  logic   [    OP_W-1:0] wl_op_q;
-  logic   [ ENTRY_W-1:0] wl_entry_q;
+  logic                        pend_valid_q;
+  logic                        pend_closed_q;
+  logic         [   DIE_W-1:0] pend_die_q;
+  logic         [ CHUNK_W-1:0] pend_chunk_q;
+  logic         [    WL_W-1:0] pend_wl_q;
+  logic         [         1:0] pend_page_q;
+  logic         [         1:0] pend_first_q;
+  logic         [         1:0] pend_slice_q;  // last sector taken
+  logic         [         2:0] pend_count_q;
+  logic         [   TAG_W-1:0] pend_tag_q;
+  logic         [ ENTRY_W-1:0] pend_entry_q;  // first entry
+  logic         [ ENTRY_W-1:0] pend_last_q;  // last entry taken
+  logic         [STATUS_W-1:0] run_status_q;
+  logic         [   WIN_W-1:0] run_window_q;
+  logic         [    OP_W-1:0] wl_op_q;
+  logic         [ ENTRY_W-1:0] wl_entry_q;
+  logic                        pend_copy_q;  // the pending read is a copy source
+  copy_source_t                source_q;
+  logic         [         2:0] copy_wls_q;  // destination word lines of the copy so far
 
-  logic   [STATUS_W-1:0] status_q;
-  route_e                route_q;
+  logic         [STATUS_W-1:0] status_q;
+  route_e                      route_q;
+  logic                        source_hit_q;
 
-  logic   [STATUS_W-1:0] own_status;
-  logic   [STATUS_W-1:0] run_status_next;
-  logic   [STATUS_W-1:0] queued_status;
-  route_e                queued_route;
-  logic   [   WIN_W-1:0] window;
-  logic                  merge;
-  logic                  wl_first;
-  logic                  wl_last;
+  logic         [STATUS_W-1:0] own_status;
+  logic         [STATUS_W-1:0] run_status_next;
+  logic         [STATUS_W-1:0] queued_status;
+  route_e                      queued_route;
+  logic         [   WIN_W-1:0] window;
+  logic                        merge;
+  logic                        wl_first;
+  logic                        wl_last;
+  logic                        run_head;  // first entry of a write or copy destination run
+  logic                        copy_dest;
+  logic                        source_ok;
+  logic                        source_nand;
 
   assign own_status = head_q.check ? rsp_q.status : head_q.status;
-  assign run_status_next = (head_pop && (head_q.kind == CMD_WRITE) && !head_q.follower) ? own_status
-                                                                                       : run_status_q;
+  assign run_head = ((head_q.kind == CMD_WRITE) || head_q.dest) && !head_q.follower;
+  assign run_status_next = (head_pop && run_head) ? own_status : run_status_q;
+  assign copy_dest = (head_q.kind == CMD_COPY) && head_q.dest;
+  assign source_ok = (source_q.status == ST_SUCCESS);
+  assign source_nand = source_ok && !source_q.hit;
   assign queued_status = queued.follower ? run_status_next
                        : queued.check ? queued_rsp.status : queued.status;
   assign window = head_q.follower ? run_window_q : rsp_q.window;
@@ -294,13 +321,16 @@ module sm_vector_dispatch
   assign wl_last = (head_q.page == 2'd2) && (head_q.slice == 2'd3);
 
   always_comb begin
-    if (queued_status != ST_SUCCESS) begin
+    if ((queued.kind == CMD_COPY) && !queued.dest) begin
+      queued_route = ROUTE_SOURCE;
+    end else if (queued_status != ST_SUCCESS) begin
       queued_route = ROUTE_ERROR;
     end else begin
       case (queued.kind)
         CMD_READ:  queued_route = (queued_lookup && queued_hit.hit) ? ROUTE_BUFFER : ROUTE_NAND;
         CMD_WRITE: queued_route = ROUTE_WRITE;
         CMD_RESET: queued_route = ROUTE_ERASE;
+        CMD_COPY:  queued_route = ROUTE_WRITE;
         default:   queued_route = ROUTE_ERROR;
       endcase
     end
@@ -308,8 +338,9 @@ module sm_vector_dispatch
 
   always_ff @(posedge clk) begin
     if (head_load) begin
-      status_q <= queued_status;
-      route_q  <= queued_route;
+      status_q     <= queued_status;
+      route_q      <= queued_route;
+      source_hit_q <= queued_lookup && queued_hit.hit;
     end
   end
 
@@ -324,6 +355,8 @@ module sm_vector_dispatch
   logic bufrd_in_ready;
   logic op_in_ready;
   logic reserve_in_ready;
+  logic drop_in_ready;
+  logic copy_dest_in_ready;
   logic opid_ok;
   logic slot_ok;
 
@@ -347,14 +380,18 @@ module sm_vector_dispatch
   assign flush = flush_wanted && opid_ok && op_in_ready;
 
   always_comb begin
+    // A copy destination that failed drops its source's reader reference,
+    // and one that passed reports a failed source.
     case (route_q)
-      ROUTE_ERROR: go = err_in_ready;
+      ROUTE_ERROR: go = err_in_ready && (!copy_dest || !source_q.hit || drop_in_ready);
       ROUTE_BUFFER: go = bufrd_in_ready;
       ROUTE_NAND: go = merge || !pend_valid_q || flush;
       ROUTE_WRITE:
       go = !pend_valid_q && slot_ok && reserve_in_ready
-                      && (!wl_first || opid_ok) && (!wl_last || op_in_ready);
+                      && (!wl_first || opid_ok) && (!wl_last || op_in_ready)
+                      && (!copy_dest || (source_nand ? copy_dest_in_ready : err_in_ready));
       ROUTE_ERASE: go = !pend_valid_q && opid_ok && op_in_ready;
+      ROUTE_SOURCE: go = 1'b1;
       default: go = 1'b0;
     endcase
   end
@@ -367,7 +404,24 @@ module sm_vector_dispatch
   assign vector_sched_opid_ready = take_opid;
   assign vector_wbuf_slot_ready = head_pop && (route_q == ROUTE_WRITE);
 
-  assign credit_return = head_pop && head_q.credit && !consumes_op;
+  // A copy settles its source's credit at the destination, and gives back
+  // the word-line credits it did not use at its last destination.
+  logic [2:0] copy_wls_next;
+  logic [2:0] copy_extra;
+
+  assign copy_wls_next = ((head_q.entry == '0) ? 3'd0 : copy_wls_q) + 3'((route_q == ROUTE_WRITE) && wl_first);
+  assign copy_extra = wl_credits(head_q.entry) - copy_wls_next;
+
+  always_comb begin
+    credit_return = '0;
+    if (head_pop && copy_dest) begin
+      credit_return = CREDIT_RET_W'(source_q.credit && !((route_q == ROUTE_WRITE) && source_nand))
+                    + (head_q.last ? CREDIT_RET_W'(copy_extra) : '0);
+    end else if (head_pop && (route_q != ROUTE_SOURCE)) begin
+      credit_return = CREDIT_RET_W'(head_q.credit && !consumes_op);
+    end
+  end
+
   assign write_entry_done = head_pop && head_q.slot;
   assign slot_taken = head_pop && (route_q == ROUTE_WRITE);
 
@@ -380,6 +434,9 @@ module sm_vector_dispatch
       if (head_pop && (route_q == ROUTE_NAND)) begin
         pend_valid_q  <= 1'b1;
         pend_closed_q <= head_q.last || (head_q.slice == 2'd3);
+      end else if (head_pop && (route_q == ROUTE_WRITE) && copy_dest && source_nand) begin
+        pend_valid_q  <= 1'b1;
+        pend_closed_q <= 1'b1;
       end else if (flush) begin
         pend_valid_q <= 1'b0;
       end else if (head_pop && ((route_q == ROUTE_ERROR) || (route_q == ROUTE_BUFFER))) begin
@@ -388,8 +445,24 @@ module sm_vector_dispatch
     end
   end
 
+  // A copy source is read alone, so its codewords carry the entry whose
+  // destination slot they fill.
   always_ff @(posedge clk) begin
+    if (head_pop && (route_q == ROUTE_WRITE) && copy_dest && source_nand) begin
+      pend_copy_q  <= 1'b1;
+      pend_die_q   <= source_q.die;
+      pend_chunk_q <= source_q.chunk;
+      pend_wl_q    <= source_q.wl;
+      pend_page_q  <= source_q.page;
+      pend_first_q <= source_q.slice;
+      pend_slice_q <= source_q.slice;
+      pend_count_q <= 3'd1;
+      pend_tag_q   <= head_q.tag;
+      pend_entry_q <= head_q.entry;
+      pend_last_q  <= head_q.entry;
+    end
     if (head_pop && (route_q == ROUTE_NAND)) begin
+      pend_copy_q  <= 1'b0;
       pend_slice_q <= head_q.slice;
       pend_last_q  <= head_q.entry;
       if (merge) begin
@@ -405,13 +478,32 @@ module sm_vector_dispatch
         pend_entry_q <= head_q.entry;
       end
     end
-    if (head_pop && (head_q.kind == CMD_WRITE) && !head_q.follower) begin
+    if (head_pop && run_head) begin
       run_status_q <= own_status;
       run_window_q <= rsp_q.window;
     end
     if (head_pop && (route_q == ROUTE_WRITE) && wl_first) begin
       wl_op_q    <= sched_vector_opid;
       wl_entry_q <= head_q.entry;
+    end
+    if (head_pop && (route_q == ROUTE_SOURCE)) begin
+      source_q.status <= status_q;
+      source_q.hit    <= source_hit_q;
+      source_q.slot   <= hit_slot_q;
+      source_q.credit <= head_q.credit;
+      source_q.die    <= head_q.die;
+      source_q.chunk  <= head_q.chunk;
+      source_q.wl     <= head_q.wl;
+      source_q.page   <= head_q.page;
+      source_q.slice  <= head_q.slice;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_wls_q <= '0;
+    end else if (head_pop && copy_dest) begin
+      copy_wls_q <= copy_wls_next;
     end
   end
 
@@ -436,6 +528,7 @@ module sm_vector_dispatch
       op.nsectors = pend_count_q;
       op.tag      = pend_tag_q;
       op.entry    = pend_entry_q;
+      op.dest     = pend_copy_q ? DEST_COPY : DEST_HOST;
     end else if (route_q == ROUTE_WRITE) begin
       op.id        = wl_op_q;
       op.kind      = OPK_PROGRAM;
@@ -462,7 +555,6 @@ module sm_vector_dispatch
   logic [1:0] op_count;
   logic [1:0] err_count;
   logic [2:0] bufrd_count;
-  logic       fill_in_ready;  // room was promised at admission
   /* verilator lint_on UNUSEDSIGNAL */
 
   sm_fifo #(
@@ -484,9 +576,22 @@ module sm_vector_dispatch
   sm_entry_err_t err_in;
   sm_bufrd_req_t bufrd_in;
 
-  assign err_in.tag     = head_q.tag;
-  assign err_in.entry   = head_q.entry;
-  assign err_in.status  = status_q;
+  assign err_in.tag    = head_q.tag;
+  assign err_in.entry  = head_q.entry;
+  assign err_in.status = (route_q == ROUTE_WRITE) ? source_q.status : status_q;
+
+  // A copy entry owes four units for its source and four for its
+  // destination. Its word line pays the destination, and a source read from
+  // NAND pays codeword by codeword.
+  always_comb begin
+    err_in.failed = 1'b1;
+    err_in.units  = 4'(CW_PER_SECTOR);
+    if (copy_dest && (route_q == ROUTE_ERROR)) begin
+      err_in.units = 4'(2 * CW_PER_SECTOR);
+    end else if (copy_dest) begin
+      err_in.failed = !source_ok;
+    end
+  end
   assign bufrd_in.tag   = head_q.tag;
   assign bufrd_in.entry = head_q.entry;
   assign bufrd_in.slot  = hit_slot_q;
@@ -495,15 +600,15 @@ module sm_vector_dispatch
       .WIDTH($bits(sm_entry_err_t)),
       .DEPTH(2)
   ) u_errors (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (head_pop && (route_q == ROUTE_ERROR)),
-      .in_ready (err_in_ready),
-      .in_data  (err_in),
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid (head_pop && ((route_q == ROUTE_ERROR) || ((route_q == ROUTE_WRITE) && copy_dest && !source_nand))),
+      .in_ready(err_in_ready),
+      .in_data(err_in),
       .out_valid(vector_recover_err_valid),
       .out_ready(recover_vector_err_ready),
-      .out_data (vector_recover_err),
-      .count    (err_count)
+      .out_data(vector_recover_err),
+      .count(err_count)
   );
 
   sm_fifo #(
@@ -521,15 +626,10 @@ module sm_vector_dispatch
       .count    (bufrd_count)
   );
 
-  // RESERVATIONS AND FILLS
-  // A slot's fill goes to the host side only after sm_wbuf has taken its
-  // reservation, which counts the fill reference.
-  reserve_fill_t                            reserve_in;
-  reserve_fill_t                            reserve_out;
-  logic                                     reserve_out_valid;
-  sm_fill_req_t                             fill_in;
-  logic          [                     1:0] reserve_count;
-  logic          [$clog2(FILL_DEPTH+3)-1:0] fill_count;
+  // RESERVATIONS, FILLS AND COPY REQUESTS
+  reserve_fill_t reserve_in;
+  sm_copy_dest_t copy_dest_in;
+  sm_slot_copy_t drop_in;
 
   assign reserve_in.reserve.op     = wl_first ? sched_vector_opid : wl_op_q;
   assign reserve_in.reserve.window = window;
@@ -538,43 +638,50 @@ module sm_vector_dispatch
   assign reserve_in.reserve.slot   = wbuf_vector_slot;
   assign reserve_in.tag            = head_q.tag;
   assign reserve_in.entry          = head_q.entry;
+  assign reserve_in.source         = source_q.slot;
 
-  sm_fifo #(
-      .WIDTH($bits(reserve_fill_t)),
-      .DEPTH(2)
-  ) u_reserve (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (head_pop && (route_q == ROUTE_WRITE)),
-      .in_ready (reserve_in_ready),
-      .in_data  (reserve_in),
-      .out_valid(reserve_out_valid),
-      .out_ready(wbuf_vector_reserve_ready),
-      .out_data (reserve_out),
-      .count    (reserve_count)
+  always_comb begin
+    reserve_in.fill = FILL_HOST;
+    if (copy_dest) begin
+      reserve_in.fill = !source_ok ? FILL_NONE : (source_q.hit ? FILL_SLOT : FILL_NAND);
+    end
+  end
+
+  // The destination slot reaches sm_dma as the source's read op leaves, long
+  // before the die returns its data.
+  assign copy_dest_in.tag   = head_q.tag;
+  assign copy_dest_in.entry = head_q.entry;
+  assign copy_dest_in.slot  = wbuf_vector_slot;
+
+  assign drop_in.kind       = SCOPY_DROP_SOURCE;
+  assign drop_in.source     = source_q.slot;
+  assign drop_in.dest       = '0;
+
+  sm_vector_fill u_fill (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reserve_valid(head_pop && (route_q == ROUTE_WRITE)),
+      .reserve(reserve_in),
+      .reserve_ready(reserve_in_ready),
+      .copy_dest_valid(head_pop && (route_q == ROUTE_WRITE) && copy_dest && source_nand),
+      .copy_dest(copy_dest_in),
+      .copy_dest_ready(copy_dest_in_ready),
+      .drop_valid(head_pop && (route_q == ROUTE_ERROR) && copy_dest && source_q.hit),
+      .drop(drop_in),
+      .drop_ready(drop_in_ready),
+      .vector_wbuf_reserve_valid(vector_wbuf_reserve_valid),
+      .vector_wbuf_reserve(vector_wbuf_reserve),
+      .wbuf_vector_reserve_ready(wbuf_vector_reserve_ready),
+      .vector_wbuf_copy_valid(vector_wbuf_copy_valid),
+      .vector_wbuf_copy(vector_wbuf_copy),
+      .wbuf_vector_copy_ready(wbuf_vector_copy_ready),
+      .vector_dma_fill_valid(vector_dma_fill_valid),
+      .vector_dma_fill(vector_dma_fill),
+      .dma_vector_fill_ready(dma_vector_fill_ready),
+      .vector_dma_copy_dest_valid(vector_dma_copy_dest_valid),
+      .vector_dma_copy_dest(vector_dma_copy_dest),
+      .dma_vector_copy_dest_ready(dma_vector_copy_dest_ready),
+      .fill_used(fill_used)
   );
-
-  assign vector_wbuf_reserve_valid = reserve_out_valid;
-  assign vector_wbuf_reserve       = reserve_out.reserve;
-  assign fill_in.tag               = reserve_out.tag;
-  assign fill_in.entry             = reserve_out.entry;
-  assign fill_in.slot              = reserve_out.reserve.slot;
-
-  sm_fifo_ram #(
-      .WIDTH($bits(sm_fill_req_t)),
-      .DEPTH(FILL_DEPTH)
-  ) u_fills (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (reserve_out_valid && wbuf_vector_reserve_ready),
-      .in_ready (fill_in_ready),
-      .in_data  (fill_in),
-      .out_valid(vector_dma_fill_valid),
-      .out_ready(dma_vector_fill_ready),
-      .out_data (vector_dma_fill),
-      .count    (fill_count)
-  );
-
-  assign fill_used = FILL_CNT_W'(fill_count) + FILL_CNT_W'(reserve_count);
 
 endmodule

@@ -48,13 +48,13 @@ module sm_vector_front
 
     // LIST STORE
     output logic                   lba_even_wr_en,
-    output logic [     PAIR_W-1:0] lba_even_wr_addr,
+    output logic [LIST_ADDR_W-1:0] lba_even_wr_addr,
     output logic [ LBA_WORD_W-1:0] lba_even_wr_data,
     output logic                   lba_odd_wr_en,
-    output logic [     PAIR_W-1:0] lba_odd_wr_addr,
+    output logic [LIST_ADDR_W-1:0] lba_odd_wr_addr,
     output logic [ LBA_WORD_W-1:0] lba_odd_wr_data,
     output logic                   run_wr_en,
-    output logic [      TAG_W-1:0] run_wr_addr,
+    output logic [ RUN_ADDR_W-1:0] run_wr_addr,
     output logic [MAX_ENTRIES-1:0] run_wr_data
 );
 
@@ -65,6 +65,7 @@ module sm_vector_front
   typedef struct packed {
     logic               part;  // second 256-byte piece
     logic               lane;  // list starts in the upper half of a beat
+    logic               dest;  // destination list of a copy
     logic [ENTRY_W-1:0] last;
     logic [TAG_W-1:0]   tag;
   } list_ctx_t;
@@ -118,6 +119,8 @@ module sm_vector_front
 
   assign idle = !(|busy_q);
 
+  logic         [    NUM_TAGS-1:0] copy_q;  // the tag holds a copy
+
   // INTAKE STAGE
   logic                            a_valid_q;
   logic         [       TAG_W-1:0] a_tag_q;
@@ -130,12 +133,14 @@ module sm_vector_front
   logic         [            63:0] a_prp1_q;
   logic         [            63:0] a_prp2_q;
   logic         [            63:0] a_list_q;  // list address, or the LBA itself
+  logic         [            63:0] a_dest_list_q;  // copy destination list, or its LBA
+  logic                            a_copy_q;
   logic         [             8:0] a_first_bytes_q;  // list bytes in the first read
   logic         [             8:0] a_second_bytes_q;  // list bytes in the second read
   logic                            a_hdr_done_q;
   logic                            a_prp_done_q;
-  logic         [             1:0] a_parts_q;  // list reads still to queue
-  logic                            a_inject_q;  // single LBA still to store
+  logic         [             2:0] a_parts_q;  // list reads still to queue
+  logic         [             1:0] a_inject_q;  // single LBAs still to store
   logic                            a_done;
 
   logic         [            15:0] sqe_cid;
@@ -145,16 +150,25 @@ module sm_vector_front
   logic         [            63:0] sqe_list;
   logic         [LIST_BYTES_W-1:0] sqe_list_bytes;
   logic         [            12:0] sqe_list_end;
+  logic         [            63:0] sqe_dest_list;
+  logic         [            12:0] sqe_dest_list_end;
+  logic                            sqe_copy;
+  logic                            sqe_list_bad;
   sm_cmd_kind_e                    sqe_kind;
   logic         [    STATUS_W-1:0] sqe_status;
 
   assign sqe_opcode = queue_vector_cmd.sqe[7:0];
-  assign sqe_cid    = queue_vector_cmd.sqe[31:16];
-  assign sqe_nsid   = queue_vector_cmd.sqe[63:32];
-  assign sqe_nlb    = queue_vector_cmd.sqe[32*12+ENTRY_W-1 -: ENTRY_W];
-  assign sqe_list   = queue_vector_cmd.sqe[32*10+63 -: 64];
+  assign sqe_cid = queue_vector_cmd.sqe[31:16];
+  assign sqe_nsid = queue_vector_cmd.sqe[63:32];
+  assign sqe_nlb = queue_vector_cmd.sqe[32*12+ENTRY_W-1-:ENTRY_W];
+  assign sqe_list = queue_vector_cmd.sqe[32*10+63-:64];
   assign sqe_list_bytes = LIST_BYTES_W'({sqe_nlb, 3'b000}) + LIST_BYTES_W'(8);
-  assign sqe_list_end   = 13'(sqe_list[11:0]) + 13'(sqe_list_bytes);
+  assign sqe_list_end = 13'(sqe_list[11:0]) + 13'(sqe_list_bytes);
+  assign sqe_dest_list = queue_vector_cmd.sqe[32*14+63-:64];
+  assign sqe_dest_list_end = 13'(sqe_dest_list[11:0]) + 13'(sqe_list_bytes);
+  assign sqe_copy = (sqe_opcode == OPC_IO_VEC_COPY);
+  assign sqe_list_bad   = (sqe_list[2:0] != 3'b000) || (sqe_list_end > 13'd4096)
+                       || (sqe_copy && ((sqe_dest_list[2:0] != 3'b000) || (sqe_dest_list_end > 13'd4096)));
 
   always_comb begin
     sqe_kind   = CMD_FAIL;
@@ -163,12 +177,13 @@ module sm_vector_front
       OPC_IO_VEC_READ:    sqe_kind = CMD_READ;
       OPC_IO_VEC_WRITE:   sqe_kind = CMD_WRITE;
       OPC_IO_CHUNK_RESET: sqe_kind = CMD_RESET;
+      OPC_IO_VEC_COPY:    sqe_kind = CMD_COPY;
       default:            sqe_status = ST_INVALID_OPCODE;
     endcase
     if (sqe_status == ST_SUCCESS) begin
       if (sqe_nsid != 32'd1) begin
         sqe_status = ST_INVALID_NS;
-      end else if ((sqe_nlb != '0) && ((sqe_list[2:0] != 3'b000) || (sqe_list_end > 13'd4096))) begin
+      end else if ((sqe_nlb != '0) && sqe_list_bad) begin
         sqe_status = ST_INVALID_FIELD;
       end
     end
@@ -188,7 +203,7 @@ module sm_vector_front
   logic            [1:0] list_req_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign a_done = a_valid_q && a_hdr_done_q && a_prp_done_q && (a_parts_q == '0) && !a_inject_q;
+  assign a_done = a_valid_q && a_hdr_done_q && a_prp_done_q && (a_parts_q == '0) && (a_inject_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,14 +211,26 @@ module sm_vector_front
       a_hdr_done_q <= 1'b0;
       a_prp_done_q <= 1'b0;
       a_parts_q    <= '0;
-      a_inject_q   <= 1'b0;
+      a_inject_q   <= '0;
     end else if (accept) begin
       a_valid_q <= 1'b1;
       a_hdr_done_q <= 1'b0;
       a_prp_done_q <= (sqe_kind != CMD_READ) && (sqe_kind != CMD_WRITE);
-      a_parts_q    <= (sqe_kind == CMD_FAIL) || (sqe_nlb == '0) ? 2'd0
-                    : (sqe_nlb >= ENTRY_W'(32)) ? 2'd2 : 2'd1;
-      a_inject_q <= (sqe_kind != CMD_FAIL) && (sqe_nlb == '0);
+      // a copy reads its source list and then its destination list
+      if ((sqe_kind == CMD_FAIL) || (sqe_nlb == '0)) begin
+        a_parts_q <= '0;
+      end else begin
+        a_parts_q <= {
+          (sqe_copy && (sqe_nlb >= ENTRY_W'(32))),
+          (sqe_copy != (sqe_nlb >= ENTRY_W'(32))),
+          (!sqe_copy && (sqe_nlb < ENTRY_W'(32)))
+        };
+      end
+      if ((sqe_kind == CMD_FAIL) || (sqe_nlb != '0)) begin
+        a_inject_q <= '0;
+      end else begin
+        a_inject_q <= sqe_copy ? 2'd2 : 2'd1;
+      end
     end else begin
       if (vector_recover_cmd_valid && recover_vector_cmd_ready) begin
         a_hdr_done_q <= 1'b1;
@@ -215,7 +242,7 @@ module sm_vector_front
         a_parts_q <= a_parts_q - 1'b1;
       end
       if (inject_taken) begin
-        a_inject_q <= 1'b0;
+        a_inject_q <= a_inject_q - 1'b1;
       end
       if (cmd_valid && cmd_ready) begin
         a_valid_q <= 1'b0;
@@ -235,6 +262,8 @@ module sm_vector_front
       a_prp1_q   <= queue_vector_cmd.sqe[32*6+63 -: 64];
       a_prp2_q   <= queue_vector_cmd.sqe[32*8+63 -: 64];
       a_list_q   <= sqe_list;
+      a_dest_list_q <= sqe_dest_list;
+      a_copy_q   <= sqe_copy;
       a_first_bytes_q  <= (sqe_nlb >= ENTRY_W'(32)) ? 9'd256 : 9'(sqe_list_bytes);
       a_second_bytes_q <= 9'(sqe_list_bytes - LIST_BYTES_W'(256));
     end
@@ -263,24 +292,31 @@ module sm_vector_front
   // LIST READ REQUESTS
   // A list never crosses a 4 KiB page, so the second read's address only
   // steps bits [11:8].
-  logic      second_part;
-  list_ctx_t req_ctx;
+  // Parts count down: an odd count is the second piece of a long list, and
+  // the last one or two belong to a copy's destination list.
+  logic             second_part;
+  logic             dest_part;
+  logic      [63:0] part_list;
+  list_ctx_t        req_ctx;
 
-  assign second_part = (a_parts_q == 2'd1) && (a_last_q >= ENTRY_W'(32));
+  assign second_part = a_parts_q[0] && (a_last_q >= ENTRY_W'(32));
+  assign dest_part   = a_copy_q && ((a_last_q >= ENTRY_W'(32)) ? (a_parts_q <= 3'd2) : (a_parts_q == 3'd1));
+  assign part_list = dest_part ? a_dest_list_q : a_list_q;
 
   always_comb begin
     req_ctx      = '0;
     req_ctx.part = second_part;
-    req_ctx.lane = a_list_q[3];
+    req_ctx.lane = part_list[3];
+    req_ctx.dest = dest_part;
     req_ctx.last = a_last_q;
     req_ctx.tag  = a_tag_q;
     list_req     = '0;
     list_req.ctx = 16'(req_ctx);
     if (second_part) begin
-      list_req.addr   = {a_list_q[63:12], a_list_q[11:8] + 4'd1, a_list_q[7:0]};
+      list_req.addr   = {part_list[63:12], part_list[11:8] + 4'd1, part_list[7:0]};
       list_req.nbytes = a_second_bytes_q;
     end else begin
-      list_req.addr   = a_list_q;
+      list_req.addr   = part_list;
       list_req.nbytes = a_first_bytes_q;
     end
   end
@@ -313,6 +349,8 @@ module sm_vector_front
   logic                        l1_final_q;
   logic                        l1_error_q;
   logic                        l1_single_q;  // LBA from the SQE, outside any list in progress
+  logic                        l1_dest_q;  // copy destination list
+  logic                        l1_closes_q;  // the command's last list
   logic      [     BEAT_W-1:0] beat_q;
   list_ctx_t                   rsp_ctx;
   logic      [    ENTRY_W+1:0] rsp_entry0;
@@ -328,7 +366,7 @@ module sm_vector_front
     end
   end
 
-  assign inject_taken = a_valid_q && a_inject_q;
+  assign inject_taken = a_valid_q && (a_inject_q != '0);
   assign vector_dma_rsp_ready = live_q && !inject_taken;
   assign rsp_take = dma_vector_rsp_valid && vector_dma_rsp_ready;
   assign rsp_ctx = list_ctx_t'(dma_vector_rsp.ctx[$bits(list_ctx_t)-1:0]);
@@ -349,7 +387,9 @@ module sm_vector_front
 
   always_ff @(posedge clk) begin
     if (inject_taken) begin
-      l1_data_q <= {64'd0, a_list_q};
+      l1_data_q <= {64'd0, (a_inject_q == 2'd1) && a_copy_q ? a_dest_list_q : a_list_q};
+      l1_dest_q <= (a_inject_q == 2'd1) && a_copy_q;
+      l1_closes_q <= (a_inject_q == 2'd1);
       l1_lanes_q <= 2'b01;
       l1_entry_q <= '0;
       l1_tag_q <= a_tag_q;
@@ -365,6 +405,8 @@ module sm_vector_front
       l1_tag_q <= rsp_ctx.tag;
       l1_final_q <= dma_vector_rsp.last && (rsp_ctx.part || (rsp_ctx.last < ENTRY_W'(32)));
       l1_error_q <= dma_vector_rsp.error;
+      l1_dest_q <= rsp_ctx.dest;
+      l1_closes_q <= rsp_ctx.dest || !copy_q[rsp_ctx.tag];
     end
   end
 
@@ -424,19 +466,19 @@ module sm_vector_front
   always_comb begin
     lba_even_wr_en   = 1'b0;
     lba_odd_wr_en    = 1'b0;
-    lba_even_wr_addr = {l1_tag_q, lane_entry[0][ENTRY_W-1:1]};
-    lba_odd_wr_addr  = {l1_tag_q, lane_entry[0][ENTRY_W-1:1]};
+    lba_even_wr_addr = {l1_dest_q, l1_tag_q, lane_entry[0][ENTRY_W-1:1]};
+    lba_odd_wr_addr  = {l1_dest_q, l1_tag_q, lane_entry[0][ENTRY_W-1:1]};
     lba_even_wr_data = lane_word[0];
     lba_odd_wr_data  = lane_word[0];
     for (int lane = 0; lane < 2; lane++) begin
       if (l1_valid_q && l1_lanes_q[lane]) begin
         if (lane_entry[lane][0]) begin
           lba_odd_wr_en   = 1'b1;
-          lba_odd_wr_addr = {l1_tag_q, lane_entry[lane][ENTRY_W-1:1]};
+          lba_odd_wr_addr = {l1_dest_q, l1_tag_q, lane_entry[lane][ENTRY_W-1:1]};
           lba_odd_wr_data = lane_word[lane];
         end else begin
           lba_even_wr_en   = 1'b1;
-          lba_even_wr_addr = {l1_tag_q, lane_entry[lane][ENTRY_W-1:1]};
+          lba_even_wr_addr = {l1_dest_q, l1_tag_q, lane_entry[lane][ENTRY_W-1:1]};
           lba_even_wr_data = lane_word[lane];
         end
       end
@@ -444,7 +486,7 @@ module sm_vector_front
   end
 
   assign run_wr_en   = l1_valid_q && l1_final_q;
-  assign run_wr_addr = l1_tag_q;
+  assign run_wr_addr = {l1_dest_q, l1_tag_q};
   assign run_wr_data = l1_single_q ? '0 : (run_acc_q | run_bits);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -494,9 +536,11 @@ module sm_vector_front
         aborted_next[t] = 1'b1;
       end
     end
+    // A copy's source list only records its error. The destination list
+    // that follows it makes the tag ready.
     if (l1_valid_q && l1_final_q) begin
-      list_ready_next[l1_tag_q] = 1'b1;
-      list_error_next[l1_tag_q] = !l1_single_q && (error_acc_q || l1_error_q);
+      list_ready_next[l1_tag_q] = l1_closes_q;
+      list_error_next[l1_tag_q] = list_error_q[l1_tag_q] || (!l1_single_q && (error_acc_q || l1_error_q));
     end
   end
 
@@ -533,6 +577,7 @@ module sm_vector_front
   always_ff @(posedge clk) begin
     if (accept) begin
       sqid_q[free_tag_q] <= queue_vector_cmd.sqid;
+      copy_q[free_tag_q] <= sqe_copy;
     end
   end
 

@@ -7,12 +7,16 @@ package sm_vector_pkg;
   localparam int FILL_CNT_W = $clog2(FILL_DEPTH + 1);
   localparam int LBA_WORD_W = LBA_W + 1;  // {out of range, LBA}
   localparam int PAIR_W = $clog2(NUM_TAGS * MAX_ENTRIES / 2);
+  localparam int LIST_ADDR_W = PAIR_W + 1;  // {destination list, tag, entry pair}
+  localparam int RUN_ADDR_W = TAG_W + 1;  // {destination list, tag}
+  localparam int CREDIT_RET_W = 3;  // credits given back in one cycle
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CMD_READ,
     CMD_WRITE,
     CMD_RESET,
-    CMD_FAIL
+    CMD_FAIL,
+    CMD_COPY
   } sm_cmd_kind_e;
 
   // one entry on its way from the walk to dispatch
@@ -31,6 +35,30 @@ package sm_vector_pkg;
     logic [1:0]          slice;     // sector within the page
     logic                credit;    // holds an op credit
     logic                slot;      // holds a slot and fill room
+    logic                dest;      // copy destination, after its source
   } sm_vec_entry_t;
+
+  // what fills a reserved slot
+  typedef enum logic [1:0] {
+    FILL_HOST,
+    FILL_NAND,  // copy source read from NAND
+    FILL_SLOT,  // copy source in the buffer
+    FILL_NONE   // copy source failed its check
+  } sm_fill_kind_e;
+
+  typedef struct packed {
+    sm_reserve_t        reserve;
+    logic [TAG_W-1:0]   tag;
+    logic [ENTRY_W-1:0] entry;
+    sm_fill_kind_e      fill;
+    logic [SLOT_W-1:0]  source;   // FILL_SLOT
+  } reserve_fill_t;
+
+  // Op credits a copy of last + 1 entries holds for its destination word
+  // lines, floor((last + 1) / 12).
+  function automatic logic [2:0] wl_credits(input logic [ENTRY_W-1:0] last);
+    return 3'(last >= ENTRY_W'(11)) + 3'(last >= ENTRY_W'(23)) + 3'(last >= ENTRY_W'(35))
+         + 3'(last >= ENTRY_W'(47)) + 3'(last >= ENTRY_W'(59));
+  endfunction
 
 endpackage

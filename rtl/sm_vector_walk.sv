@@ -18,11 +18,11 @@ module sm_vector_walk
 
     // LIST STORE
     output logic                   lba_rd_en,
-    output logic [     PAIR_W-1:0] lba_rd_addr,
+    output logic [LIST_ADDR_W-1:0] lba_rd_addr,
     input  logic [ LBA_WORD_W-1:0] lba_even_rd_data,
     input  logic [ LBA_WORD_W-1:0] lba_odd_rd_data,
     output logic                   run_rd_en,
-    output logic [      TAG_W-1:0] run_rd_addr,
+    output logic [ RUN_ADDR_W-1:0] run_rd_addr,
     input  logic [MAX_ENTRIES-1:0] run_rd_data,
 
     // CHECKS
@@ -46,15 +46,21 @@ module sm_vector_walk
   logic         [   STATUS_W-1:0] c_status_q;
   logic                           c_reserved_q;
   logic         [    ENTRY_W-1:0] c_entry_q;
+  logic                           c_dest_q;  // copy destination of the entry
+  logic                           c_copy;
+  logic                           c_entry_end;  // the entry's last item
   logic         [MAX_ENTRIES-1:0] c_runs_q;  // bit i: entry i continues the run of entry i-1
   logic                           issue;
   logic                           issue_last;
   logic                           w1_valid_q;
   logic                           w1_advance;
 
-  assign issue      = c_valid_q && c_loaded_q && (!w1_valid_q || w1_advance);
-  assign issue_last = issue && (c_entry_q == c_last_q);
-  assign adm_ready  = !c_valid_q || issue_last;
+  // A copy entry issues its source and then its destination.
+  assign c_copy      = (c_kind_q == CMD_COPY);
+  assign c_entry_end = !c_copy || c_dest_q;
+  assign issue       = c_valid_q && c_loaded_q && (!w1_valid_q || w1_advance);
+  assign issue_last  = issue && c_entry_end && (c_entry_q == c_last_q);
+  assign adm_ready   = !c_valid_q || issue_last;
 
   // run bits matter only for writes, and only up to the last entry
   logic [MAX_ENTRIES-1:0] run_mask;
@@ -93,21 +99,27 @@ module sm_vector_walk
       c_status_q   <= adm_status;
       c_reserved_q <= adm_reserved;
       c_entry_q    <= '0;
+      c_dest_q     <= 1'b0;
     end else begin
       if (c_valid_q && !c_loaded_q) begin
-        c_runs_q <= ((c_kind_q == CMD_WRITE) && (c_status_q == ST_SUCCESS)) ? (run_rd_data & run_mask) : '0;
+        c_runs_q <= (((c_kind_q == CMD_WRITE) || c_copy) && (c_status_q == ST_SUCCESS)) ? (run_rd_data & run_mask)
+                                                                                          : '0;
       end
       if (issue) begin
+        c_dest_q <= c_copy && !c_dest_q;
+      end
+      if (issue && c_entry_end) begin
         c_entry_q <= c_entry_q + 1'b1;
         c_runs_q  <= c_runs_q >> 1;
       end
     end
   end
 
+  // a copy's runs are those of its destination list
   assign run_rd_en   = adm_valid && adm_ready;
-  assign run_rd_addr = adm_tag;
+  assign run_rd_addr = {(adm_kind == CMD_COPY), adm_tag};
   assign lba_rd_en   = issue && (c_status_q == ST_SUCCESS);
-  assign lba_rd_addr = {c_tag_q, c_entry_q[ENTRY_W-1:1]};
+  assign lba_rd_addr = {c_dest_q, c_tag_q, c_entry_q[ENTRY_W-1:1]};
 
   // W1: DECODE
   logic                           w1_odd_q;
@@ -118,6 +130,7 @@ module sm_vector_walk
   logic         [   STATUS_W-1:0] w1_status_q;
   logic                           w1_reserved_q;
   logic                           w1_follower_q;
+  logic                           w1_dest_q;
   logic         [MAX_ENTRIES-2:0] w1_rest_q;  // run bits of the entries after this one
 
   always_ff @(posedge clk) begin
@@ -126,10 +139,11 @@ module sm_vector_walk
       w1_tag_q      <= c_tag_q;
       w1_kind_q     <= c_kind_q;
       w1_entry_q    <= c_entry_q;
-      w1_last_q     <= (c_entry_q == c_last_q);
+      w1_last_q     <= (c_entry_q == c_last_q) && c_entry_end;
       w1_status_q   <= c_status_q;
       w1_reserved_q <= c_reserved_q;
-      w1_follower_q <= c_runs_q[0];
+      w1_follower_q <= c_runs_q[0] && c_entry_end;
+      w1_dest_q     <= c_dest_q;
       w1_rest_q     <= c_runs_q[MAX_ENTRIES-1:1];
     end
   end
@@ -190,8 +204,9 @@ module sm_vector_walk
     w1_entry.wl       = w1_wl;
     w1_entry.page     = w1_page;
     w1_entry.slice    = w1_sector[1:0];
-    w1_entry.credit   = w1_reserved_q;
-    w1_entry.slot     = w1_reserved_q && (w1_kind_q == CMD_WRITE);
+    w1_entry.dest     = w1_dest_q;
+    w1_entry.credit   = w1_reserved_q && !w1_dest_q;
+    w1_entry.slot     = w1_reserved_q && ((w1_kind_q == CMD_WRITE) || w1_dest_q);
     if (w1_status_q == ST_SUCCESS) begin
       if (w1_bad || ((w1_kind_q == CMD_RESET) && (w1_sector != '0))) begin
         w1_entry.status = ST_LBA_OUT_OF_RANGE;
@@ -215,6 +230,7 @@ module sm_vector_walk
     case (w1_kind_q)
       CMD_WRITE: w1_check.kind = CHK_WRITE;
       CMD_RESET: w1_check.kind = CHK_RESET;
+      CMD_COPY:  w1_check.kind = w1_dest_q ? CHK_COPY_DST : CHK_READ;
       default:   w1_check.kind = CHK_READ;
     endcase
   end

@@ -55,17 +55,20 @@ module sm_wbuf
     output logic           [SLOT_W-1:0] wbuf_vector_slot,
     input  logic                        vector_wbuf_slot_ready,
     output logic           [  SLOT_W:0] wbuf_vector_free_count,
-    input  logic                        vector_wbuf_slot_return_valid,
-    input  logic           [SLOT_W-1:0] vector_wbuf_slot_return,
-    output logic                        wbuf_vector_slot_return_ready,
     input  logic                        vector_wbuf_reserve_valid,
     input  sm_reserve_t                 vector_wbuf_reserve,
     output logic                        wbuf_vector_reserve_ready,
+    input  logic                        vector_wbuf_copy_valid,
+    input  sm_slot_copy_t               vector_wbuf_copy,
+    output logic                        wbuf_vector_copy_ready,
 
     // SM_DMA
     input  logic                              dma_wbuf_wr_valid,
     input  sm_dram_wr_t                       dma_wbuf_wr,
     output logic                              wbuf_dma_wr_ready,
+    input  logic                              dma_wbuf_copy_wr_valid,  // corrected copy codewords
+    input  sm_dram_wr_t                       dma_wbuf_copy_wr,
+    output logic                              wbuf_dma_copy_wr_ready,
     input  logic                              dma_wbuf_rd_valid,
     input  sm_dram_rd_req_t                   dma_wbuf_rd,
     output logic                              wbuf_dma_rd_ready,
@@ -167,14 +170,20 @@ module sm_wbuf
   logic signed [ DELTA_W-1:0] update_delta;
   logic                       ref_free_valid;
   logic        [  SLOT_W-1:0] ref_free_slot;
+  logic                       wr_end_copy;
+  logic                       copy_drop_valid;
+  logic        [  SLOT_W-1:0] copy_drop_slot;
+  logic        [  SLOT_W-1:0] drop_slot;
 
+  // reader drops from buffer reads go ahead of those from slot copies
   assign reserve_take = !win_ref_valid && reserve_pending && !init_active_q;
   assign fill_request = wr_end_valid && fill_end_room;
-  assign drop_request = dma_wbuf_drop_valid && !init_active_q;
+  assign drop_request = (dma_wbuf_drop_valid || copy_drop_valid) && !init_active_q;
+  assign drop_slot = dma_wbuf_drop_valid ? dma_wbuf_drop_slot : copy_drop_slot;
   assign fill_take    = !win_ref_valid && !reserve_pending && fill_request && (!drop_request || !turn_drop_q);
   assign drop_take    = !win_ref_valid && !reserve_pending && drop_request && (!fill_request || turn_drop_q);
 
-  assign wbuf_dma_drop_ready = drop_take;
+  assign wbuf_dma_drop_ready = drop_take && dma_wbuf_drop_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -200,7 +209,7 @@ module sm_wbuf
       update_slot  = reserve_head.slot;
       update_delta = DELTA_W'(2);  // residency and fill
     end else if (!win_ref_valid) begin
-      update_slot  = fill_take ? wr_end_slot : dma_wbuf_drop_slot;
+      update_slot  = fill_take ? wr_end_slot : drop_slot;
       update_delta = -DELTA_W'(1);
     end
   end
@@ -232,18 +241,8 @@ module sm_wbuf
   logic [FREE_CNT_W-1:0] free_fifo_count;  // kept in free_count_q as a register
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign wbuf_vector_slot_return_ready = !init_active_q && !ref_free_valid;
-
-  always_comb begin
-    free_push      = 1'b1;
-    free_push_slot = ref_free_slot;
-    if (init_active_q) begin
-      free_push_slot = init_index_q;
-    end else if (!ref_free_valid) begin
-      free_push      = vector_wbuf_slot_return_valid;
-      free_push_slot = vector_wbuf_slot_return;
-    end
-  end
+  assign free_push      = init_active_q || ref_free_valid;
+  assign free_push_slot = init_active_q ? init_index_q : ref_free_slot;
 
   sm_fifo_ram #(
       .WIDTH(SLOT_W),
@@ -359,6 +358,7 @@ module sm_wbuf
       .end_take      (fill_take),
       .end_slot      (wr_end_slot),
       .end_cancel    (wr_end_cancel),
+      .end_copy      (wr_end_copy),
       .fill_valid    (wbuf_sched_fill_valid),
       .fill          (wbuf_sched_fill),
       .fill_ready    (sched_wbuf_fill_ready),
@@ -367,16 +367,50 @@ module sm_wbuf
   );
 
   // DRAM WRITES
-  logic wr_busy;
-  logic wr_in_ready;
+  localparam int WR_HOST = 0;
+  localparam int WR_NAND_COPY = 1;
+  localparam int WR_SLOT_COPY = 2;
 
-  assign wbuf_dma_wr_ready = wr_in_ready && !init_active_q;
+  logic              wr_busy;
+  logic              wr_in_ready;
+  logic              wr_in_valid;
+  sm_dram_wr_t       wr_in_beat;
+  logic        [1:0] wr_in_source;
+  logic        [2:0] stream_valid;
+  sm_dram_wr_t [2:0] stream_beat;
+  logic        [2:0] stream_ready;
+  logic              slot_copy_wr_valid;
+  sm_dram_wr_t       slot_copy_wr;
+
+  assign stream_valid[WR_HOST]      = dma_wbuf_wr_valid && !init_active_q;
+  assign stream_beat[WR_HOST]       = dma_wbuf_wr;
+  assign stream_valid[WR_NAND_COPY] = dma_wbuf_copy_wr_valid && !init_active_q;
+  assign stream_beat[WR_NAND_COPY]  = dma_wbuf_copy_wr;
+  assign stream_valid[WR_SLOT_COPY] = slot_copy_wr_valid;
+  assign stream_beat[WR_SLOT_COPY]  = slot_copy_wr;
+  assign wbuf_dma_wr_ready          = stream_ready[WR_HOST];
+  assign wbuf_dma_copy_wr_ready     = stream_ready[WR_NAND_COPY];
+
+  sm_wbuf_wrarb #(
+      .N(3)
+  ) u_wrarb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (stream_valid),
+      .in_beat   (stream_beat),
+      .in_ready  (stream_ready),
+      .out_valid (wr_in_valid),
+      .out_beat  (wr_in_beat),
+      .out_source(wr_in_source),
+      .out_ready (wr_in_ready)
+  );
 
   sm_wbuf_wr u_wr (
       .clk           (clk),
       .rst_n         (rst_n),
-      .in_valid      (dma_wbuf_wr_valid && !init_active_q),
-      .in_beat       (dma_wbuf_wr),
+      .in_valid      (wr_in_valid),
+      .in_beat       (wr_in_beat),
+      .in_copy       (wr_in_source != 2'(WR_HOST)),
       .in_ready      (wr_in_ready),
       .m_dram_awid   (m_dram_awid),
       .m_dram_awaddr (m_dram_awaddr),
@@ -395,28 +429,106 @@ module sm_wbuf
       .end_valid     (wr_end_valid),
       .end_slot      (wr_end_slot),
       .end_cancel    (wr_end_cancel),
+      .end_copy      (wr_end_copy),
       .end_take      (fill_take),
       .busy          (wr_busy)
   );
 
-  // DRAM READS
-  logic rd_busy;
-  logic dma_rd_ready;
-  logic [NUM_ENCODERS-1:0] enc_rd_ready;
+  // SLOT COPIES
+  logic [DRAM_DATA_W-1:0] rd_data;
+  logic                   rd_data_last;
+  logic                   copy_busy;
+  logic                   copy_rd_valid;
+  logic [     SLOT_W-1:0] copy_rd_slot;
+  logic                   copy_rd_ready;
+  logic                   copy_data_valid;
+  logic                   copy_data_ready;
+  logic                   copy_drop_ready;
 
-  assign wbuf_dma_rd_ready = dma_rd_ready && !init_active_q;
+  assign copy_drop_ready = drop_take && !dma_wbuf_drop_valid;
+
+  sm_wbuf_copy u_copy (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .hold      (reserve_pending || init_active_q),
+      .req_valid (vector_wbuf_copy_valid),
+      .req       (vector_wbuf_copy),
+      .req_ready (wbuf_vector_copy_ready),
+      .rd_valid  (copy_rd_valid),
+      .rd_slot   (copy_rd_slot),
+      .rd_ready  (copy_rd_ready),
+      .data_valid(copy_data_valid),
+      .data      (rd_data),
+      .data_last (rd_data_last),
+      .data_ready(copy_data_ready),
+      .wr_valid  (slot_copy_wr_valid),
+      .wr_beat   (slot_copy_wr),
+      .wr_ready  (stream_ready[WR_SLOT_COPY]),
+      .drop_valid(copy_drop_valid),
+      .drop_slot (copy_drop_slot),
+      .drop_ready(copy_drop_ready),
+      .busy      (copy_busy)
+  );
+
+  // DRAM READS
+  // Buffer reads and slot copies share the read stream of sm_dma. Data comes
+  // back in request order, so a queue of owners routes it.
+  localparam int OWNER_DEPTH = 8;
+
+  logic                                        rd_busy;
+  logic                                        dma_rd_ready;
+  logic            [         NUM_ENCODERS-1:0] enc_rd_ready;
+  logic                                        rd_valid;
+  sm_dram_rd_req_t                             rd_req;
+  logic                                        rd_taken;
+  logic                                        rd_data_valid;
+  logic                                        rd_data_ready;
+  logic                                        owner_in_ready;
+  logic                                        owner_valid;
+  logic                                        owner_copy;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic            [$clog2(OWNER_DEPTH+1)-1:0] owner_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_valid = owner_in_ready && !init_active_q && (dma_wbuf_rd_valid || copy_rd_valid);
+  assign rd_req.slot = dma_wbuf_rd_valid ? dma_wbuf_rd.slot : copy_rd_slot;
+  assign rd_req.ctx = '0;
+  assign rd_taken = rd_valid && dma_rd_ready;
+  assign wbuf_dma_rd_ready = dma_rd_ready && owner_in_ready && !init_active_q;
+  assign copy_rd_ready = dma_rd_ready && owner_in_ready && !init_active_q && !dma_wbuf_rd_valid;
   assign wbuf_bch_rd_ready = init_active_q ? '0 : enc_rd_ready;
+
+  sm_fifo #(
+      .WIDTH(1),
+      .DEPTH(OWNER_DEPTH)
+  ) u_owner (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_taken),
+      .in_ready (owner_in_ready),
+      .in_data  (!dma_wbuf_rd_valid),
+      .out_valid(owner_valid),
+      .out_ready(rd_data_valid && rd_data_ready && rd_data_last),
+      .out_data (owner_copy),
+      .count    (owner_count)
+  );
+
+  assign wbuf_dma_data_valid = rd_data_valid && owner_valid && !owner_copy;
+  assign wbuf_dma_data       = rd_data;
+  assign wbuf_dma_data_last  = rd_data_last;
+  assign copy_data_valid     = rd_data_valid && owner_valid && owner_copy;
+  assign rd_data_ready       = owner_valid && (owner_copy ? copy_data_ready : dma_wbuf_data_ready);
 
   sm_wbuf_rd u_rd (
       .clk           (clk),
       .rst_n         (rst_n),
-      .dma_rd_valid  (dma_wbuf_rd_valid && !init_active_q),
-      .dma_rd        (dma_wbuf_rd),
+      .dma_rd_valid  (rd_valid),
+      .dma_rd        (rd_req),
       .dma_rd_ready  (dma_rd_ready),
-      .dma_data_valid(wbuf_dma_data_valid),
-      .dma_data      (wbuf_dma_data),
-      .dma_data_last (wbuf_dma_data_last),
-      .dma_data_ready(dma_wbuf_data_ready),
+      .dma_data_valid(rd_data_valid),
+      .dma_data      (rd_data),
+      .dma_data_last (rd_data_last),
+      .dma_data_ready(rd_data_ready),
       .enc_rd_valid  (init_active_q ? '0 : bch_wbuf_rd_valid),
       .enc_rd        (bch_wbuf_rd_req),
       .enc_rd_ready  (enc_rd_ready),
@@ -450,6 +562,7 @@ module sm_wbuf
       wbuf_regs_idle <= 1'b0;
     end else begin
       wbuf_regs_idle <= !init_active_q && !reserve_pending && !win_busy && !ref_busy && !fill_busy && !wr_busy && !rd_busy
+                     && !copy_busy && !vector_wbuf_copy_valid && !dma_wbuf_copy_wr_valid
                      && !vector_wbuf_lookup_valid && !vector_wbuf_reserve_valid && !dma_wbuf_wr_valid
                      && !dma_wbuf_rd_valid && !dma_wbuf_drop_valid && (bch_wbuf_rd_valid == '0)
                      && !chunk_wbuf_attach_valid && !recover_wbuf_ev_valid;

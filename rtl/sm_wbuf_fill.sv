@@ -18,6 +18,7 @@ module sm_wbuf_fill
     input  logic              end_take,
     input  logic [SLOT_W-1:0] end_slot,
     input  logic              end_cancel,
+    input  logic              end_copy,    // the cancel is a failed copy source's
 
     // SM_SCHED
     output logic          fill_valid,
@@ -35,6 +36,7 @@ module sm_wbuf_fill
   typedef struct packed {
     logic [FILL_CNT_W-1:0] ended;   // fills ended so far
     logic                  failed;  // one of them was cancelled
+    logic                  copy;    // a cancel came from a failed copy source
   } op_fill_t;
 
   // STAGE 0: SLOT TO OP
@@ -56,6 +58,7 @@ module sm_wbuf_fill
   // STAGE 1: OP COUNT READ
   logic lookup_valid_q;
   logic lookup_cancel_q;
+  logic lookup_copy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,6 +71,7 @@ module sm_wbuf_fill
   always_ff @(posedge clk) begin
     if (end_take) begin
       lookup_cancel_q <= end_cancel;
+      lookup_copy_q   <= end_cancel && end_copy;
     end
   end
 
@@ -75,6 +79,7 @@ module sm_wbuf_fill
   logic                count_valid_q;
   logic     [OP_W-1:0] count_op_q;
   logic                count_cancel_q;
+  logic                count_copy_q;
   logic                count_forward_q;
   op_fill_t            written_q;
   op_fill_t            ram_fill;
@@ -112,6 +117,7 @@ module sm_wbuf_fill
     if (lookup_valid_q) begin
       count_op_q     <= slot_op;
       count_cancel_q <= lookup_cancel_q;
+      count_copy_q   <= lookup_copy_q;
     end
     if (count_valid_q) begin
       written_q <= new_fill;
@@ -127,6 +133,7 @@ module sm_wbuf_fill
     new_fill        = old_fill;
     new_fill.ended  = old_fill.ended + 1'b1;
     new_fill.failed = old_fill.failed || count_cancel_q;
+    new_fill.copy   = old_fill.copy || count_copy_q;
     if (op_done) begin
       new_fill = '0;
     end
@@ -138,8 +145,9 @@ module sm_wbuf_fill
   logic          [OUT_CNT_W-1:0] out_count;
   logic                          out_in_ready;
 
-  assign done.op     = count_op_q;
-  assign done.failed = old_fill.failed || count_cancel_q;
+  assign done.op          = count_op_q;
+  assign done.failed      = old_fill.failed || count_cancel_q;
+  assign done.copy_source = old_fill.copy || count_copy_q;
 
   sm_fifo #(
       .WIDTH($bits(sm_fill_done_t)),

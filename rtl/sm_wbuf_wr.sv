@@ -8,6 +8,7 @@ module sm_wbuf_wr
     // slot write stream from sm_dma
     input  logic        in_valid,
     input  sm_dram_wr_t in_beat,
+    input  logic        in_copy,   // a cancel here means a copy source failed
     output logic        in_ready,
 
     // DRAM WRITE CHANNELS
@@ -30,6 +31,7 @@ module sm_wbuf_wr
     output logic              end_valid,
     output logic [SLOT_W-1:0] end_slot,
     output logic              end_cancel,
+    output logic              end_copy,
     input  logic              end_take,
 
     output logic busy
@@ -56,10 +58,18 @@ module sm_wbuf_wr
   typedef struct packed {
     logic              has_write;  // wait for a write response
     logic              fill_end;
+    logic              copy;
     logic [SLOT_W-1:0] slot;
   } track_t;
 
+  typedef struct packed {
+    sm_dram_wr_t beat;
+    logic        copy;
+  } in_t;
+
   // INPUT REGISTER
+  in_t               in_word;
+  in_t               head_word;
   sm_dram_wr_t       head;
   logic              head_valid;
   logic              head_pop;
@@ -67,20 +77,25 @@ module sm_wbuf_wr
   logic        [1:0] head_count;  // depth not needed
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign in_word.beat = in_beat;
+  assign in_word.copy = in_copy;
+
   sm_fifo #(
-      .WIDTH($bits(sm_dram_wr_t)),
+      .WIDTH($bits(in_t)),
       .DEPTH(2)
   ) u_in_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (in_valid),
       .in_ready (in_ready),
-      .in_data  (in_beat),
+      .in_data  (in_word),
       .out_valid(head_valid),
       .out_ready(head_pop),
-      .out_data (head),
+      .out_data (head_word),
       .count    (head_count)
   );
+
+  assign head = head_word.beat;
 
   // BURST BUILDER
   // Beats that continue the open burst join it. A burst closes at a 256-byte
@@ -121,7 +136,7 @@ module sm_wbuf_wr
     push_burst      = 1'b0;
     push_burst_data = open_burst_q;
     push_track      = 1'b0;
-    push_track_data = '{has_write: 1'b1, fill_end: 1'b0, slot: open_burst_q.slot};
+    push_track_data = '{has_write: 1'b1, fill_end: 1'b0, copy: 1'b0, slot: open_burst_q.slot};
     if (close_open && room) begin
       push_burst = 1'b1;
       push_track = 1'b1;
@@ -137,6 +152,7 @@ module sm_wbuf_wr
       push_track                = 1'b1;
       push_track_data.has_write = 1'b0;
       push_track_data.fill_end  = 1'b1;
+      push_track_data.copy      = head_word.copy;
       push_track_data.slot      = head.slot;
     end
   end
@@ -279,6 +295,7 @@ module sm_wbuf_wr
   assign end_valid = track_valid && track_head.fill_end && (!track_head.has_write || m_dram_bvalid);
   assign end_slot = track_head.slot;
   assign end_cancel = !track_head.has_write;
+  assign end_copy = track_head.copy;
   assign track_pop     = track_head.has_write ? (m_dram_bvalid && m_dram_bready) : (track_valid && end_take);
 
   assign busy = head_valid || open_q || m_dram_awvalid || w_data_valid || track_valid;

@@ -1,0 +1,263 @@
+// Copy writer: corrected copy codewords into their destination slots, and cancels for failed sources.
+module sm_dma_copy
+  import sm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // destination slots from sm_vector
+    input  logic          dest_valid,
+    input  sm_copy_dest_t dest,
+    output logic          dest_ready,
+
+    // sources that failed for good, from sm_recover
+    input  logic          fail_valid,
+    input  sm_copy_fail_t fail,
+    output logic          fail_ready,
+
+    // codewords, one stream per decoder
+    input  logic        [NUM_DECODERS-1:0]                  cw_valid,
+    input  sm_cw_meta_t [NUM_DECODERS-1:0]                  cw_meta,
+    input  logic        [NUM_DECODERS-1:0][DRAM_DATA_W-1:0] cw_data,
+    input  logic        [NUM_DECODERS-1:0]                  cw_last,
+    output logic        [NUM_DECODERS-1:0]                  cw_ready,
+
+    // destination writes to sm_wbuf
+    output logic        wr_valid,
+    output sm_dram_wr_t wr_beat,
+    input  logic        wr_ready,
+
+    // one completion unit per codeword taken
+    output logic          unit_valid,
+    output sm_xfer_done_t unit,
+    input  logic          unit_ready,
+
+    output logic idle
+);
+
+  localparam int DEC_W = (NUM_DECODERS > 1) ? $clog2(NUM_DECODERS) : 1;
+  localparam int ROW_ADDR_W = TAG_W + ENTRY_W;
+  localparam int CW_BEAT_W = 6;  // 64 beats a codeword
+
+  // One row per tag and entry. A codeword is written once, and a repeat from
+  // a retry pass is drained, so the write that completes the row carries the
+  // fill's last flag and nothing lands after it. A failed source cancels the
+  // fill once every codeword that did decode has been written.
+  typedef struct packed {
+    logic [SLOT_W-1:0]        slot;
+    logic [CW_PER_SECTOR-1:0] written;
+    logic                     failed;
+    logic [CW_PER_SECTOR-1:0] good;
+  } row_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_DECIDE,
+    ST_STREAM,
+    ST_CANCEL
+  } state_e;
+
+  state_e                     state_q;
+  logic                       is_cw_q;  // the event is a codeword, else a failure
+  logic   [        DEC_W-1:0] decoder_q;
+  logic   [        TAG_W-1:0] tag_q;
+  logic   [      ENTRY_W-1:0] entry_q;
+  logic   [              1:0] cw_q;
+  logic   [CW_PER_SECTOR-1:0] fail_good_q;
+  logic                       write_q;  // codeword goes to the slot, else drained
+  logic                       full_q;  // it completes the slot
+  logic                       cancel_q;  // a cancel follows
+  logic   [       SLOT_W-1:0] slot_q;
+  logic   [    CW_BEAT_W-1:0] beat_q;
+
+  // EVENT PICK
+  // Slot records first, then failures, then codewords round robin. A
+  // codeword is picked only with room for its unit report.
+  logic   [ NUM_DECODERS-1:0] cw_grant;
+  logic   [        DEC_W-1:0] cw_index;
+  logic                       cw_any;
+  logic                       unit_room;
+  logic                       pick_dest;
+  logic                       pick_fail;
+  logic                       pick_cw;
+
+  sm_rr_arb #(
+      .N(NUM_DECODERS)
+  ) u_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    ((state_q == ST_IDLE) ? cw_valid : '0),
+      .advance    (pick_cw),
+      .grant      (cw_grant),
+      .grant_index(cw_index),
+      .grant_valid(cw_any)
+  );
+
+  assign pick_dest  = (state_q == ST_IDLE) && dest_valid;
+  assign pick_fail  = (state_q == ST_IDLE) && !dest_valid && fail_valid;
+  assign pick_cw    = (state_q == ST_IDLE) && !dest_valid && !fail_valid && cw_any && unit_room;
+  assign dest_ready = pick_dest;
+  assign fail_ready = pick_fail;
+
+  // ROW TABLE
+  row_t                  row_rd;
+  row_t                  row_new;
+  row_t                  row_dest;
+  logic                  row_wr_en;
+  logic [ROW_ADDR_W-1:0] row_wr_addr;
+  row_t                  row_wr_data;
+  logic [ROW_ADDR_W-1:0] row_rd_addr;
+
+  assign row_rd_addr = pick_fail ? {fail.tag, fail.entry}
+                                 : {cw_meta[cw_index].tag, cw_meta[cw_index].entry};
+  assign row_dest = '{slot: dest.slot, written: '0, failed: 1'b0, good: '0};
+  assign row_wr_en = pick_dest || (state_q == ST_DECIDE);
+  assign row_wr_addr = pick_dest ? {dest.tag, dest.entry} : {tag_q, entry_q};
+  assign row_wr_data = pick_dest ? row_dest : row_new;
+
+  sm_ram_1r1w #(
+      .DEPTH(NUM_TAGS * MAX_ENTRIES),
+      .WIDTH($bits(row_t))
+  ) u_rows (
+      .clk    (clk),
+      .rd_en  (pick_fail || pick_cw),
+      .rd_addr(row_rd_addr),
+      .rd_data(row_rd),
+      .wr_en  (row_wr_en),
+      .wr_addr(row_wr_addr),
+      .wr_data(row_wr_data)
+  );
+
+  // DECISION
+  logic [CW_PER_SECTOR-1:0] cw_bit;
+  logic                     cw_write;
+  logic                     cw_full;
+  logic                     cancel_now;
+
+  assign cw_bit   = CW_PER_SECTOR'(1) << cw_q;
+  assign cw_write = is_cw_q && !row_rd.written[cw_q];
+
+  always_comb begin
+    row_new = row_rd;
+    if (is_cw_q) begin
+      row_new.written = row_rd.written | cw_bit;
+    end else begin
+      row_new.failed = 1'b1;
+      row_new.good   = fail_good_q;
+    end
+  end
+
+  assign cw_full = cw_write && (row_new.written == '1);
+  assign cancel_now = row_new.failed && ((row_new.written & row_new.good) == row_new.good)
+                   && (!is_cw_q || cw_write);
+
+  // SEQUENCE
+  logic cw_take;
+  logic stream_end;
+
+  assign cw_take    = (state_q == ST_STREAM) && cw_valid[decoder_q] && (!write_q || wr_ready);
+  assign stream_end = cw_take && cw_last[decoder_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      beat_q  <= '0;
+    end else begin
+      case (state_q)
+        ST_IDLE: begin
+          if (pick_fail || pick_cw) begin
+            state_q <= ST_READ;
+          end
+        end
+        ST_READ:   state_q <= ST_DECIDE;
+        ST_DECIDE: state_q <= is_cw_q ? ST_STREAM : (cancel_now ? ST_CANCEL : ST_IDLE);
+        ST_STREAM: begin
+          if (stream_end) begin
+            state_q <= cancel_q ? ST_CANCEL : ST_IDLE;
+          end
+        end
+        default: begin
+          if (wr_ready) begin
+            state_q <= ST_IDLE;
+          end
+        end
+      endcase
+      if (cw_take) begin
+        beat_q <= stream_end ? '0 : beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_fail || pick_cw) begin
+      is_cw_q     <= pick_cw;
+      decoder_q   <= cw_index;
+      tag_q       <= pick_fail ? fail.tag : cw_meta[cw_index].tag;
+      entry_q     <= pick_fail ? fail.entry : cw_meta[cw_index].entry;
+      cw_q        <= cw_meta[cw_index].cw;
+      fail_good_q <= fail.good;
+    end
+    if (state_q == ST_DECIDE) begin
+      write_q  <= cw_write;
+      full_q   <= cw_full;
+      cancel_q <= cancel_now;
+      slot_q   <= row_rd.slot;
+    end
+  end
+
+  // OUTPUTS
+  always_comb begin
+    cw_ready = '0;
+    cw_ready[decoder_q] = (state_q == ST_STREAM) && (!write_q || wr_ready);
+  end
+
+  assign wr_valid = ((state_q == ST_STREAM) && write_q && cw_valid[decoder_q]) || (state_q == ST_CANCEL);
+
+  always_comb begin
+    wr_beat = '{
+        slot: slot_q,
+        beat: {cw_q, beat_q},
+        data: cw_data[decoder_q],
+        last: full_q && cw_last[decoder_q],
+        cancel: 1'b0
+    };
+    if (state_q == ST_CANCEL) begin
+      wr_beat = '{slot: slot_q, beat: '0, data: '0, last: 1'b1, cancel: 1'b1};
+    end
+  end
+
+  // UNIT REPORTS
+  sm_xfer_done_t unit_in;
+  logic [1:0] unit_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unit_in_ready;  // room is checked at the pick
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unit_in = '{tag: tag_q, entry: entry_q, unit_count: 3'd1, error: 1'b0};
+
+  sm_fifo #(
+      .WIDTH($bits(sm_xfer_done_t)),
+      .DEPTH(2)
+  ) u_units (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stream_end),
+      .in_ready (unit_in_ready),
+      .in_data  (unit_in),
+      .out_valid(unit_valid),
+      .out_ready(unit_ready),
+      .out_data (unit),
+      .count    (unit_count)
+  );
+
+  // one codeword is in flight at most, so one free place is enough
+  assign unit_room = (unit_count != 2'd2);
+  assign idle      = (state_q == ST_IDLE) && !dest_valid && !fail_valid && (cw_valid == '0) && (unit_count == '0);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused;
+  assign unused = ^{cw_grant, cw_meta};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
