@@ -5,7 +5,8 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from wbuf_model import SECTORS_PER_WL, WL_PER_CHUNK
-from wbuf_tb import (SLOT_BEATS, WEV_ERASE_START, WEV_PROGRAM_FAIL, WEV_PROGRAM_PASS, WEV_RESERVE_CANCEL, WbufTb)
+from wbuf_tb import (CW_BEATS, SCOPY_CANCEL_DEST, SCOPY_COPY, SCOPY_DROP_SOURCE, SLOT_BEATS, WEV_ERASE_START,
+                     WEV_PROGRAM_FAIL, WEV_PROGRAM_PASS, WEV_RESERVE_CANCEL, WbufTb)
 
 # Each test stops with a failure if the simulation runs past its cycle budget.
 WATCHDOG_UNIT = "us"
@@ -34,18 +35,13 @@ async def program_word_lines(tb, window, ops, first_wl, count, full=False):
 
 @cocotb.test(timeout_time=400, timeout_unit=WATCHDOG_UNIT)
 async def free_list_after_reset(dut):
-    """Every slot leaves the free list once, in order, and returned slots come back."""
+    """Every slot leaves the free list once, in order."""
     tb = WbufTb(dut, seed=1)
     await tb.start()
     await tb.wait_init()
     assert list(tb.pool) == list(range(len(tb.pool)))
     await tb.cycles(2)
     assert int(dut.wbuf_vector_free_count.value) == 0
-
-    returned = [tb.pool.popleft() for _ in range(5)]
-    for slot in returned:
-        tb.slot_return.queue.append({"slot": slot})
-    await tb.wait_for(lambda: list(tb.pool)[-5:] == returned, what="returned slots")
     await tb.finish()
 
 
@@ -588,4 +584,62 @@ async def attaches_back_to_back(dut):
     assert await drop_hits(tb, len(chunks)) == len(chunks)
     for window in chunks:
         tb.send_event(WEV_ERASE_START, 0, window)
+    await tb.finish()
+
+
+@cocotb.test(timeout_time=3000, timeout_unit=WATCHDOG_UNIT)
+async def copies_into_reserved_slots(dut):
+    """Copy destinations filled slot to slot and by codewords, a source drop, and a cancelled destination."""
+    tb = WbufTb(dut, seed=12)
+    await tb.start()
+    tb.set_backpressure(ready_rate=0.7, dram_pause=0.2)
+    await tb.wait_init()
+    window, chunk = 30, chunk_id(2, 9)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    ops = list(range(40, 60))
+    sources = (await program_word_lines(tb, window, ops, 0, 1, full=True))[0]
+    await tb.cycles(200)
+
+    # readers on four sectors of the unsafe word line 0
+    tb.answers.clear()
+    for sector in range(4):
+        tb.send_lookup(window, chunk, sector)
+    await tb.wait_for(lambda: len(tb.answers) == 4, what="source lookups")
+    assert all(answer["hit"] for answer in tb.answers), tb.answers
+
+    # word line 1: three slots copied inside the buffer, the rest by codewords in any order
+    op = ops.pop(0)
+    dests = tb.reserve_wl(op, window, 1)
+    await tb.wait_for(lambda: not tb.awaiting_reserve, what="reservations")
+    for index in range(3):
+        tb.slot_copy.queue.append({"kind": SCOPY_COPY, "source": sources[index], "dest": dests[index]})
+    tb.slot_copy.queue.append({"kind": SCOPY_DROP_SOURCE, "source": sources[3], "dest": 0})
+    for slot in dests[3:]:
+        order = list(range(4))
+        tb.rng.shuffle(order)
+        for position, cw in enumerate(order):
+            for beat in range(CW_BEATS):
+                last = position == 3 and beat == CW_BEATS - 1
+                tb.copy_wr.queue.append({"slot": slot, "beat": cw * CW_BEATS + beat,
+                                         "data": tb.rng.getrandbits(128), "last": int(last), "cancel": 0})
+    assert not await tb.wait_fill(op)
+    assert not tb.fill_copy_source[op]
+    for index in range(SECTORS_PER_WL):
+        tb.dma_rd.queue.append({"slot": dests[index], "ctx": 0})
+    await tb.wait_for(lambda: not tb.dma_reads and tb.dma_rd.idle, limit=60000, what="destination reads")
+    tb.send_event(WEV_PROGRAM_PASS, op, window)
+
+    # word line 2: host fills and one destination whose source failed
+    op = ops.pop(0)
+    dests = tb.reserve_wl(op, window, 2)
+    for slot in dests[:-1]:
+        tb.fill(slot, list(range(SLOT_BEATS)))
+    await tb.wait_for(lambda: not tb.awaiting_reserve, what="reservations")
+    tb.slot_copy.queue.append({"kind": SCOPY_CANCEL_DEST, "source": 0, "dest": dests[-1]})
+    assert await tb.wait_fill(op)
+    assert tb.fill_copy_source[op]
+    tb.send_event(WEV_RESERVE_CANCEL, op, window)
+
+    tb.send_event(WEV_ERASE_START, 0, window)
+    await tb.wait_for(lambda: window in tb.releases, what="release after erase start")
     await tb.finish()

@@ -101,15 +101,9 @@ class WbufModel:
             self.zero.discard(slot)
             self.frees += 1
             state.note(cycle, "freed")
-        elif state.where != "returned":
+        else:
             raise ModelError(f"cycle {cycle}: slot {slot} offered while {state.where}")
         state.where = "held"
-
-    def slot_returned(self, cycle, slot):
-        state = self.slots[slot]
-        if state.where != "held":
-            raise ModelError(f"cycle {cycle}: slot {slot} returned while {state.where}")
-        state.where = "returned"
 
     def reserve(self, cycle, op, window, wl, index, slot):
         state = self.slots[slot]

@@ -25,7 +25,11 @@ LOOKUP_RSP = [("hit", 1), ("slot", SLOT_W)]
 RESERVE = [("op", OP_W), ("window", WIN_W), ("wl", WL_W), ("index", 4), ("slot", SLOT_W)]
 DRAM_WR = [("slot", SLOT_W), ("beat", 8), ("data", DATA_W), ("last", 1), ("cancel", 1)]
 DRAM_RD = [("slot", SLOT_W), ("ctx", 16)]
-FILL_DONE = [("op", OP_W), ("failed", 1)]
+FILL_DONE = [("op", OP_W), ("failed", 1), ("copy_source", 1)]
+SLOT_COPY = [("kind", 2), ("source", SLOT_W), ("dest", SLOT_W)]
+SCOPY_COPY = 0
+SCOPY_DROP_SOURCE = 1
+SCOPY_CANCEL_DEST = 2
 WINDOW = [("window", WIN_W), ("chunk", CHUNK_IDX_W)]
 WBUF_EVENT = [("kind", 2), ("op", OP_W), ("window", WIN_W)]
 ENC_REQ = [("op", OP_W), ("index", 4), ("cw", 2)]
@@ -148,12 +152,15 @@ class WbufTb:
         self.failure = None
         self.answers = collections.deque()
         self.last_answer = None
+        self.copy_sources = {}      # slot copy destination -> source
+        self.fill_copy_source = {}  # op -> copy-source flag of its fill report
         self.open = {}       # window -> chunk, while the testbench writes it
         self.passed = {}     # window -> word lines passed
 
         self.lookup = Source(self, "vector_wbuf_lookup", "vector_wbuf_lookup", LOOKUP_REQ, on_accept=self._lookup_taken)
-        self.slot_return = Source(self, "vector_wbuf_slot_return", "vector_wbuf_slot_return", SLOT,
-                                  on_accept=lambda c, i: self.post(c, self.model.slot_returned, c, i["slot"]))
+        self.slot_copy = Source(self, "vector_wbuf_copy", "vector_wbuf_copy", SLOT_COPY,
+                                on_accept=self._slot_copy_taken)
+        self.copy_wr = Source(self, "dma_wbuf_copy_wr", "dma_wbuf_copy_wr", DRAM_WR, on_accept=self._beat_taken)
         self.reserve = Source(self, "vector_wbuf_reserve", "vector_wbuf_reserve", RESERVE, on_accept=self._reserve_taken)
         self.dma_wr = Source(self, "dma_wbuf_wr", "dma_wbuf_wr", DRAM_WR, on_accept=self._beat_taken)
         self.dma_rd = Source(self, "dma_wbuf_rd", "dma_wbuf_rd", DRAM_RD,
@@ -166,7 +173,8 @@ class WbufTb:
         self.event = Source(self, "recover_wbuf_ev", "recover_wbuf_ev", WBUF_EVENT, on_accept=self._event_taken)
         readies = {
             self.lookup: "wbuf_vector_lookup_ready",
-            self.slot_return: "wbuf_vector_slot_return_ready",
+            self.slot_copy: "wbuf_vector_copy_ready",
+            self.copy_wr: "wbuf_dma_copy_wr_ready",
             self.reserve: "wbuf_vector_reserve_ready",
             self.dma_wr: "wbuf_dma_wr_ready",
             self.dma_rd: "wbuf_dma_rd_ready",
@@ -303,6 +311,28 @@ class WbufTb:
         if state.terminal and not state.done and state.acked == state.sent:
             state.done = True
             self.post(cycle, self.model.fill_end, cycle, slot, state.terminal == "cancel")
+            # A slot copy has read all of its source once its destination is written.
+            source = self.copy_sources.pop(slot, None)
+            if source is not None:
+                self.post(cycle, self.model.reader_drop, cycle, source)
+
+    # A slot copy writes the source's content to the destination as one
+    # whole fill, a destination cancel ends the fill without data, and a
+    # source drop ends a reader reference.
+    def _slot_copy_taken(self, cycle, item):
+        if item["kind"] == SCOPY_COPY:
+            state = self.fills[item["dest"]]
+            state.content = dict(self.fills[item["source"]].content)
+            state.sent = SLOT_BEATS
+            state.terminal = "last"
+            self.copy_sources[item["dest"]] = item["source"]
+            self._fill_progress(cycle, item["dest"], state)
+        elif item["kind"] == SCOPY_CANCEL_DEST:
+            state = self.fills[item["dest"]]
+            state.terminal = "cancel"
+            self._fill_progress(cycle, item["dest"], state)
+        else:
+            self.post(cycle, self.model.reader_drop, cycle, item["source"])
 
     def _event_taken(self, cycle, item):
         if item["kind"] == WEV_PROGRAM_PASS:
@@ -323,6 +353,7 @@ class WbufTb:
     def _fill_reported(self, cycle, word):
         values = unpack(FILL_DONE, word)
         self.fill_reports[values["op"]] = bool(values["failed"])
+        self.fill_copy_source[values["op"]] = bool(values["copy_source"])
         self.post(cycle, self.model.fill_reported, cycle, values["op"], bool(values["failed"]))
 
     def _released(self, cycle, word):
