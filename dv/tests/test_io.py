@@ -1,11 +1,12 @@
 import pyuvm
 
-from tb.config import (CHUNK_FREE, HOST_PAGE, MAX_OPEN_PER_PU, OPC_VECTOR_COPY, SECTORS_PER_WORDLINE, ST_INVALID_FIELD,
+from tb.config import (CHUNK_FREE, HOST_PAGE, MAX_OPEN_PER_PU, SECTORS_PER_WORDLINE, ST_INVALID_FIELD,
                        ST_INVALID_NS, ST_INVALID_OPCODE, ST_LBA_OUT_OF_RANGE, ST_SUCCESS, ST_TOO_MANY_OPEN,
                        ST_UNWRITTEN, ST_WRITE_NEXT_UNIT)
 from tb.env import SmTest
 
 WL = SECTORS_PER_WORDLINE
+OPC_UNUSED_VENDOR = 0x94
 
 
 class IoTest(SmTest):
@@ -77,7 +78,7 @@ class WordLineWritesAndReads(IoTest):
         # COMMAND-LEVEL ERRORS
         command = await env.read(env.lbas(channel, lun, chunk, 0, 3), nsid=2)
         env.expect_status(command, ST_INVALID_NS)
-        command = await env.io(OPC_VECTOR_COPY, env.lbas(channel, lun, chunk, 0, 2))
+        command = await env.io(OPC_UNUSED_VENDOR, env.lbas(channel, lun, chunk, 0, 2))
         env.expect_status(command, ST_INVALID_OPCODE)
         lbas = env.lbas(channel, lun, chunk, 0, 4)
         for list_address in (env.lba_list(lbas) + 4, env.host.alloc(HOST_PAGE) + HOST_PAGE - 16):
