@@ -59,6 +59,9 @@ Each feature below has a passing self-checking test in `make test`.
 - Write rules at the reservation pointer in whole word lines, the open-chunk
   limit, window release on closed chunks, resets with reads of the same
   chunk before and after.
+- Vector copy of 1 to 64 entries from NAND and from the buffer, within a die
+  and across units, with the destination word lines dropped when a source
+  fails its check or stays uncorrectable.
 - Rebuild of the chunk table from the media after `rst_n`, with factory bad
   blocks and unreadable word lines.
 - BCH with t = 40 per 1 KiB codeword, the read-retry ladder, and erased
@@ -122,7 +125,7 @@ Missed targets:
 
 Not built yet:
 
-- Vector copy, multi-plane grouping, interrupt coalescing, Abort,
+- Multi-plane grouping, interrupt coalescing, Abort,
   asynchronous events and the error, SMART and chunk notification log pages.
 - Padding of open chunks at a normal shutdown, so unsafe word lines are made
   safe before CSTS.SHST reports complete.
@@ -136,6 +139,13 @@ Not built yet:
 - Mutant rows exist only for sm_bch and sm_wbuf (6 of the 30).
 
 Weaknesses found by review and not yet fixed:
+
+- Word lines reserved after a copy destination that was dropped for its
+  source report Data Transfer Error instead of Copy Source Failed, because
+  the scheduler gives the drop cause only to a program dropped for its own
+  fill.
+- Each copy source in NAND is read alone, so a copy takes one die read a
+  source sector where a host read of the same sectors takes one a page.
 
 - A read retry that times out during the restore of the read offset, before
   any codeword has been decoded, can leave its command's unit count wrong.
