@@ -14,6 +14,7 @@ from .config import (CLOCK_PERIOD_PS, HOST_PAGE, LID_CHUNK_INFO, OPC_CHUNK_RESET
                      REG_CHAN_BUSY, REG_ERASED_LIMIT, REG_POLL_DELAY_ERASE, REG_POLL_DELAY_PROG, REG_POLL_DELAY_READ,
                      REG_POLL_INTERVAL, REG_RETRY_LEVELS, REG_RETRY_OFFSET, SECTOR_BYTES, VENDOR_RESET_VALUES,
                      build_from_plusargs, status_name)
+from .config import OPC_VECTOR_COPY
 from .image import MediaImage, sector_pattern
 from .memory import FlatMemory, SparseMemory
 from .model import Model
@@ -53,6 +54,9 @@ class MediaEvents:
 
     def program(self, *args):
         self._send("program", *args)
+
+    def program_page(self, *args):
+        self._send("program_page", *args)
 
     def erase(self, *args):
         self._send("erase", *args)
@@ -376,6 +380,33 @@ class SmEnv(pyuvm.uvm_env):
 
     async def chunk_reset(self, lbas, **options):
         return await self.io(OPC_CHUNK_RESET, lbas, **options)
+
+    async def copy(self, sources, destinations, sqid=1, nsid=1, wait=True, list_error=False, note="", ring=True,
+                   predict=True, list_addresses=(None, None), prps=(0, 0), whole=None):
+        """Vector copy: source list in dwords 10 and 11, destination list in 14 and 15."""
+        count = len(sources)
+        dwords = {1: nsid, 12: count - 1, 6: prps[0] & 0xFFFFFFFF, 7: prps[0] >> 32, 8: prps[1] & 0xFFFFFFFF,
+                  9: prps[1] >> 32}
+        for low, lbas, address in ((10, sources, list_addresses[0]), (14, destinations, list_addresses[1])):
+            if address is None:
+                address = lbas[0] if count == 1 else self.lba_list(lbas)
+            dwords.update({low: address & 0xFFFFFFFF, low + 1: address >> 32})
+        command = Command(sqid, OPC_VECTOR_COPY, dwords)
+        command.entries = count
+        command.lbas = list(sources)
+        command.destinations = list(destinations)
+        command.note = note
+
+        def prepare(_command):
+            if predict:
+                command.expect = self.model.predict(OPC_VECTOR_COPY, sources, nsid=nsid, list_error=list_error,
+                                                    whole=whole, destinations=destinations)
+
+        command.prepare = prepare
+        await self.host.submit(command, ring=ring)
+        if wait:
+            await command.done.wait()
+        return command
 
     def expect_status(self, command, status):
         if command.completion.status != status:

@@ -8,6 +8,8 @@ from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_
                      ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_OFFLINE_CHUNK, ST_SUCCESS, ST_TOO_MANY_OPEN,
                      ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT, ST_WRITE_NEXT_UNIT, WORDLINES_PER_BLOCK,
                      status_name)
+from .config import OPC_VECTOR_COPY
+from .copy_model import CopyModel
 
 CORRECTABLE = 40
 
@@ -59,7 +61,7 @@ class Expectation:
     abortable: bool = False
 
 
-class Model:
+class Model(CopyModel):
     """Transaction-level model of the chunk table, data and completions.
 
     Commands are checked in the order they are handed to predict(), which
@@ -119,17 +121,22 @@ class Model:
 
     # PREDICTION
     def predict(self, opcode, lbas, datas=None, nsid=1, list_error=False, write_data_errors=(),
-                read_data_errors=(), whole=None):
-        entries = [Entry(index, lba) for index, lba in enumerate(lbas)]
+                read_data_errors=(), whole=None, destinations=None):
+        if opcode == OPC_VECTOR_COPY:
+            entries = self.copy_entries(lbas, destinations)
+        else:
+            entries = [Entry(index, lba) for index, lba in enumerate(lbas)]
         expectation = Expectation(opcode, entries)
         if whole is not None:
             return self._all_fail(expectation, whole)
-        if opcode not in (OPC_VECTOR_READ, OPC_VECTOR_WRITE, OPC_CHUNK_RESET):
+        if opcode not in (OPC_VECTOR_READ, OPC_VECTOR_WRITE, OPC_CHUNK_RESET, OPC_VECTOR_COPY):
             return self._all_fail(expectation, ST_INVALID_OPCODE)
         if nsid != 1:
             return self._all_fail(expectation, ST_INVALID_NS)
         if list_error:
             return self._all_fail(expectation, ST_DATA_XFER_ERROR)
+        if opcode == OPC_VECTOR_COPY:
+            return self._predict_copy(expectation)
         for entry in entries:
             entry.chunk, entry.sector = self.decode(entry.lba)
         if opcode == OPC_VECTOR_READ:
@@ -343,7 +350,7 @@ class Model:
             outcome[lowest.index] = status
         if expectation.command_status is not None:
             return errors
-        if expectation.opcode == OPC_VECTOR_WRITE:
+        if expectation.opcode in (OPC_VECTOR_WRITE, OPC_VECTOR_COPY):
             errors += self._apply_write(expectation, outcome)
         elif expectation.opcode == OPC_CHUNK_RESET:
             self._apply_reset(expectation, outcome)

@@ -277,6 +277,7 @@ class Die:
         if column != 0:
             self.fail(f"{self.name}: program with column {column}, expected 0")
         self.program_row = self._row_checked(row)
+        self.events.program_page(self, *self.program_row)
         self.program_data = bytearray([0xFF]) * PAGE_BYTES
         self.column = 0
         self.state = "program_data"

@@ -77,7 +77,7 @@ class WordLineWritesAndReads(IoTest):
         # COMMAND-LEVEL ERRORS
         command = await env.read(env.lbas(channel, lun, chunk, 0, 3), nsid=2)
         env.expect_status(command, ST_INVALID_NS)
-        command = await env.io(OPC_VECTOR_COPY, env.lbas(channel, lun, chunk, 0, 2))
+        command = await env.io(OPC_VECTOR_COPY + 1, env.lbas(channel, lun, chunk, 0, 2))
         env.expect_status(command, ST_INVALID_OPCODE)
         lbas = env.lbas(channel, lun, chunk, 0, 4)
         for list_address in (env.lba_list(lbas) + 4, env.host.alloc(HOST_PAGE) + HOST_PAGE - 16):
