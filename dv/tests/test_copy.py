@@ -230,16 +230,15 @@ class CopyCommandErrors(CopyTest):
         env.expect_status(command, ST_INVALID_NS)
         for side in (0, 1):
             address = env.lba_list(lbas[:WL] if side == 0 else destinations)
+            content = env.host_memory.read(address, 8 * WL)
             addresses = [None, None]
-            addresses[side] = address + 4
-            env.host_memory.write(address + 4, env.host_memory.read(address, 8 * WL))
-            command = await env.copy(lbas[:WL], destinations, list_addresses=tuple(addresses), whole=ST_INVALID_FIELD)
-            self.expect_bitmap(command, (1 << WL) - 1)
-            env.expect_status(command, ST_INVALID_FIELD)
-            addresses[side] = host.alloc(HOST_PAGE) + HOST_PAGE - 8 * (WL // 2)
-            env.host_memory.write(addresses[side], env.host_memory.read(address, 8 * WL))
-            command = await env.copy(lbas[:WL], destinations, list_addresses=tuple(addresses), whole=ST_INVALID_FIELD)
-            env.expect_status(command, ST_INVALID_FIELD)
+            for misplaced in (host.alloc(8 * WL + 8, align=8) + 4, host.alloc(HOST_PAGE) + HOST_PAGE - 8 * (WL // 2)):
+                env.host_memory.write(misplaced, content)
+                addresses[side] = misplaced
+                command = await env.copy(lbas[:WL], destinations, list_addresses=tuple(addresses),
+                                         whole=ST_INVALID_FIELD)
+                self.expect_bitmap(command, (1 << WL) - 1)
+                env.expect_status(command, ST_INVALID_FIELD)
             addresses[side] = address
             error = env.host_axi.add_error(address, address + 8 * WL, reads=True, writes=False)
             command = await env.copy(lbas[:WL], destinations, list_addresses=tuple(addresses), list_error=True)

@@ -94,14 +94,14 @@ class RandomCopyTraffic(CopyTest):
         build = env.build
         rng = env.rng
         choice = rng.random()
-        if choice < 0.5:
+        written = [chunk for chunk in owned if env.model.chunk(env.index(*chunk)).wp]
+        if choice >= 0.97:
+            return build.lba(0, 0, SHARED_CHUNK, SECTORS_PER_CHUNK + rng.randrange(8))
+        if choice < 0.5 or not written:
             return build.lba(rng.randrange(build.channels), rng.randrange(build.dies), SHARED_CHUNK,
                              rng.randrange(SHARED_WORDLINES * WL))
-        if choice < 0.97:
-            channel, lun, chunk = rng.choice(owned)
-            model_chunk = env.model.chunk(env.index(channel, lun, chunk))
-            return build.lba(channel, lun, chunk, rng.randrange(max(1, model_chunk.wp)))
-        return build.lba(0, 0, SHARED_CHUNK, SECTORS_PER_CHUNK + rng.randrange(8))
+        channel, lun, chunk = rng.choice(written)
+        return build.lba(channel, lun, chunk, rng.randrange(env.model.chunk(env.index(channel, lun, chunk)).wp))
 
 
 @pyuvm.test()
