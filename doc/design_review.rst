@@ -49,7 +49,9 @@ First review
      - A copy source failure fails the destination word line and every later
        reserved one in the chunk. A program whose word line failed is dropped
        from the queue.
-     - none yet (copy is not built)
+     - ``top_copy::CopySourceUncorrectable`` (retries exhausted on one
+       source of 36), ``top_copy::CopyCommandErrors`` (sources that fail
+       their check)
    * - R4
      - high
      - Reference counts were updated by a multi-cycle path racing safety
@@ -71,8 +73,8 @@ First review
        of a die's queue stopped its reads and hung the die.
      - Only eligible programs and erases count against the guard, whose
        minimum is one.
-     - ``top_review::ResetBehindQueuedReads`` (guard 1); the copy case is
-       not covered yet
+     - ``top_review::ResetBehindQueuedReads`` (guard 1),
+       ``top_copy::CopyWithinOneDie`` (copy within one die, guard 1)
    * - R7
      - medium-high
      - The in-order check stalled on a full die queue, a full ring or a short
@@ -146,7 +148,8 @@ First review
        die ops, overflowing the op table.
      - A copy takes one credit per entry plus one per destination word line,
        and returns unused credits after the check. Specified, not built.
-     - none yet (copy is not built)
+     - ``top_copy_load::CopyOpCredits`` (85 copies of 12 sources on one
+       die)
    * - S2
      - high
      - The rebuild took an undecodable word line for a torn program, cut the
