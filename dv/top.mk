@@ -6,7 +6,7 @@ TOP_PATH    := dv dv/tests
 
 TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_perf top_queues top_host \
                       top_powercut top_review
-TOP_DEFAULT_SUITES += top_copy top_copy_load
+TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -22,6 +22,7 @@ top_powercut_MODULES := test_powercut
 top_review_MODULES   := test_review
 top_copy_MODULES     := test_copy
 top_copy_load_MODULES := test_copy_load
+top_copy_credit_MODULES := test_copy_credit
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
 

@@ -1,27 +1,19 @@
 import pyuvm
 
-from tb.config import SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, ST_COPY_SOURCE_FAILED, WORDLINES_PER_BLOCK
+from tb.config import (SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, ST_COPY_SOURCE_FAILED, ST_LBA_OUT_OF_RANGE,
+                       ST_WRITE_NEXT_UNIT)
 from test_copy import CopyTest
 
 WL = SECTORS_PER_WORDLINE
 SHARED_CHUNK = 520
 SHARED_WORDLINES = 8
-CREDIT_CHUNKS = (500, 501, 502, 503)
 OP_CREDITS = 1024
 
 
 def suite_media(env):
-    # Chunk 520 of every unit serves random copies. The full chunks of one
-    # die serve the credit test, whose sources all lie on that die.
     build = env.build
-    chunks = [(channel, lun, SHARED_CHUNK, SHARED_WORDLINES) for lun in range(build.dies)
-              for channel in range(build.channels)]
-    chunks += [(*credit_die(build), chunk, WORDLINES_PER_BLOCK) for chunk in CREDIT_CHUNKS]
-    return env.preload(chunks)
-
-
-def credit_die(build):
-    return 1 % build.channels, 0
+    return env.preload([(channel, lun, SHARED_CHUNK, SHARED_WORDLINES) for lun in range(build.dies)
+                        for channel in range(build.channels)])
 
 
 @pyuvm.test()
@@ -105,11 +97,10 @@ class RandomCopyTraffic(CopyTest):
 
 
 @pyuvm.test()
-class CopyOpCredits(CopyTest):
-    """85 copies of 12 scattered sources on one die in flight together."""
+class CopyCreditsReturn(CopyTest):
+    """Credits of sources that need no die op come back, many times over the op table's size."""
 
-    copies = 85
-    watchdog_cycles = 5_000_000
+    watchdog_cycles = 3_000_000
 
     async def body(self):
         env = self.env
@@ -118,42 +109,60 @@ class CopyOpCredits(CopyTest):
         rng = env.rng
         suite_media(env)
         await env.start(pairs=1, queue_size=128)
-        demand = self.copies * (WL + 1)
-        if demand <= OP_CREDITS or self.copies * WL > OP_CREDITS:
-            env.fail(f"{self.copies} copies of {WL} need {demand} credits, which does not test the word-line credit")
-        source_die = credit_die(build)
-        units = [unit for unit in self.units() if unit != source_die]
-        sectors = rng.sample([(chunk, sector) for chunk in CREDIT_CHUNKS for sector in range(SECTORS_PER_CHUNK)],
-                             self.copies * WL)
+        units = self.units()
 
-        # ONE SQ, RUNG ONCE
-        self.mark_fetches()
-        commands = []
-        expected = {}
-        for number in range(self.copies):
-            picks = sectors[number * WL:(number + 1) * WL]
-            sources = [build.lba(*source_die, chunk, sector) for chunk, sector in picks]
+        # DESTINATIONS THAT FAIL THEIR CHECK: NO SOURCE IS READ
+        refused = []
+        for number in range(96):
             channel, lun = units[number % len(units)]
-            start = WL * (number // len(units))
-            command = await env.copy(sources, env.lbas(channel, lun, 530, start, WL), ring=False, wait=False)
-            commands.append(command)
-            expected[command] = [env.model.image.sector_data(*source_die, chunk, sector) for chunk, sector in picks]
+            sources = [build.lba(*units[(number + position) % len(units)], SHARED_CHUNK, position * 7 % 96)
+                       for position in range(WL)]
+            refused.append(await env.copy(sources, env.lbas(channel, lun, 550, WL, WL), ring=False, wait=False))
         await host.ring(1)
-        await host.wait_all(commands)
+        await host.wait_all(refused)
+        for command in refused:
+            self.expect_entries(command, {index: ST_WRITE_NEXT_UNIT for index in range(WL)})
+        if refused[0].entries * len(refused) + len(refused) <= OP_CREDITS:
+            env.fail("the refused copies ask for fewer credits than the op table holds")
 
-        # ALL WERE FETCHED BEFORE THE FIRST COMPLETED, AND ALL SUCCEEDED
-        slots = {command.slot for command in commands}
-        fetched = [cycle for cycle, sqid, first, count, _ in host.fetch_log[self.fetch_mark:] if sqid == 1
-                   and slots & set(range(first, first + count))]
-        first_done = min(command.complete_cycle for command in commands)
-        if len(self.fetched_slots(1) & slots) != len(slots) or max(fetched) > first_done:
-            env.fail(f"the copies were not all in flight together: the last was fetched at {max(fetched)}, the "
-                     f"first completed at {first_done}")
-        for command in commands:
-            self.expect_entries(command, {})
-        for command in commands[:2] + commands[-2:]:
-            await self.check_copied(command, expected[command])
-        targets = {env.index(*unit, 530) for unit in units[:min(len(units), self.copies)]}
-        await env.check_chunks(targets)
+        # BUFFER SOURCES WITH ONE BAD SOURCE PER WORD LINE: NOTHING IS PROGRAMMED
+        buffered = [(*unit, 551) for unit in units[::4]]
+        written = await self.write_sources(buffered, 2)
+        pages = self.watch_programs()
+        returned = 0
+        for round_number in range(2):
+            dropped = []
+            for number, (channel, lun) in enumerate(units * 2):
+                bad = rng.randrange(WL)
+                sources = []
+                for position in range(WL):
+                    chunk = buffered[(number + position) % len(buffered)]
+                    sources.append(build.lba(*chunk, (position * 5 + number) % (2 * WL)))
+                sources[bad] = build.lba(channel, lun, SHARED_CHUNK, SECTORS_PER_CHUNK + bad)
+                target = (channel, lun, 552 + 2 * round_number + number // len(units))
+                command = await env.copy(sources, env.lbas(*target, 0, WL), ring=False, wait=False)
+                command.bad = bad
+                dropped.append(command)
+            await host.ring(1)
+            await host.wait_all(dropped)
+            for command in dropped:
+                statuses = {index: ST_COPY_SOURCE_FAILED for index in range(WL)}
+                statuses[command.bad] = ST_LBA_OUT_OF_RANGE
+                self.expect_entries(command, statuses)
+            returned += len(dropped) * (WL - 1)
+        programmed = [page for page in pages.pages if 552 <= 2 * page[2] + page[3] < 556]
+        if programmed:
+            env.fail(f"{len(programmed)} pages of dropped copy destinations reached the dies")
+        if returned <= OP_CREDITS:
+            env.fail("the buffer sources hold fewer credits than the op table")
+
+        # A COPY OF EVERY KIND STILL GETS ITS CREDITS AND SLOTS
+        sources = [build.lba(*units[position], SHARED_CHUNK, 40 + position) for position in range(WL // 2)]
+        sources += [build.lba(*buffered[position % len(buffered)], position) for position in range(WL // 2)]
+        expected = [env.model.image.sector_data(*units[position], SHARED_CHUNK, 40 + position)
+                    for position in range(WL // 2)]
+        expected += [written[(*buffered[position % len(buffered)], position)] for position in range(WL // 2)]
+        command = await env.copy(sources, env.lbas(*units[-1], 553, 0, WL))
+        self.expect_entries(command, {})
+        await self.check_copied(command, expected)
         await env.finish()
-
