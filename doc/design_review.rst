@@ -51,7 +51,8 @@ First review
        from the queue.
      - ``top_copy::CopySourceUncorrectable`` (retries exhausted on one
        source of 36), ``top_copy::CopyCommandErrors`` (sources that fail
-       their check)
+       their check), ``top_copy_paths::CopySourceUncorrectable`` and
+       ``top_copy_paths::CopySourceUnwritten``
    * - R4
      - high
      - Reference counts were updated by a multi-cycle path racing safety
@@ -147,7 +148,7 @@ First review
      - 85 copies of 12 entries are admitted on 1,020 credits but create 1,105
        die ops, overflowing the op table.
      - A copy takes one credit per entry plus one per destination word line,
-       and returns unused credits after the check. Specified, not built.
+       and returns unused credits after the check.
      - ``top_copy_load::CopyOpCredits`` (85 copies of 12 sources on one
        die)
    * - S2
