@@ -284,6 +284,7 @@ package sm_pkg;
     logic [15:0]        cid;
     logic [7:0]         opcode;
     logic [ENTRY_W-1:0] last_entry;   // entries minus one
+    logic               copy;         // a copy past intake checks, eight units an entry
   } sm_cmd_hdr_t;
 
   // PRP setup for a tag (sm_vector to sm_dma)
@@ -548,7 +549,7 @@ package sm_pkg;
     logic [ENTRY_W-1:0]  entry;
     logic [STATUS_W-1:0] status;
     logic                failed;      // flags the entry; a copy source that is not read settles units only
-    logic [3:0]          units;       // completion units settled, 4 an entry, 8 a whole copy entry
+    logic [3:0]          unit_count;  // completion units settled, 4 an entry, 8 a whole copy entry
   } sm_entry_err_t;
 
   // buffer events (sm_recover to sm_wbuf)

@@ -169,7 +169,7 @@ module sm_recover_tag
       update = '{
           tag: err_head.tag,
           entry: err_head.entry,
-          completed: DELTA_W'(err_head.units),
+          completed: DELTA_W'(err_head.unit_count),
           mask: MASK_W'(err_head.failed),
           status: err_head.status
       };
@@ -261,7 +261,7 @@ module sm_recover_tag
       modify_sqid_q   <= cmd_head.sqid;
       modify_cid_q    <= cmd_head.cid;
       modify_last_q   <= cmd_head.last_entry;
-      modify_copy_q   <= (cmd_head.opcode == OPC_IO_VEC_COPY);
+      modify_copy_q   <= cmd_head.copy;
     end
     if (modify_valid_q) begin
       written_q <= new_state;

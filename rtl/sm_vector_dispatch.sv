@@ -405,7 +405,8 @@ module sm_vector_dispatch
   assign vector_wbuf_slot_ready = head_pop && (route_q == ROUTE_WRITE);
 
   // A copy settles its source's credit at the destination, and gives back
-  // the word-line credits it did not use at its last destination.
+  // the word-line credits it did not use at its last destination. Only an
+  // admitted copy, whose destinations hold slots, was charged for them.
   logic [2:0] copy_wls_next;
   logic [2:0] copy_extra;
 
@@ -416,7 +417,7 @@ module sm_vector_dispatch
     credit_return = '0;
     if (head_pop && copy_dest) begin
       credit_return = CREDIT_RET_W'(source_q.credit && !((route_q == ROUTE_WRITE) && source_nand))
-                    + (head_q.last ? CREDIT_RET_W'(copy_extra) : '0);
+                    + ((head_q.last && head_q.slot) ? CREDIT_RET_W'(copy_extra) : '0);
     end else if (head_pop && (route_q != ROUTE_SOURCE)) begin
       credit_return = CREDIT_RET_W'(head_q.credit && !consumes_op);
     end
@@ -585,9 +586,9 @@ module sm_vector_dispatch
   // NAND pays codeword by codeword.
   always_comb begin
     err_in.failed = 1'b1;
-    err_in.units  = 4'(CW_PER_SECTOR);
+    err_in.unit_count = 4'(CW_PER_SECTOR);
     if (copy_dest && (route_q == ROUTE_ERROR)) begin
-      err_in.units = 4'(2 * CW_PER_SECTOR);
+      err_in.unit_count = 4'(2 * CW_PER_SECTOR);
     end else if (copy_dest) begin
       err_in.failed = !source_ok;
     end

@@ -275,6 +275,7 @@ module sm_vector_front
   assign vector_recover_cmd.cid        = a_cid_q;
   assign vector_recover_cmd.opcode     = a_opcode_q;
   assign vector_recover_cmd.last_entry = a_last_q;
+  assign vector_recover_cmd.copy       = (a_kind_q == CMD_COPY);
 
   assign vector_dma_prp_valid          = a_valid_q && !a_prp_done_q;
   assign vector_dma_prp.tag            = a_tag_q;

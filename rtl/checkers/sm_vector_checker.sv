@@ -274,9 +274,9 @@ module sm_vector_checker
   else $error("entry error without a status");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vector_recover_err_valid |-> ((vector_recover_err.units == 4'(CW_PER_SECTOR))
-                                                 || (vector_recover_err.units == 4'(2 * CW_PER_SECTOR))))
-  else $error("entry error settles %0d units", vector_recover_err.units);
+                   vector_recover_err_valid |-> ((vector_recover_err.unit_count == 4'(CW_PER_SECTOR))
+                                                 || (vector_recover_err.unit_count == 4'(2 * CW_PER_SECTOR))))
+  else $error("entry error settles %0d units", vector_recover_err.unit_count);
 
   assert property (@(posedge clk) disable iff (!rst_n) vector_regs_idle |-> entries_empty)
   else $error("idle with entries in flight");
