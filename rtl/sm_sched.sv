@@ -25,6 +25,8 @@ module sm_sched
     input  logic          chunk_sched_scan_valid,
     input  sm_op_t        chunk_sched_scan,
     output logic          sched_chunk_scan_ready,
+    input  logic                   chunk_sched_mark_free_valid,  // no ready: taken every cycle
+    input  logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free,
     input  logic          wbuf_sched_fill_valid,
     input  sm_fill_done_t wbuf_sched_fill,
     output logic          sched_wbuf_fill_ready,
@@ -87,6 +89,7 @@ module sm_sched
   logic   [ NUM_DIES-1:0][     1:0]           refill_req;
   logic   [ NUM_DIES-1:0][     1:0][OP_W-1:0] refill_addr;
   logic   [ NUM_DIES-1:0][     1:0]           drop_req;
+  sm_drop_cause_e [NUM_DIES-1:0]              die_drop_cause;
   sm_op_t [ NUM_DIES-1:0][     1:0]           pf_op;
   logic   [ NUM_DIES-1:0][     1:0]           refill_issue;
   logic   [ NUM_DIES-1:0][     1:0]           drop_issue;
@@ -109,6 +112,8 @@ module sm_sched
   logic   [          1:0]                     lookup_done;
   logic   [          1:0]                     lookup_failed;
   logic                                       alloc_idle;
+  logic   [          1:0]                     lookup_copy;  // the failed fill was a copy source's
+  logic                                       fill_copy;
 
   // CONTROL INPUTS
   // Registered here, so the offer path starts from local flops.
@@ -285,9 +290,6 @@ module sm_sched
   );
 
   // FREE LIST AND FILL FLAGS
-  logic [OP_W-1:0] drop_id;
-  logic            drop_copy;  // its own fill was a failed copy source's
-
   sm_sched_alloc #(
       .DIE_IDX_W(DIE_IDX_W)
   ) u_alloc (
@@ -321,8 +323,8 @@ module sm_sched
       .lookup_id               (lookup_id),
       .lookup_done             (lookup_done),
       .lookup_failed           (lookup_failed),
-      .copy_query_id           (drop_id),
-      .copy_query              (drop_copy),
+      .lookup_copy             (lookup_copy),
+      .fill_copy               (fill_copy),
       .idle                    (alloc_idle)
   );
 
@@ -364,6 +366,26 @@ module sm_sched
     end
   end
 
+  // MARK FREE
+  logic                   mark_free_valid_q;
+  logic [DIE_IDX_W-1:0]   mark_free_die_q;
+  logic [  CHUNK_W-1:0]   mark_free_chunk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_free_valid_q <= 1'b0;
+    end else begin
+      mark_free_valid_q <= chunk_sched_mark_free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chunk_sched_mark_free_valid) begin
+      mark_free_die_q   <= die_index(chunk_sched_mark_free[CHUNK_IDX_W-1:CHUNK_W]);
+      mark_free_chunk_q <= chunk_sched_mark_free[CHUNK_W-1:0];
+    end
+  end
+
   // DIE QUEUES
   for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
     localparam int CHANNEL = d / D;
@@ -378,6 +400,7 @@ module sm_sched
         .enq_op            (e1_op_q),
         .enq_fill_done     (lookup_done[0]),
         .enq_fill_failed   (lookup_failed[0]),
+        .enq_fill_copy     (lookup_copy[0]),
         .next_wr_valid     (die_next_wr_valid[d]),
         .next_wr_addr      (die_next_wr_addr[d]),
         .next_wr_data      (die_next_wr_data[d]),
@@ -387,13 +410,17 @@ module sm_sched
         .fill_valid        (fill_valid),
         .fill_id           (fill_id),
         .fill_failed       (fill_failed),
+        .fill_copy         (fill_copy),
         .done_valid        (done_seen_q[CHANNEL]),
         .done_id           (done_seen_id_q[CHANNEL]),
         .done_failed       (done_seen_failed_q[CHANNEL]),
+        .mark_free_valid   (mark_free_valid_q && (mark_free_die_q == DIE_IDX_W'(d))),
+        .mark_free_chunk   (mark_free_chunk_q),
         .hold              (hold[d]),
         .refill_req        (refill_req[d]),
         .refill_addr       (refill_addr[d]),
         .drop_req          (drop_req[d]),
+        .drop_cause        (die_drop_cause[d]),
         .pf_op             (pf_op[d]),
         .refill_issue      (refill_issue[d]),
         .drop_issue        (drop_issue[d]),
@@ -403,6 +430,7 @@ module sm_sched
         .refill_next       (next_rd_data),
         .refill_fill_done  (lookup_done[1]),
         .refill_fill_failed(lookup_failed[1]),
+        .refill_fill_copy  (lookup_copy[1]),
         .read_pending      (read_pending[d]),
         .block             (block[d]),
         .offer_valid       (offer_valid[d]),
@@ -429,6 +457,7 @@ module sm_sched
   logic                                     drop_ok;
   logic                                     drop_valid;
   sm_op_t                                   drop_op;
+  sm_drop_cause_e                           drop_cause;
   /* verilator lint_off UNUSEDSIGNAL */
   logic   [NUM_CHANNELS-1:0][      2*D-1:0] svc_onehot;  // the index output is used instead
   logic   [NUM_CHANNELS-1:0]                svc_grant_unused;
@@ -501,7 +530,7 @@ module sm_sched
   assign refill_issue_addr = refill_addr[issue_die][issue_queue];
   assign drop_valid        = svc_grant_any && !issue_refill;
   assign drop_op           = pf_op[issue_die][issue_queue];
-  assign drop_id           = drop_op.id;
+  assign drop_cause        = issue_queue ? die_drop_cause[issue_die] : DROP_NONE;
 
   always_comb begin
     refill_issue = '0;
@@ -590,7 +619,7 @@ module sm_sched
       .drop_ok                  (drop_ok),
       .drop_valid               (drop_valid),
       .drop_op                  (drop_op),
-      .drop_cause               (drop_copy ? DROP_COPY_SOURCE : DROP_NONE),
+      .drop_cause               (drop_cause),
       .sched_recover_end_valid  (sched_recover_end_valid),
       .sched_recover_end        (sched_recover_end),
       .recover_sched_end_ready  (recover_sched_end_ready),

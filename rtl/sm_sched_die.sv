@@ -14,6 +14,7 @@ module sm_sched_die
     input  sm_op_t            enq_op,
     input  logic              enq_fill_done,
     input  logic              enq_fill_failed,
+    input  logic              enq_fill_copy,    // the failed fill was a copy source's
     output logic              next_wr_valid,
     output logic   [OP_W-1:0] next_wr_addr,
     output logic   [OP_W-1:0] next_wr_data,
@@ -27,17 +28,23 @@ module sm_sched_die
     input logic            fill_valid,
     input logic [OP_W-1:0] fill_id,
     input logic            fill_failed,
+    input logic            fill_copy,
 
     // CHANNEL DONES
     input logic            done_valid,  // a done of this die's channel came in last cycle
     input logic [OP_W-1:0] done_id,
     input logic            done_failed,
 
+    // MARK FREE
+    input logic               mark_free_valid,  // the chunk has drained
+    input logic [CHUNK_W-1:0] mark_free_chunk,
+
     // HEAD REFILL AND DROP
     input logic hold,  // a retry for this die is being accepted or inserted
     output logic [1:0] refill_req,
     output logic [1:0][OP_W-1:0] refill_addr,
     output logic [1:0] drop_req,
+    output sm_drop_cause_e drop_cause,  // of a program dropped from the program queue
     output sm_op_t [1:0] pf_op,
     input logic [1:0] refill_issue,
     input logic [1:0] drop_issue,
@@ -47,6 +54,7 @@ module sm_sched_die
     input logic [OP_W-1:0] refill_next,
     input logic refill_fill_done,
     input logic refill_fill_failed,
+    input logic refill_fill_copy,
     output logic read_pending,  // read queue head refill in flight
 
     // OFFER TO THE CHANNEL
@@ -70,6 +78,7 @@ module sm_sched_die
   sm_op_t [1:0]              pf_op_q;
   logic                      pf_fill_done_q;
   logic                      pf_fill_failed_q;
+  logic                      pf_fill_copy_q;  // the failed fill was a copy source's
 
   // BARRIER AND GUARD STATE
   logic   [1:0][COUNT_W-1:0] reads_q;  // reads entered and not yet freed, per bucket
@@ -100,6 +109,7 @@ module sm_sched_die
     logic               valid;
     logic [CHUNK_W-1:0] chunk;
     logic [PAGE_W-1:0]  page;   // first page of the failed word line
+    sm_drop_cause_e     cause;
   } fail_mark_t;
 
   fail_mark_t [     MARKS-1:0] mark_q;
@@ -113,14 +123,20 @@ module sm_sched_die
   logic                        drop_mark_q;  // a program dropped for its fill, its mark not yet set
   logic       [   CHUNK_W-1:0] drop_chunk_q;
   logic       [    PAGE_W-1:0] drop_page_q;
+  logic                        drop_copy_q;
   logic                        program_ok_q;  // head program checked, below every mark
   logic                        beyond_q;  // head program checked, above a mark of its chunk
+  sm_drop_cause_e              beyond_cause_q;
 
   logic                        head_program;
   logic                        head_erase;
   logic       [     MARKS-1:0] mark_same;
   logic       [     MARKS-1:0] mark_clear;
   logic                        beyond_fail;
+  sm_drop_cause_e              beyond_cause;
+  logic                        erase_block;
+  logic                        erase_ok_q;  // head erase checked, no program failure marked on its chunk
+  logic                        erase_drop_q;  // head erase checked, its chunk failed a program
   logic                        program_ready;
   logic                        prog_match;
   logic                        mark_set;
@@ -129,6 +145,8 @@ module sm_sched_die
   logic                        mark_found;
   logic       [MARK_IDX_W-1:0] mark_index;
   logic       [    PAGE_W-1:0] mark_write_page;
+  sm_drop_cause_e              mark_set_cause;
+  sm_drop_cause_e              mark_write_cause;
 
   assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
   assign enq_queue = enq_read ? 1'(QR) : 1'(QP);
@@ -140,28 +158,38 @@ module sm_sched_die
 
   // FAILED WORD LINE MARKS AT THE HEAD
   // A program above a marked word line of its chunk is dropped. A program at
-  // or below it (written again after RP came back) or an erase of the chunk
-  // clears the mark.
+  // or below it (written again after the chunk drained), an erase of the
+  // chunk leaving for the die, or the chunk's drain end clears the mark. An
+  // erase of a chunk marked by a program failure is dropped, because the
+  // chunk is offline and must not be erased.
   assign head_program = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_PROGRAM);
   assign head_erase = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_ERASE);
 
   always_comb begin
-    beyond_fail = 1'b0;
+    beyond_fail  = 1'b0;
+    beyond_cause = DROP_NONE;
+    erase_block  = 1'b0;
     for (int m = 0; m < MARKS; m++) begin
       mark_same[m] = mark_q[m].valid && (mark_q[m].chunk == pf_op_q[QP].chunk);
-      mark_clear[m] = mark_same[m]
-                   && (head_erase || (head_program && (pf_op_q[QP].page <= mark_q[m].page)));
+      mark_clear[m] = (mark_same[m] && ((head_erase && take && choose_pe)
+                                        || (head_program && (pf_op_q[QP].page <= mark_q[m].page))))
+                   || (mark_free_valid && mark_q[m].valid && (mark_q[m].chunk == mark_free_chunk));
+      if (head_erase && mark_same[m] && (mark_q[m].cause == DROP_PROGRAM_FAIL)) begin
+        erase_block = 1'b1;
+      end
       if (head_program && mark_same[m] && (pf_op_q[QP].page > mark_q[m].page)) begin
-        beyond_fail = 1'b1;
+        beyond_fail  = 1'b1;
+        beyond_cause = mark_q[m].cause;
       end
     end
   end
 
   // OFFER
   // An erase is ready once the bucket of reads that entered before it has
-  // drained. A program is ready once its data is complete in the buffer and
-  // the die's previous program has reported, so a program failure is marked
-  // before a later word line of that chunk can start. The mark check of a
+  // drained. A program or erase is ready only after the die's previous
+  // program has reported, so a program failure is marked before a later word
+  // line or an erase of that chunk can start. A program also needs its data
+  // complete in the buffer. The mark check of a
   // new head or after a new mark takes a cycle, to keep the compare off the
   // offer and drop paths.
   assign program_ready = pf_fill_done_q && !pf_fill_failed_q && program_ok_q && !prog_valid_q;
@@ -171,7 +199,7 @@ module sm_sched_die
     if (pf_valid_q[QP] && !cancel) begin
       case (pf_op_q[QP].kind)
         OPK_PROGRAM: pe_ready = program_ready;
-        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q;
+        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q && erase_ok_q && !prog_valid_q;
         default:     pe_ready = 1'b1;
       endcase
     end
@@ -196,12 +224,33 @@ module sm_sched_die
     end
     drop_req[QR] = pf_valid_q[QR] && cancel && !scan_head && !block;
     // A program leaves only after its fill notice, so its end never reaches
-    // recover while fills of its word line are still on their way. No drop
-    // is taken while a mark is waiting to be set.
+    // recover while fills of its word line are still on their way. It is
+    // dropped only once the die's previous program has reported and its mark
+    // check is fresh, so its cause is that of the lowest failed word line
+    // below it, whatever the order of host data and program status.
     if (head_program) begin
-      drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && !mark_set;
+      drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && (program_ok_q || beyond_q)
+                  && !mark_set && !prog_valid_q;
+    end else if (head_erase) begin
+      drop_req[QP] = (cancel || erase_drop_q) && !mark_set && !prog_valid_q;
     end else begin
       drop_req[QP] = pf_valid_q[QP] && cancel && !mark_set;
+    end
+  end
+
+  // DROP CAUSE
+  // A mark of the chunk names the cause of its first failure. A program
+  // whose own fill failed is a transfer error, and one dropped only for the
+  // cancel has no cause.
+  always_comb begin
+    if (head_erase && erase_drop_q) begin
+      drop_cause = DROP_PROGRAM_FAIL;
+    end else if (head_program && beyond_q) begin
+      drop_cause = beyond_cause_q;
+    end else if (head_program && pf_fill_failed_q) begin
+      drop_cause = pf_fill_copy_q ? DROP_COPY_SOURCE : DROP_TRANSFER;
+    end else begin
+      drop_cause = DROP_NONE;
     end
   end
 
@@ -307,15 +356,19 @@ module sm_sched_die
     if (!rst_n) begin
       pf_fill_done_q   <= 1'b0;
       pf_fill_failed_q <= 1'b0;
+      pf_fill_copy_q   <= 1'b0;
     end else if (refill_done && (refill_queue == 1'(QP))) begin
       pf_fill_done_q   <= refill_fill_done;
       pf_fill_failed_q <= refill_fill_failed;
+      pf_fill_copy_q   <= refill_fill_copy;
     end else if (enq_new && (enq_queue == 1'(QP)) && !nonempty_q[QP] && !pf_valid_q[QP] && !pf_pending_q[QP]) begin
       pf_fill_done_q   <= enq_fill_done;
       pf_fill_failed_q <= enq_fill_failed;
+      pf_fill_copy_q   <= enq_fill_copy;
     end else if (fill_valid && pf_valid_q[QP] && (pf_op_q[QP].id == fill_id)) begin
       pf_fill_done_q   <= 1'b1;
       pf_fill_failed_q <= fill_failed;
+      pf_fill_copy_q   <= fill_copy;
     end
   end
 
@@ -395,6 +448,7 @@ module sm_sched_die
     if (drop_issue[QP] && head_program && pf_fill_failed_q) begin
       drop_chunk_q <= pf_op_q[QP].chunk;
       drop_page_q  <= pf_op_q[QP].page;
+      drop_copy_q  <= pf_fill_copy_q;
     end
   end
 
@@ -405,6 +459,7 @@ module sm_sched_die
   assign mark_set = prog_failed_q || drop_mark_q;
   assign mark_set_chunk = prog_failed_q ? prog_chunk_q : drop_chunk_q;
   assign mark_set_page = prog_failed_q ? prog_page_q : drop_page_q;
+  assign mark_set_cause = prog_failed_q ? DROP_PROGRAM_FAIL : (drop_copy_q ? DROP_COPY_SOURCE : DROP_TRANSFER);
 
   always_comb begin
     mark_found = 1'b0;
@@ -415,9 +470,11 @@ module sm_sched_die
         mark_index = MARK_IDX_W'(m);
       end
     end
-    mark_write_page = mark_set_page;
+    mark_write_page  = mark_set_page;
+    mark_write_cause = mark_set_cause;
     if (mark_found && (mark_q[mark_index].page < mark_set_page)) begin
-      mark_write_page = mark_q[mark_index].page;
+      mark_write_page  = mark_q[mark_index].page;
+      mark_write_cause = mark_q[mark_index].cause;
     end
   end
 
@@ -425,18 +482,29 @@ module sm_sched_die
     if (!rst_n) begin
       mark_q       <= '0;
       mark_next_q  <= '0;
-      program_ok_q <= 1'b0;
-      beyond_q     <= 1'b0;
+      program_ok_q   <= 1'b0;
+      beyond_q       <= 1'b0;
+      beyond_cause_q <= DROP_NONE;
+      erase_ok_q     <= 1'b0;
+      erase_drop_q   <= 1'b0;
     end else begin
-      program_ok_q <= head_program && !beyond_fail && !mark_set;
-      beyond_q     <= head_program && beyond_fail && !mark_set;
+      erase_ok_q     <= head_erase && !erase_block && !mark_set && !leave[QP];
+      erase_drop_q   <= head_erase && erase_block && !mark_set && !leave[QP];
+      program_ok_q   <= head_program && !beyond_fail && !mark_set;
+      beyond_q       <= head_program && beyond_fail && !mark_set;
+      beyond_cause_q <= beyond_cause;
       for (int m = 0; m < MARKS; m++) begin
         if (mark_clear[m]) begin
           mark_q[m].valid <= 1'b0;
         end
       end
       if (mark_set) begin
-        mark_q[mark_index] <= '{valid: 1'b1, chunk: mark_set_chunk, page: mark_write_page};
+        mark_q[mark_index] <= '{
+            valid: 1'b1,
+            chunk: mark_set_chunk,
+            page: mark_write_page,
+            cause: mark_write_cause
+        };
         if (!mark_found) begin
           mark_next_q <= (mark_next_q == MARK_IDX_W'(MARKS - 1)) ? '0 : mark_next_q + 1'b1;
         end

@@ -261,9 +261,14 @@ module sm_top
   logic            chunk_sched_scan_valid;
   sm_op_t          chunk_sched_scan;
   logic            sched_chunk_scan_ready;
+  logic                   chunk_sched_mark_free_valid;
+  logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free;
   logic            recover_chunk_ev_valid;
   sm_chunk_event_t recover_chunk_ev;
   logic            chunk_recover_ev_ready;
+  logic             recover_chunk_offline_valid;
+  logic [DIE_W-1:0] recover_chunk_offline_die;
+  logic             chunk_recover_offline_ready;
   logic            recover_wbuf_ev_valid;
   sm_wbuf_event_t  recover_wbuf_ev;
   logic            wbuf_recover_ev_ready;
@@ -662,6 +667,9 @@ module sm_top
     .recover_chunk_ev_valid   (recover_chunk_ev_valid),
     .recover_chunk_ev         (recover_chunk_ev),
     .chunk_recover_ev_ready   (chunk_recover_ev_ready),
+    .recover_chunk_offline_valid(recover_chunk_offline_valid),
+    .recover_chunk_offline_die  (recover_chunk_offline_die),
+    .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .chunk_wbuf_attach_valid  (chunk_wbuf_attach_valid),
     .chunk_wbuf_attach        (chunk_wbuf_attach),
     .wbuf_chunk_attach_ready  (wbuf_chunk_attach_ready),
@@ -671,6 +679,8 @@ module sm_top
     .chunk_sched_scan_valid   (chunk_sched_scan_valid),
     .chunk_sched_scan         (chunk_sched_scan),
     .sched_chunk_scan_ready   (sched_chunk_scan_ready),
+    .chunk_sched_mark_free_valid(chunk_sched_mark_free_valid),
+    .chunk_sched_mark_free      (chunk_sched_mark_free),
     .admin_chunk_rd_valid     (admin_chunk_rd_valid),
     .admin_chunk_rd_idx       (admin_chunk_rd_idx),
     .chunk_admin_rd_ready     (chunk_admin_rd_ready),
@@ -784,6 +794,8 @@ module sm_top
     .chunk_sched_scan_valid    (chunk_sched_scan_valid),
     .chunk_sched_scan          (chunk_sched_scan),
     .sched_chunk_scan_ready    (sched_chunk_scan_ready),
+    .chunk_sched_mark_free_valid(chunk_sched_mark_free_valid),
+    .chunk_sched_mark_free      (chunk_sched_mark_free),
     .wbuf_sched_fill_valid     (wbuf_sched_fill_valid),
     .wbuf_sched_fill           (wbuf_sched_fill),
     .sched_wbuf_fill_ready     (sched_wbuf_fill_ready),
@@ -918,6 +930,9 @@ module sm_top
     .recover_chunk_ev_valid    (recover_chunk_ev_valid),
     .recover_chunk_ev          (recover_chunk_ev),
     .chunk_recover_ev_ready    (chunk_recover_ev_ready),
+    .recover_chunk_offline_valid(recover_chunk_offline_valid),
+    .recover_chunk_offline_die  (recover_chunk_offline_die),
+    .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .recover_wbuf_ev_valid     (recover_wbuf_ev_valid),
     .recover_wbuf_ev           (recover_wbuf_ev),
     .wbuf_recover_ev_ready     (wbuf_recover_ev_ready),

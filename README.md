@@ -66,7 +66,12 @@ Each feature below has a passing self-checking test in `make test`.
   blocks and unreadable word lines.
 - BCH with t = 40 per 1 KiB codeword, the read-retry ladder, and erased
   sectors below WP reported as unrecovered.
-- Program failure, erase failure and program timeout handling.
+- Program failure and erase failure, with the later word lines of a failed
+  chunk dropped and reported by the cause of the lowest failed word line,
+  and the chunk drained before it takes new writes.
+- Busy timeouts of reads, programs, erases and the retry's read-offset
+  restore: the die goes offline with its open chunks, its queued work fails
+  at once, and buffered sectors stay readable.
 - PRP lists across list pages and SLVERR or DECERR on lists and data.
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs.
@@ -98,23 +103,14 @@ Each feature below has a passing self-checking test in `make test`.
 | clock, whole top, slow corner | 575 MHz | met with 23 ps to spare by the layout estimate; with ideal clocks, unbuffered high fan-out nets reach -1,339 ps, which layout must repair and has not been run | `make synth` |
 | clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
-| Murphi models | no error, under 5 minutes each | no error; 50 s, 175 s and 1 s | `make model` |
+| Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
 | mutants | every row killed | 6 rows: 5 killed, 1 waived as equivalent | `make mutants` |
 | CI time, lint, test, elab and mutants | 10 minutes | 31.5 minutes on 8 cores while other jobs loaded the machine | `make ci` |
 
 ## Known issues
 
-Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
-
-- `top_queues::EnableClearUnderTraffic`: when CC.EN is cleared under write
-  traffic, sm_sched reports a dropped program as ended before its fills have
-  ended, so the command completes and its tag is freed while a fill is still
-  queued. The sm_vector checker stops the simulation.
-- `top_queues::EnableClearWithFullQueue` and
-  `top_queues::ShutdownNormalAndAbrupt`: not run, because the simulation of
-  their suite stops in the test before them.
-- `top_review::ReadsPassWritesWaitingForSlots`: the same fault, at the CC.EN
-  clear that ends the test.
+No test is listed as failing in `dv/known_failures.txt`, which `make test`
+reads.
 
 Missed targets:
 
@@ -140,15 +136,8 @@ Not built yet:
 
 Weaknesses found by review and not yet fixed:
 
-- Word lines reserved after a copy destination that was dropped for its
-  source report Data Transfer Error instead of Copy Source Failed, because
-  the scheduler gives the drop cause only to a program dropped for its own
-  fill.
 - Each copy source in NAND is read alone, so a copy takes one die read a
   source sector where a host read of the same sectors takes one a page.
-
-- A read retry that times out during the restore of the read offset, before
-  any codeword has been decoded, can leave its command's unit count wrong.
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
