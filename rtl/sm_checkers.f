@@ -15,3 +15,7 @@ checkers/sm_wbuf_checker.sv
 checkers/sm_wbuf_count_checker.sv
 checkers/sm_wbuf_copy_checker.sv
 checkers/sm_wbuf_wrarb_checker.sv
+checkers/sm_chunk_record_checker.sv
+checkers/sm_chunk_pad_checker.sv
+checkers/sm_media_route_checker.sv
+checkers/sm_enc_source_checker.sv
