@@ -50,7 +50,10 @@ First review
      - A copy source failure fails the destination word line and every later
        reserved one in the chunk. A program whose word line failed is dropped
        from the queue.
-     - none yet (copy is not built)
+     - ``top_copy::CopySourceUncorrectable`` (retries exhausted on one
+       source of 36), ``top_copy::CopyCommandErrors`` (sources that fail
+       their check), ``top_copy_paths::CopySourceUncorrectable`` and
+       ``top_copy_paths::CopySourceUnwritten``
    * - R4
      - high
      - Reference counts were updated by a multi-cycle path racing safety
@@ -72,8 +75,8 @@ First review
        of a die's queue stopped its reads and hung the die.
      - Only eligible programs and erases count against the guard, whose
        minimum is one.
-     - ``top_review::ResetBehindQueuedReads`` (guard 1); the copy case is
-       not covered yet
+     - ``top_review::ResetBehindQueuedReads`` (guard 1),
+       ``top_copy::CopyWithinOneDie`` (copy within one die, guard 1)
    * - R7
      - medium-high
      - The in-order check stalled on a full die queue, a full ring or a short
@@ -147,8 +150,9 @@ First review
      - 85 copies of 12 entries are admitted on 1,020 credits but create 1,105
        die ops, overflowing the op table.
      - A copy takes one credit per entry plus one per destination word line,
-       and returns unused credits after the check. Specified, not built.
-     - none yet (copy is not built)
+       and returns unused credits after the check.
+     - ``top_copy_load::CopyOpCredits`` (85 copies of 12 sources on one
+       die)
    * - S2
      - high
      - The rebuild took an undecodable word line for a torn program, cut the

@@ -14,6 +14,7 @@ module sm_sched_die
     input  sm_op_t            enq_op,
     input  logic              enq_fill_done,
     input  logic              enq_fill_failed,
+    input  logic              enq_fill_copy,    // the failed fill was a copy source's
     output logic              next_wr_valid,
     output logic   [OP_W-1:0] next_wr_addr,
     output logic   [OP_W-1:0] next_wr_data,
@@ -27,6 +28,7 @@ module sm_sched_die
     input logic            fill_valid,
     input logic [OP_W-1:0] fill_id,
     input logic            fill_failed,
+    input logic            fill_copy,
 
     // CHANNEL DONES
     input logic            done_valid,  // a done of this die's channel came in last cycle
@@ -52,6 +54,7 @@ module sm_sched_die
     input logic [OP_W-1:0] refill_next,
     input logic refill_fill_done,
     input logic refill_fill_failed,
+    input logic refill_fill_copy,
     output logic read_pending,  // read queue head refill in flight
 
     // OFFER TO THE CHANNEL
@@ -75,6 +78,7 @@ module sm_sched_die
   sm_op_t [1:0]              pf_op_q;
   logic                      pf_fill_done_q;
   logic                      pf_fill_failed_q;
+  logic                      pf_fill_copy_q;  // the failed fill was a copy source's
 
   // BARRIER AND GUARD STATE
   logic   [1:0][COUNT_W-1:0] reads_q;  // reads entered and not yet freed, per bucket
@@ -120,6 +124,7 @@ module sm_sched_die
   logic                        drop_mark_q;  // a program dropped for its fill, its mark not yet set
   logic       [   CHUNK_W-1:0] drop_chunk_q;
   logic       [    PAGE_W-1:0] drop_page_q;
+  logic                        drop_copy_q;
   logic                        program_ok_q;  // head program checked, below every mark
   logic                        beyond_q;  // head program checked, above a mark of its chunk
   sm_drop_cause_e              beyond_cause_q;
@@ -246,7 +251,7 @@ module sm_sched_die
     end else if (head_program && beyond_q) begin
       drop_cause = beyond_cause_q;
     end else if (head_program && pf_fill_failed_q) begin
-      drop_cause = DROP_TRANSFER;
+      drop_cause = pf_fill_copy_q ? DROP_COPY_SOURCE : DROP_TRANSFER;
     end else begin
       drop_cause = DROP_NONE;
     end
@@ -354,15 +359,19 @@ module sm_sched_die
     if (!rst_n) begin
       pf_fill_done_q   <= 1'b0;
       pf_fill_failed_q <= 1'b0;
+      pf_fill_copy_q   <= 1'b0;
     end else if (refill_done && (refill_queue == 1'(QP))) begin
       pf_fill_done_q   <= refill_fill_done;
       pf_fill_failed_q <= refill_fill_failed;
+      pf_fill_copy_q   <= refill_fill_copy;
     end else if (enq_new && (enq_queue == 1'(QP)) && !nonempty_q[QP] && !pf_valid_q[QP] && !pf_pending_q[QP]) begin
       pf_fill_done_q   <= enq_fill_done;
       pf_fill_failed_q <= enq_fill_failed;
+      pf_fill_copy_q   <= enq_fill_copy;
     end else if (fill_valid && pf_valid_q[QP] && (pf_op_q[QP].id == fill_id)) begin
       pf_fill_done_q   <= 1'b1;
       pf_fill_failed_q <= fill_failed;
+      pf_fill_copy_q   <= fill_copy;
     end
   end
 
@@ -442,6 +451,7 @@ module sm_sched_die
     if (drop_issue[QP] && head_program && pf_fill_failed_q) begin
       drop_chunk_q <= pf_op_q[QP].chunk;
       drop_page_q  <= pf_op_q[QP].page;
+      drop_copy_q  <= pf_fill_copy_q;
     end
   end
 
@@ -452,7 +462,7 @@ module sm_sched_die
   assign mark_set = prog_failed_q || drop_mark_q;
   assign mark_set_chunk = prog_failed_q ? prog_chunk_q : drop_chunk_q;
   assign mark_set_page = prog_failed_q ? prog_page_q : drop_page_q;
-  assign mark_set_cause = prog_failed_q ? DROP_PROGRAM_FAIL : DROP_TRANSFER;
+  assign mark_set_cause = prog_failed_q ? DROP_PROGRAM_FAIL : (drop_copy_q ? DROP_COPY_SOURCE : DROP_TRANSFER);
 
   always_comb begin
     mark_found = 1'b0;
