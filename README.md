@@ -115,8 +115,12 @@ Each feature below has a passing self-checking test in `make test`.
 
 ## Known issues
 
-No test is listed as failing in `dv/known_failures.txt`, which `make test`
-reads.
+Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
+
+- `top_fail_load::ProgramFailureUnderLoad`: the missed target below.
+- `top_fail_drops::ResetBehindProgramFailure`: a reset queued behind a
+  failing program of its chunk stops the simulation on the scheduler
+  checker ("op dropped without a cause") when its erase is dropped.
 
 Missed targets:
 
@@ -143,11 +147,9 @@ Weaknesses found by review and not yet fixed:
 
 - Each copy source in NAND is read alone, so a copy takes one die read a
   source sector where a host read of the same sectors takes one a page.
-- No test yet cuts a record program with `rst_n`, fails a padding program,
-  fills a record block so that the record moves to the other block, or fails
-  a record program or erase. These paths of the offline record are checked
-  only by their bound assertions.
-
+- No test yet fills a record block so that the record moves to the other
+  block, or fails a record erase. These paths of the offline record are
+  checked only by their bound assertions.
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
