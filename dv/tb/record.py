@@ -75,7 +75,7 @@ class MediaPrograms:
 
     def __init__(self, env):
         self.env = env
-        self.records = []     # (unit, bits, generation, cycle)
+        self.records = []     # (unit, bits, generation, cycle, passed)
         self.paddings = []    # (chunk index, word line, passed, cycle)
 
     def check(self, die, block, plane, wordline, datas, passed, cycle):
@@ -85,7 +85,7 @@ class MediaPrograms:
             if any(padding):
                 self.env.fail(f"{die.name}: record program of word line {wordline} plane {plane} with the "
                               f"padding mark")
-            self._check_record(die, plane, wordline, datas, cycle)
+            self._check_record(die, plane, wordline, datas, passed, cycle)
             return True
         if not any(padding):
             return False
@@ -114,7 +114,7 @@ class MediaPrograms:
         self.env.model.padding_ended(index, wordline, passed)
         return True
 
-    def _check_record(self, die, plane, wordline, datas, cycle):
+    def _check_record(self, die, plane, wordline, datas, passed, cycle):
         env = self.env
         unit = die.channel * env.build.dies + die.lun
         copies = set()
@@ -143,9 +143,12 @@ class MediaPrograms:
             env.fail(f"{die.name}: record holds chunks {sorted(bits - allowed)}, which never went offline at run "
                      f"time")
         previous = [record for record in self.records if record[0] == unit]
-        if previous and generation != (previous[-1][2] + 1) % 256:
+        # A failed record program is written again in the other block with
+        # the same bitmap, as the same record.
+        retry = previous and not previous[-1][4] and (bits, generation) == previous[-1][1:3]
+        if previous and not retry and generation != (previous[-1][2] + 1) % 256:
             env.fail(f"{die.name}: record generation {generation} follows {previous[-1][2]}")
-        self.records.append((unit, bits, generation, cycle))
+        self.records.append((unit, bits, generation, cycle, passed))
 
     def last_record(self, unit):
         records = [record for record in self.records if record[0] == unit]
