@@ -822,7 +822,83 @@ Every record write programs the next erased word line of the die's current
 record block with the whole bitmap. The data of the word line is as follows,
 and every codeword carries its BCH parity.
 
-=========================  =======================================
+=========================  ==============================================
+Codeword                   Data bytes
+=========================  ==============================================
+codeword 0 of sector 0 of  0 to 127: the bitmap, chunk ``c`` in bit
+each of the three pages    ``c % 8`` of byte ``c / 8``. 128 to 131: 0x52,
+                           0x45, 0x43, 0x44. 132: the generation. Zero
+                           elsewhere.
+every other codeword       zero
+=========================  ==============================================
+
+The generation grows by one with every record write, modulo 256. Generation
+``a`` is newer than ``b`` when ``(a - b) mod 256`` lies between 1 and 127.
+Record programs have the programmed mark and no padding mark.
+
+The rebuild decodes the first codeword of the last programmed word line of
+each record block, or of the one below it (see `Chunk table rebuild`_). A
+copy is valid when it decodes and holds the four bytes at 128 to 131. The
+newest valid copy is the die's record and its block becomes the current
+block. With no valid copy the record is empty and the
+current block is that of plane 0, unless it has a factory marker. Record
+writes continue at the first erased word line of the current block.
+
+When the current block is full, the other block is erased and the record is
+written at its word line 0, which makes it the current block. The old block
+keeps the older record until it is next erased, so the record always
+survives a reset that cuts the erase or the program short.
+
+Record writes run one at a time on the whole device, each one after the
+event that set its bit. Bits set while a write is waiting or running go
+into the next write of their die. The following rules apply.
+
+- The completion of a command whose program or erase failed does not wait
+  for the record. A ``rst_n`` after that completion but before the record's
+  program ends loses the bit, and the rebuild then finds the chunk by its
+  probes alone.
+- A record program that fails counts its block as full, so the same bitmap
+  is written again at word line 0 of the other block after its erase.
+- A record block whose erase fails, or that carries a factory marker, is not
+  used again until the next ``rst_n``. With one usable block left, a full
+  block is erased and written again from word line 0 in place. A ``rst_n``
+  between that erase and the program then loses the whole record of the die.
+- A die with no usable record block, or whose record op timed out or was
+  dropped, takes no more record writes until the next ``rst_n``.
+- Record writes use op table entries and the encoder like host programs.
+  The controller keeps 64 of the 1,024 op table entries for record and
+  padding ops, so admission holds at most 960 op credits.
+- A disable, an abrupt shutdown and a normal shutdown all wait for record
+  writes to end before RDY falls or SHST reads 10.
+
+Shutdown padding
+----------------
+
+A normal shutdown makes every acknowledged sector safe before SHST reads 10.
+Once every fetched command has finished and the dies are idle, each chunk
+that is open and has no reset pending, with WP = ``12w`` below 768, is
+padded. Padding programs word lines ``w`` to ``min(w + 2, 63)`` in order,
+each with zero data, valid BCH parity, the programmed mark and the padding
+mark. The chunk is closed with its WP unchanged when its padding is queued.
+A window it held is released once its last padding word line has passed, so
+its sectors are read from NAND from then on.
+
+Offline chunks, and the chunks of a die that timed out, are never padded,
+because no program may go to a failed block or an offline die. Their unsafe sectors stay in the buffer while the controller stays
+powered, but SHST = 10 does not make them safe on the media.
+
+Padding programs use op table entries and the encoder like host programs,
+and pass through the same die queues. A padding program that fails takes its
+chunk offline, as a host program failure does, and its bit is recorded. The
+remaining padding word lines of that chunk are not programmed, and its window
+keeps the unsafe sectors readable. SHST reads 10 only after every padding
+program and every record write has ended.
+
+A chunk closed by padding reads back closed after ``rst_n`` with the same WP,
+because the rebuild excludes padding word lines from WP. Reads below WP are
+served as before. Writes fail with Write Next Unit, and the chunk must be
+reset before it is written again.
+
 Known gaps
 ----------
 
