@@ -50,6 +50,9 @@ module sm_recover_op
     output logic                        offline_valid,   // die missed its busy limit
     output logic            [DIE_W-1:0] offline_die,
     input  logic                        offline_ready,
+    output logic                        copy_valid,      // a copy source failed for good
+    output sm_copy_fail_t               copy_fail,
+    input  logic                        copy_ready,
 
     output logic busy,
     output logic op_done_stray,  // for the checker
@@ -81,6 +84,7 @@ module sm_recover_op
     logic                cut;      // the pass ended without pass status after its data began
     logic [CW_CNT_W-1:0] seen;     // codeword statuses of the current pass
     logic [CW_SLOTS-1:0] settled;  // delivered, or failed for good
+    logic [CW_SLOTS-1:0] bad;      // failed for good
     sm_scan_result_e     scan;
     sm_op_t              op;
   } op_rec_t;
@@ -272,7 +276,7 @@ module sm_recover_op
     case (modify_cause_q)
       DROP_PROGRAM_FAIL: drop_status = ST_WRITE_FAULT;
       DROP_TRANSFER:     drop_status = ST_DATA_XFER_ERROR;
-      DROP_COPY_SOURCE:  drop_status = ST_UNRECOVERED_READ;
+      DROP_COPY_SOURCE:  drop_status = ST_COPY_SOURCE_FAILED;
       default:           drop_status = cancel ? ST_ABORT_SQ_DELETED : ST_DATA_XFER_ERROR;
     endcase
   end
@@ -336,6 +340,7 @@ module sm_recover_op
             pass_rec.settled[cw_index] = 1'b1;
           end else if (cw_final_fail) begin
             pass_rec.settled[cw_index] = 1'b1;
+            pass_rec.bad[cw_index] = 1'b1;
             tag_action = TAG_FIXED;
             fixed_units = DELTA_W'(1);
             fixed_mask = MASK_W'(1) << cw_entry_offset;
@@ -476,6 +481,15 @@ module sm_recover_op
 
   assign new_rec = do_free ? '0 : pass_rec;
 
+  // A copy source read alone, freed without every codeword good, cancels its
+  // destination's fill once the codewords that did decode have landed.
+  logic [CW_PER_SECTOR-1:0] copy_good;
+  logic                     copy_failed;
+
+  assign copy_good   = pass_rec.settled[CW_PER_SECTOR*pass_op.entry[1:0]+:CW_PER_SECTOR]
+                     & ~pass_rec.bad[CW_PER_SECTOR*pass_op.entry[1:0]+:CW_PER_SECTOR];
+  assign copy_failed = do_free && (pass_op.kind == OPK_READ) && (pass_op.dest == DEST_COPY) && (copy_good != '1);
+
   // STAGE 2: OUTPUTS
   logic                                   out_valid_q;
   logic            [            OP_W-1:0] out_id_q;
@@ -498,6 +512,8 @@ module sm_recover_op
   logic                                   out_retry_q;
   logic                                   out_requeue_q;
   logic                                   out_offline_q;
+  logic                                   out_copy_failed_q;
+  logic            [   CW_PER_SECTOR-1:0] out_copy_good_q;
 
   logic            [SECTORS_PER_PAGE-1:0] open_entry;
 
@@ -542,6 +558,8 @@ module sm_recover_op
       out_retry_q <= do_retry;
       out_requeue_q <= do_requeue;
       out_offline_q <= die_timeout;
+      out_copy_failed_q <= copy_failed;
+      out_copy_good_q <= copy_good;
     end
   end
 
@@ -611,10 +629,11 @@ module sm_recover_op
   logic        [OUT_CNT_W-1:0] free_count;
   logic        [OUT_CNT_W-1:0] retry_count;
   logic        [OUT_CNT_W-1:0] offline_count;
+  logic        [OUT_CNT_W-1:0] copy_count;
   logic        [OUT_CNT_W-1:0] in_flight;
   logic        [OUT_CNT_W-1:0] fullest;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [          5:0] out_in_ready;  // room is checked before an event is taken
+  logic        [          6:0] out_in_ready;  // room is checked before an event is taken
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign tag_in = '{
@@ -814,9 +833,29 @@ module sm_recover_op
       .count    (offline_count)
   );
 
+  sm_copy_fail_t copy_in;
+
+  assign copy_in = '{tag: out_op_q.tag, entry: out_op_q.entry, good: out_copy_good_q};
+
+  sm_fifo #(
+      .WIDTH($bits(sm_copy_fail_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_copy_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_valid_q && out_copy_failed_q),
+      .in_ready (out_in_ready[6]),
+      .in_data  (copy_in),
+      .out_valid(copy_valid),
+      .out_ready(copy_ready),
+      .out_data (copy_fail),
+      .count    (copy_count)
+  );
+
   always_comb begin
     fullest = tag_count;
     if (offline_count > fullest) fullest = offline_count;
+    if (copy_count > fullest) fullest = copy_count;
     if (chunk_count > fullest) fullest = chunk_count;
     if (wbuf_count > fullest) fullest = wbuf_count;
     if (free_count > fullest) fullest = free_count;
@@ -828,6 +867,6 @@ module sm_recover_op
              && ((held_owed_q + HELD_CNT_W'(in_flight)) < HELD_CNT_W'(HELD_DEPTH));
 
   assign busy = init_active_q || modify_valid_q || out_valid_q || tag_valid || chunk_ev_valid || wbuf_ev_valid
-             || free_valid || retry_valid || offline_valid || (held_owed_q != '0);
+             || free_valid || retry_valid || offline_valid || copy_valid || (held_owed_q != '0);
 
 endmodule

@@ -59,6 +59,9 @@ Each feature below has a passing self-checking test in `make test`.
 - Write rules at the reservation pointer in whole word lines, the open-chunk
   limit, window release on closed chunks, resets with reads of the same
   chunk before and after.
+- Vector copy of 1 to 64 entries from NAND and from the buffer, within a die
+  and across units, with the destination word lines dropped when a source
+  fails its check or stays uncorrectable.
 - Rebuild of the chunk table from the media after `rst_n`, with factory bad
   blocks and unreadable word lines.
 - The offline record in block 511 of every die, so chunks taken offline by a
@@ -123,7 +126,7 @@ Missed targets:
 
 Not built yet:
 
-- Vector copy, multi-plane grouping, interrupt coalescing, Abort,
+- Multi-plane grouping, interrupt coalescing, Abort,
   asynchronous events and the error, SMART and chunk notification log pages.
 - The coverage target (line and branch coverage from Verilator), layout
   (`make pnr`) and equivalence of the routed netlists. The RAM wrappers are
@@ -134,6 +137,8 @@ Not built yet:
 
 Weaknesses found by review and not yet fixed:
 
+- Each copy source in NAND is read alone, so a copy takes one die read a
+  source sector where a host read of the same sectors takes one a page.
 - No test yet cuts a record program with `rst_n`, fails a padding program,
   fills a record block so that the record moves to the other block, or fails
   a record program or erase. These paths of the offline record are checked
