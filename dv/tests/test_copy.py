@@ -45,7 +45,7 @@ class ProgramPages:
 
 
 class CopyTest(ReviewTest):
-    watchdog_cycles = 3_000_000
+    watchdog_cycles = 1_500_000
 
     def units(self):
         build = self.env.build
@@ -226,8 +226,6 @@ class CopyCommandErrors(CopyTest):
 
         # WHOLE-COMMAND FAILURES ON EITHER LIST
         destinations = env.lbas(*target, 0, WL)
-        command = await env.copy(lbas[:WL], destinations, nsid=2)
-        env.expect_status(command, ST_INVALID_NS)
         for side in (0, 1):
             address = env.lba_list(lbas[:WL] if side == 0 else destinations)
             content = env.host_memory.read(address, 8 * WL)
@@ -294,6 +292,11 @@ class CopyCommandErrors(CopyTest):
         self.expect_entries(command, {})
         await self.check_copied(command, [data for _, data in sources[WL:]])
         await env.check_chunks([env.index(*target)])
+
+        # A WRONG NAMESPACE FAILS THE WHOLE COPY
+        command = await env.copy(lbas[:WL], env.lbas(*target, 3 * WL, WL), nsid=2)
+        self.expect_bitmap(command, (1 << WL) - 1)
+        env.expect_status(command, ST_INVALID_NS)
         await env.finish()
 
 
