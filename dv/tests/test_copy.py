@@ -334,11 +334,6 @@ class CopySourceUncorrectable(CopyTest):
         statuses = {number: ST_COPY_SOURCE_FAILED for number in range(WL, 3 * WL)}
         statuses[WL + 2] = ST_UNRECOVERED_READ
         self.expect_entries(copy, statuses)
-        # Whether the write was checked before or after RP returned is free,
-        # and it is never programmed either way.
-        if later.completion.status not in (ST_COPY_SOURCE_FAILED, ST_WRITE_NEXT_UNIT):
-            env.fail(f"{later}: status {status_name(later.completion.status)}, expected Copy Source Failed "
-                     f"or Write Next Unit")
         self.expect_bitmap(later, (1 << WL) - 1)
 
         # ONLY WORD LINE 0 WAS SENT, AND THE BAD CODEWORD NEVER REACHED DRAM
@@ -367,6 +362,12 @@ class CopySourceUncorrectable(CopyTest):
         if pages.wordlines(*target) != [0, 1]:
             env.fail(f"word lines {pages.wordlines(*target)} of chunk {index} reached the die, expected 0 and 1")
         await env.check_chunks([index])
+
+        # Whether the write was checked before or after the drop was known is
+        # free, and it is never programmed either way.
+        if later.completion.status not in (ST_COPY_SOURCE_FAILED, ST_WRITE_NEXT_UNIT):
+            env.fail(f"{later}: status {status_name(later.completion.status)}, expected Copy Source Failed "
+                     f"or Write Next Unit")
         await env.finish()
 
 
