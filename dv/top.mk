@@ -6,7 +6,7 @@ TOP_PATH    := dv dv/tests
 
 TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_perf top_queues top_host \
                       top_powercut top_review
-TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit
+TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -23,6 +23,7 @@ top_review_MODULES   := test_review
 top_copy_MODULES     := test_copy
 top_copy_load_MODULES := test_copy_load
 top_copy_credit_MODULES := test_copy_credit
+top_copy_paths_MODULES := test_copy_paths
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
 
