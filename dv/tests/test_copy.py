@@ -464,6 +464,48 @@ class CopyAndResetOfSource(CopyTest):
 
 
 @pyuvm.test()
+class CopySourceReleasedWhileCopied(CopyTest):
+    """Buffer sources whose slots lose residency while the copy reads them, with new writes behind."""
+
+    async def body(self):
+        env = self.env
+        suite_media(env)
+        await env.start(pairs=1)
+        units = self.units()
+        released = (*units[10], 480)
+        turning = (*units[11], 480)
+        written = await self.write_sources([released], 2)
+        written.update(await self.write_sources([turning], 3))
+        env.dram_axi.set_backpressure(ar=0.3, aw=0.8, w=0.8, r_gap=0.6)
+
+        # A RESET RELEASES ONE WINDOW, A WRITE MAKES THE OTHER SOURCE SAFE
+        first = await env.copy(env.lbas(*released, 0, 2 * WL), env.lbas(*units[12], 481, 0, 2 * WL), wait=False)
+        reset = await env.chunk_reset([env.build.lba(*released, 0)], wait=False)
+        second = await env.copy(env.lbas(*turning, 0, WL), env.lbas(*units[13], 481, 0, WL), wait=False)
+        safety = await env.write(env.lbas(*turning, 3 * WL, WL), env.payload(WL), wait=False)
+
+        # NEW WRITES TAKE THE SLOTS THAT COME FREE
+        others = []
+        for number in range(6):
+            target = (*units[(14 + number) % len(units)], 482)
+            others.append(await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL, "reuse", number),
+                                          wait=False))
+        await env.host.wait_all([first, reset, second, safety] + others)
+        env.dram_axi.set_backpressure()
+        self.expect_entries(first, {})
+        env.expect_status(reset, ST_SUCCESS)
+        self.expect_entries(second, {})
+        env.expect_status(safety, ST_SUCCESS)
+        for command in others:
+            env.expect_status(command, ST_SUCCESS)
+        await self.check_copied(first, [written[(*released, sector)] for sector in range(2 * WL)])
+        await self.check_copied(second, [written[(*turning, sector)] for sector in range(WL)])
+        await env.check_chunks([env.index(*released), env.index(*turning), env.index(*units[12], 481),
+                                env.index(*units[13], 481)])
+        await env.finish()
+
+
+@pyuvm.test()
 class CopyWithinOneDie(CopyTest):
     """Sources and destination on one die and in one chunk, with the read guard at its minimum."""
 
