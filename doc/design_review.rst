@@ -164,9 +164,9 @@ First review
      - high
      - A normal shutdown reported complete while acknowledged unsafe word
        lines existed only in DRAM.
-     - Shutdown pads each open chunk until its data is safe. Specified, not
-       built.
-     - none yet (padding is not built)
+     - Shutdown pads each open chunk until its data is safe, and the rebuild
+       excludes padding word lines from WP.
+     - ``top_record::ShutdownPaddingAcrossReset``
    * - S4
      - high
      - One full CQ with many commands in flight took every tag and stopped
@@ -178,9 +178,9 @@ First review
      - medium
      - Chunks taken offline at run time came back after ``rst_n``, because
        the controller never writes the factory marker.
-     - Run-time offline chunks are recorded in a reserved block per die and
-       applied at the rebuild. Specified, not built.
-     - none yet (the offline record is not built)
+     - Run-time offline chunks are recorded in block 511 of their die and
+       applied at the rebuild.
+     - ``top_record::OfflineRecordAcrossReset``
    * - S6
      - medium
      - With a full CQ, CSTS.RDY fell only after CAP.TO had expired.
@@ -188,11 +188,68 @@ First review
        (1 s).
      - ``top_review::DisableWithFullCompletionQueue``
 
+Offline record and padding
+--------------------------
+
+The rules of the offline record and of the shutdown padding were reviewed in
+the same way once they were specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - P1
+     - medium-high
+     - A die that timed out took no more ops, so the record of its own
+       timeout never reached it and its chunks came back after ``rst_n``.
+     - Record ops are still sent to a die after its timeout, after a poll
+       finds it ready. A die that stays busy is not recorded, which the
+       specification states.
+     - ``top_record::OfflineRecordAcrossReset``
+   * - P2
+     - medium
+     - After a program failure, the unsafe word lines of the offline chunk
+       were still only in DRAM when SHST reported complete.
+     - Stated as a limit. No program may go to a failed block.
+     - none (a stated limit)
+   * - P3
+     - medium
+     - Padding that reached word line 63 was counted as data after
+       ``rst_n``, because the padding check ran only below WP 768.
+     - The rebuild reads the padding marks of the last programmed word lines
+       also when none is erased.
+     - ``top_record::ShutdownPaddingAcrossReset``
+   * - P4
+     - medium-high
+     - A record program cut by ``rst_n`` left an undecodable last word line,
+       and the rebuild lost every earlier record of the die.
+     - The rebuild decodes the word line below an undecodable last one.
+     - none yet
+   * - P5
+     - medium
+     - The padding walk released the window before the padding passed, so a
+       failed padding program left unsafe sectors to be read from NAND.
+     - The window is released when the chunk's last padding word line
+       passes, and kept when one fails.
+     - none yet
+   * - P6
+     - low
+     - With one usable record block, a ``rst_n`` between its erase in place
+       and the program lost the die's record.
+     - Stated as a limit.
+     - none (a stated limit)
+
 Protocol models
 ---------------
 
 The Murphi models of ``model/`` found three faults in the amended plan
-before the RTL was written.
+before the RTL was written, and a fourth in the reservation pointer rule of
+the failure paths.
 
 .. list-table::
    :header-rows: 1
@@ -223,3 +280,71 @@ before the RTL was written.
      - A lookup that missed on a slot with count zero freed the slot again.
      - Only a drop that takes a count to zero frees the slot.
      - ``model/count_pipeline.m``, the ``sm_wbuf_ref`` proof
+   * - M4
+     - high
+     - Word lines 0 and 1 of a chunk reserved, then word line 0 dropped. RP
+       went back to 0 while word line 1 was still reserved, so a new write
+       reserved word line 1 a second time.
+     - After a drop the chunk drains: writes fail with Write Next Unit until
+       every word line reserved before the drop has ended, and RP then
+       equals WP.
+     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``
+
+Failure paths
+-------------
+
+The rules of busy timeouts, drop causes and the drain after a drop were
+reviewed in the same way once specified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - P1
+     - high
+     - Failed word line marks were cleared only by a later program at or
+       below them or by an erase. Chunks that failed and were never written
+       or reset again held all four marks of their die, so a fifth failure
+       let a later word line be programmed above a dropped one.
+     - The chunk table frees a chunk's mark when its drain ends.
+     - ``top_fail_drops::TransferErrorDropsOnFiveChunks``
+   * - P2
+     - high
+     - A reset queued behind a program of its chunk could reach the die as
+       soon as the die was idle, before the program failure was marked, and
+       the passed erase brought the offline chunk back as free.
+     - An erase waits for the die's previous program to report, and an
+       erase of a chunk that failed a program is not sent. The reset fails
+       with Invalid Reset.
+     - none yet
+   * - P3
+     - medium-high
+     - A die still busy after ``rst_n`` left its chunks closed and full after
+       the rebuild.
+     - The poll after ``rst_n`` is timed, the die goes offline and its
+       chunks are rebuilt as offline.
+     - none yet
+   * - P4
+     - medium
+     - A die could keep a retry read offset across ``rst_n``, so the rebuild
+       read it at the wrong level.
+     - The first op after ``rst_n`` sets the read offset of its die to 0.
+     - none yet
+   * - P5
+     - low
+     - The cause of a dropped word line depended on whether host data or a
+       program status of an earlier word line arrived first.
+     - A program is dropped only after the die's previous program has
+       reported, so it takes the cause of the lowest failed word line below
+       it.
+     - ``top_fail_drops::ProgramFailureLateDrops`` (program failure cause
+       only)
+
+A case where the drain or the offline flag seemed to start between the
+entries of one word line is not a fault, because a write run is checked as
+a whole at its first entry.

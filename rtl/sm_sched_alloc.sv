@@ -44,10 +44,8 @@ module sm_sched_alloc
     input  logic [1:0][OP_W-1:0] lookup_id,
     output logic [1:0]           lookup_done,
     output logic [1:0]           lookup_failed,
-
-    // a failed fill that was a copy source's, for the drop report
-    input  logic [OP_W-1:0] copy_query_id,
-    output logic            copy_query,
+    output logic [1:0]           lookup_copy,    // the failed fill was a copy source's
+    output logic                 fill_copy,
 
     output logic idle
 );
@@ -272,16 +270,18 @@ module sm_sched_alloc
   assign fill_valid       = ev_fill_q;
   assign fill_id          = ev_id_q;
   assign fill_failed      = ev_failed_q;
-  assign copy_query       = fill_copy_q[copy_query_id];
+  assign fill_copy        = ev_copy_q;
 
   // Lookups see the notice being applied this cycle.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       lookup_done[i]   = fill_done_q[lookup_id[i]];
       lookup_failed[i] = fill_failed_q[lookup_id[i]];
+      lookup_copy[i]   = fill_copy_q[lookup_id[i]];
       if (ev_fill_q && (ev_id_q == lookup_id[i])) begin
         lookup_done[i]   = 1'b1;
         lookup_failed[i] = ev_failed_q;
+        lookup_copy[i]   = ev_copy_q;
       end
     end
   end

@@ -24,11 +24,9 @@ module sm_sched_report
     input  sm_op_t            table_rd_data,
 
     // OPS DROPPED FROM A QUEUE HEAD
-    output logic   drop_ok,
-    input  logic   drop_valid,
-    input  sm_op_t drop_op,
-
-    // why a dropped program ends without reaching the die
+    output logic drop_ok,
+    input logic drop_valid,
+    input sm_op_t drop_op,
     input sm_drop_cause_e drop_cause,
 
     output logic       sched_recover_end_valid,
@@ -206,7 +204,7 @@ module sm_sched_report
       stage_programmed_q <= held_q[done_index].programmed;
     end
     if (drop_valid) begin
-      stage_drop_op_q <= drop_op;
+      stage_drop_op_q    <= drop_op;
       stage_drop_cause_q <= drop_cause;
     end
   end
