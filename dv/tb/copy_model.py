@@ -1,7 +1,8 @@
 import dataclasses
 
 from .config import (CODEWORDS_PER_SECTOR, SECTORS_PER_WORDLINE, ST_COPY_SOURCE_FAILED, ST_LBA_OUT_OF_RANGE,
-                     ST_SUCCESS, ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT)
+                     ST_OFFLINE_CHUNK, ST_SUCCESS, ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT,
+                     ST_WRITE_NEXT_UNIT)
 
 
 @dataclasses.dataclass
@@ -24,6 +25,7 @@ class CopyEntry:
     source: str = None
     bad_codewords: tuple = ()
     wordline: int = None
+    doomed: frozenset = frozenset()   # outcomes of a word line an earlier drop takes
 
 
 class CopyModel:
@@ -54,6 +56,10 @@ class CopyModel:
                     member.allowed = frozenset({ST_LBA_OUT_OF_RANGE})
                 continue
             chunk = self.chunk(run[0].chunk)
+            if self.unit_of(chunk.index) in self.offline_units:
+                for member in run:
+                    member.allowed = frozenset({ST_OFFLINE_CHUNK})
+                continue
             statuses = self._check_run(chunk, run[0].sector, len(run))
             if statuses != {ST_SUCCESS}:
                 for member in run:
@@ -63,6 +69,11 @@ class CopyModel:
             chunk.rp += len(run)
             for member in run:
                 member.wordline = member.sector // SECTORS_PER_WORDLINE
+                if chunk.doom is not None and member.wordline >= chunk.doom:
+                    # Reserved before the earlier drop was known, it drops with
+                    # that cause. Checked after it, the run is refused.
+                    refused = ST_OFFLINE_CHUNK if chunk.doom_status == ST_WRITE_FAULT else ST_WRITE_NEXT_UNIT
+                    member.doomed = frozenset({chunk.doom_status, refused})
                 reserved.setdefault(chunk.index, []).append(member)
 
         # SOURCE FAILURES DROP WORD LINES
@@ -98,8 +109,18 @@ class CopyModel:
             entry.source_allowed = frozenset({ST_UNWRITTEN})
             return
         if sector >= chunk.wp:
-            entry.source_allowed = frozenset({ST_UNWRITTEN, ST_SUCCESS})
+            doomed = chunk.doom is not None and sector // SECTORS_PER_WORDLINE >= chunk.doom
+            doomed = doomed or self.die_lost(chunk)
+            entry.source_allowed = frozenset({ST_UNWRITTEN} if doomed else {ST_UNWRITTEN, ST_SUCCESS})
             entry.data = chunk.pending.get(sector)
+            return
+        if self.die_lost(chunk):
+            if self.buffered(chunk, sector):
+                entry.data = self.stored_data(chunk, sector)
+                entry.source = "buffer"
+                entry.source_allowed = frozenset({ST_SUCCESS})
+            else:
+                entry.source_allowed = frozenset({ST_UNRECOVERED_READ})
             return
         if sector in chunk.unreadable:
             entry.source_allowed = frozenset({ST_UNRECOVERED_READ})
@@ -124,16 +145,22 @@ class CopyModel:
                 first_maybe = member.wordline
         first_fault = None
         for member in members:
-            if first_sure is not None and member.wordline >= first_sure:
+            if first_sure is not None and member.wordline >= first_sure or member.doomed:
                 break
-            if (block, plane, member.wordline) in die.program_failures or "program" in die.stuck_kinds:
+            if (block, plane, member.wordline) in die.program_failures or "program" in die.stuck_kinds \
+                    or self.die_lost(chunk):
                 first_fault = member.wordline
+                self._doom(chunk, first_fault, ST_WRITE_FAULT)
                 break
+        if first_sure is not None:
+            self._doom(chunk, first_sure, ST_COPY_SOURCE_FAILED)
 
         for member in members:
             own = member.source_allowed - {ST_SUCCESS}
             wordline = member.wordline
-            if first_sure is not None and wordline >= first_sure:
+            if member.doomed:
+                allowed = member.doomed | own
+            elif first_sure is not None and wordline >= first_sure:
                 allowed = own if own and ST_SUCCESS not in member.source_allowed else own | {ST_COPY_SOURCE_FAILED}
             elif first_fault is not None and wordline >= first_fault:
                 allowed = {ST_WRITE_FAULT} | own
