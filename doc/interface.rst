@@ -573,7 +573,10 @@ Copies
   5. The word line of destination ``i`` was dropped: Copy Source Failed when
      a copy source caused the drop, Write Fault after a program failure of an
      earlier word line, Data Transfer Error after a host transfer error of an
-     earlier write, and Aborted, SQ Deletion when CC.EN was cleared.
+     earlier write, and Aborted, SQ Deletion when CC.EN was cleared. A drop
+     for a copy source reports Aborted, SQ Deletion too once CC.EN has been
+     cleared, because the sources that were not yet checked then fail with
+     that status.
 
   A write entry whose word line is dropped because of an earlier copy's
   source failure also reports Copy Source Failed.

@@ -276,7 +276,7 @@ module sm_recover_op
     case (modify_cause_q)
       DROP_PROGRAM_FAIL: drop_status = ST_WRITE_FAULT;
       DROP_TRANSFER:     drop_status = ST_DATA_XFER_ERROR;
-      DROP_COPY_SOURCE:  drop_status = ST_COPY_SOURCE_FAILED;
+      DROP_COPY_SOURCE:  drop_status = cancel ? ST_ABORT_SQ_DELETED : ST_COPY_SOURCE_FAILED;
       default:           drop_status = cancel ? ST_ABORT_SQ_DELETED : ST_DATA_XFER_ERROR;
     endcase
   end
