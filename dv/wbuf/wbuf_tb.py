@@ -32,7 +32,7 @@ SCOPY_DROP_SOURCE = 1
 SCOPY_CANCEL_DEST = 2
 WINDOW = [("window", WIN_W), ("chunk", CHUNK_IDX_W)]
 WBUF_EVENT = [("kind", 2), ("op", OP_W), ("window", WIN_W)]
-ENC_REQ = [("op", OP_W), ("index", 4), ("cw", 2)]
+ENC_REQ = [("op", OP_W), ("index", 4), ("cw", 2), ("source", 2)]
 SLOT = [("slot", SLOT_W)]
 
 WEV_PROGRAM_PASS = 0
