@@ -149,7 +149,7 @@ First review
        die ops, overflowing the op table.
      - A copy takes one credit per entry plus one per destination word line,
        and returns unused credits after the check.
-     - ``top_copy_load::CopyOpCredits`` (85 copies of 12 sources on one
+     - ``top_copy_credit::CopyOpCredits`` (85 copies of 12 sources on one
        die)
    * - S2
      - high
