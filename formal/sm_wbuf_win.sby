@@ -12,7 +12,7 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -DSM_NUM_CHANNELS=2 -DSM_DIES_PER_CHANNEL=1 -DSM_NUM_IO_QUEUES=2 sm_pkg.sv sm_fifo.sv sm_ram_1r1w.sv sm_rr_arb.sv sm_wbuf_win.sv sm_wbuf_win_formal.sv --top sm_wbuf_win_formal
+read_slang -DSM_NUM_CHANNELS=2 -DSM_DIES_PER_CHANNEL=1 -DSM_NUM_IO_QUEUES=2 sm_pkg.sv sm_fifo.sv sm_ram_1r1w.sv sm_rr_arb.sv sm_wbuf_pkg.sv sm_wbuf_win_seq.sv sm_wbuf_win.sv sm_wbuf_win_formal.sv --top sm_wbuf_win_formal
 prep -top sm_wbuf_win_formal
 
 [files]
@@ -20,5 +20,7 @@ prep -top sm_wbuf_win_formal
 ../rtl/common/sm_fifo.sv
 ../rtl/common/sm_ram_1r1w.sv
 ../rtl/common/sm_rr_arb.sv
+../rtl/sm_wbuf_pkg.sv
+../rtl/sm_wbuf_win_seq.sv
 ../rtl/sm_wbuf_win.sv
 sm_wbuf_win_formal.sv

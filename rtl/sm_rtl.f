@@ -3,6 +3,7 @@ sm_bch_tables_pkg.sv
 sm_chan_pkg.sv
 sm_dma_pkg.sv
 sm_vector_pkg.sv
+sm_wbuf_pkg.sv
 common/sm_reset_sync.sv
 common/sm_ram_1r1w.sv
 common/sm_ram_sp.sv
@@ -43,6 +44,7 @@ sm_wbuf_fill.sv
 sm_wbuf_rd.sv
 sm_wbuf_ref.sv
 sm_wbuf_win.sv
+sm_wbuf_win_seq.sv
 sm_wbuf_wr.sv
 sm_wbuf.sv
 sm_sched_alloc.sv

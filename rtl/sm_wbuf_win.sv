@@ -1,12 +1,9 @@
 // Buffer windows: word-line rings, reservation records, lookups and safety releases.
 module sm_wbuf_win
   import sm_pkg::*;
+  import sm_wbuf_pkg::*;
 #(
-    localparam int OPSLOT_DEPTH  = NUM_OPS * SECTORS_PER_WL,
-    localparam int OPSLOT_ADDR_W = $clog2(OPSLOT_DEPTH),
-    localparam int RING_DEPTH    = NUM_WINDOWS * RING_ENTRIES,
-    localparam int RING_ADDR_W   = $clog2(RING_DEPTH),
-    localparam int DELTA_W       = 3
+    localparam int DELTA_W = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -60,9 +57,6 @@ module sm_wbuf_win
     output logic pass_out_of_order  // for the checker
 );
 
-  localparam int WL_COUNT_W = WL_W + 1;  // 0 to 64 word lines
-  localparam int RING_POS_W = $clog2(RING_ENTRIES);  // position within a window ring
-  localparam int DROP_W = $clog2(RING_ENTRIES + 1);
   localparam int WL_RECIP = 683;  // floor(s * 683 / 8192) = s / 12 for s < 2048
   localparam int WL_RECIP_SHIFT = 13;
   localparam int NUM_SOURCES = 3;
@@ -75,26 +69,6 @@ module sm_wbuf_win
     logic [WL_COUNT_W-1:0]  passed;  // word lines below have passed, WP / 12
   } win_state_t;
 
-  typedef enum logic [2:0] {
-    UOP_LOOKUP,
-    UOP_ATTACH,
-    UOP_MOVE,
-    UOP_PASS,
-    UOP_ERASE,
-    UOP_DROP_RING,
-    UOP_DROP_OP,
-    UOP_PEEK
-  } uop_kind_e;
-
-  typedef struct packed {
-    uop_kind_e              kind;
-    logic [WIN_W-1:0]       window;
-    logic [CHUNK_IDX_W-1:0] chunk;
-    logic [WL_W-1:0]        wl;
-    logic [RING_POS_W-1:0]  ring_pos;   // lookup: sector mod 48
-    logic [RING_ADDR_W-1:0] ring_addr;  // move and ring drop
-  } uop_t;
-
   typedef struct packed {
     logic [WIN_W-1:0]       window;
     logic [CHUNK_IDX_W-1:0] chunk;
@@ -102,18 +76,6 @@ module sm_wbuf_win
     logic [WL_W-1:0]        wl;
   } lookup_entry_t;
 
-  typedef enum logic [3:0] {
-    SEQ_IDLE,
-    SEQ_HEADER,
-    SEQ_MOVE,
-    SEQ_PASS,
-    SEQ_ERASE,
-    SEQ_WAIT,
-    SEQ_DROP_SETUP,
-    SEQ_DROP_RING,
-    SEQ_DROP_OP,
-    SEQ_RELEASE
-  } seq_state_e;
 
   // INPUT QUEUES
   lookup_entry_t                                lookup_in;
@@ -189,20 +151,12 @@ module sm_wbuf_win
       .count    (event_count)
   );
 
-  // SEQUENCER STATE
-  seq_state_e                     seq_state_q;
-  logic       [        WIN_W-1:0] seq_window_q;
-  logic       [  RING_ADDR_W-1:0] seq_window_base_q;  // window * 48
-  logic       [         WL_W-1:0] seq_wl_q;
-  logic       [OPSLOT_ADDR_W-1:0] seq_opslot_addr_q;
-  logic       [  RING_ADDR_W-1:0] seq_ring_addr_q;
-  logic       [   RING_POS_W-1:0] seq_ring_pos_q;
-  logic       [       DROP_W-1:0] seq_count_q;  // micro-ops left in this step
-  logic                           seq_release_q;
-  logic       [  CHUNK_IDX_W-1:0] seq_chunk_q;
-  logic       [         OP_W-1:0] seq_op_q;
-  logic                           seq_uop_valid;
-  uop_t                           seq_uop;
+  // SEQUENCER OUTPUTS
+  logic                     seq_idle;
+  logic                     seq_uop_valid;
+  uop_t                     seq_uop;
+  logic [OPSLOT_ADDR_W-1:0] seq_opslot_addr;
+  logic                     seq_result_valid;
 
   // ISSUE
   logic       [  NUM_SOURCES-1:0] source_request;
@@ -219,8 +173,8 @@ module sm_wbuf_win
 
   // An attach may turn out to be a release request, which needs the
   // sequencer's drop steps, so it waits for an idle sequencer like an event.
-  assign source_request[SRC_ATTACH] = attach_pending && (seq_state_q == SEQ_IDLE);
-  assign source_request[SRC_EVENT] = event_pending && (seq_state_q == SEQ_IDLE);
+  assign source_request[SRC_ATTACH] = attach_pending && seq_idle;
+  assign source_request[SRC_EVENT] = event_pending && seq_idle;
   assign source_request[SRC_LOOKUP] = lookup_pending;
 
   // The sequencer goes first whenever it has a micro-op. Other sources fill
@@ -255,7 +209,7 @@ module sm_wbuf_win
   always_comb begin
     issue_uop         = '0;
     issue_valid       = 1'b0;
-    issue_opslot_addr = seq_opslot_addr_q;
+    issue_opslot_addr = seq_opslot_addr;
     if (!hold && !init_valid && seq_uop_valid) begin
       issue_valid = 1'b1;
       issue_uop   = seq_uop;
@@ -545,194 +499,38 @@ module sm_wbuf_win
   end
 
   // SEQUENCER
-  // A pass first copies the op's 12 slots into the ring, then moves WP and
-  // the safe pointer, then drops residency of the word lines that became
-  // safe. An erase start or a release request clears the window and drops
-  // every ring slot.
-  //
-  // A pass can reach an already released window when the erase start of its
-  // chunk overtook it on the way here. Its slots then only drop residency,
-  // like a failed word line, and the window stays as it is.
-  logic                  seq_issue;
-  logic                  seq_result_valid;
-  logic [RING_POS_W-1:0] header_ring_pos;
-  logic [RING_POS_W-1:0] result_ring_pos;
-  logic [    DROP_W-1:0] result_drops;
-
-  assign seq_issue = !hold && !init_valid && seq_uop_valid;
   assign seq_result_valid = modify_valid_q && ((modify_q.kind == UOP_PASS) || (modify_q.kind == UOP_ERASE)
                                               || (modify_q.kind == UOP_ATTACH));
-  assign header_ring_pos  = RING_POS_W'({header_rd_data[1:0], 3'b000}) + RING_POS_W'({header_rd_data[1:0], 2'b00});
-  assign result_ring_pos  = RING_POS_W'({result_first[1:0], 3'b000}) + RING_POS_W'({result_first[1:0], 2'b00});
-  assign result_drops = DROP_W'({result_count, 3'b000}) + DROP_W'({result_count, 2'b00});
 
-  always_comb begin
-    seq_uop_valid     = 1'b0;
-    seq_uop           = '0;
-    seq_uop.window    = seq_window_q;
-    seq_uop.wl        = seq_wl_q;
-    seq_uop.ring_addr = seq_ring_addr_q;
-    case (seq_state_q)
-      SEQ_MOVE: begin
-        seq_uop_valid = 1'b1;
-        seq_uop.kind  = UOP_MOVE;
-      end
-      SEQ_PASS: begin
-        seq_uop_valid = 1'b1;
-        seq_uop.kind  = UOP_PASS;
-      end
-      SEQ_ERASE: begin
-        seq_uop_valid = 1'b1;
-        seq_uop.kind  = UOP_ERASE;
-      end
-      SEQ_DROP_RING: begin
-        seq_uop_valid = 1'b1;
-        seq_uop.kind  = UOP_DROP_RING;
-      end
-      SEQ_DROP_OP: begin
-        seq_uop_valid = 1'b1;
-        seq_uop.kind  = UOP_DROP_OP;
-      end
-      default: ;
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_state_q <= SEQ_IDLE;
-    end else begin
-      case (seq_state_q)
-        SEQ_IDLE: begin
-          if (attach_pop) begin
-            seq_state_q <= SEQ_WAIT;
-          end else if (event_pop) begin
-            case (event_head.kind)
-              WEV_PROGRAM_PASS: seq_state_q <= SEQ_HEADER;
-              WEV_ERASE_START:  seq_state_q <= SEQ_ERASE;
-              default:          seq_state_q <= SEQ_DROP_OP;
-            endcase
-          end
-        end
-        SEQ_HEADER: seq_state_q <= state.valid ? SEQ_MOVE : SEQ_DROP_OP;
-        SEQ_MOVE: begin
-          if (seq_issue && (seq_count_q == DROP_W'(1))) begin
-            seq_state_q <= SEQ_PASS;
-          end
-        end
-        SEQ_PASS, SEQ_ERASE: begin
-          if (seq_issue) begin
-            seq_state_q <= SEQ_WAIT;
-          end
-        end
-        SEQ_WAIT: begin
-          if (seq_result_valid) begin
-            seq_state_q <= SEQ_DROP_SETUP;
-          end
-        end
-        SEQ_DROP_SETUP: begin
-          if (seq_count_q != '0) begin
-            seq_state_q <= SEQ_DROP_RING;
-          end else if (seq_release_q) begin
-            seq_state_q <= SEQ_RELEASE;
-          end else begin
-            seq_state_q <= SEQ_IDLE;
-          end
-        end
-        SEQ_DROP_RING: begin
-          if (seq_issue && (seq_count_q == DROP_W'(1))) begin
-            seq_state_q <= seq_release_q ? SEQ_RELEASE : SEQ_IDLE;
-          end
-        end
-        SEQ_DROP_OP: begin
-          if (seq_issue && (seq_count_q == DROP_W'(1))) begin
-            seq_state_q <= SEQ_IDLE;
-          end
-        end
-        SEQ_RELEASE: begin
-          if (release_ready) begin
-            seq_state_q <= SEQ_IDLE;
-          end
-        end
-        default: seq_state_q <= SEQ_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    case (seq_state_q)
-      SEQ_IDLE: begin
-        if (attach_pop) begin
-          seq_window_q <= attach_head.window;
-          seq_window_base_q <= RING_ADDR_W'({attach_head.window, 5'b00000})
-                             + RING_ADDR_W'({attach_head.window, 4'b0000});
-        end else if (event_pop) begin
-          seq_window_q <= event_head.window;
-          seq_window_base_q <= RING_ADDR_W'({event_head.window, 5'b00000})
-                             + RING_ADDR_W'({event_head.window, 4'b0000});
-          seq_opslot_addr_q <= OPSLOT_ADDR_W'({event_head.op, 3'b000}) + OPSLOT_ADDR_W'({event_head.op, 2'b00});
-          seq_op_q <= event_head.op;
-          seq_count_q <= DROP_W'(SECTORS_PER_WL);
-        end
-      end
-      SEQ_HEADER: begin
-        seq_wl_q        <= header_rd_data;
-        seq_ring_addr_q <= seq_window_base_q + RING_ADDR_W'(header_ring_pos);
-      end
-      SEQ_MOVE, SEQ_DROP_OP: begin
-        if (seq_issue) begin
-          seq_count_q       <= seq_count_q - 1'b1;
-          seq_opslot_addr_q <= seq_opslot_addr_q + 1'b1;
-          seq_ring_addr_q   <= seq_ring_addr_q + 1'b1;
-        end
-      end
-      SEQ_WAIT: begin
-        if (seq_result_valid) begin
-          seq_count_q    <= result_drops;
-          seq_ring_pos_q <= result_ring_pos;
-          seq_release_q  <= result_release;
-          seq_chunk_q    <= state.chunk;
-        end
-      end
-      SEQ_DROP_SETUP: begin
-        seq_ring_addr_q <= seq_window_base_q + RING_ADDR_W'(seq_ring_pos_q);
-      end
-      SEQ_DROP_RING: begin
-        if (seq_issue) begin
-          seq_count_q <= seq_count_q - 1'b1;
-          if (seq_ring_pos_q == RING_POS_W'(RING_ENTRIES - 1)) begin
-            seq_ring_pos_q  <= '0;
-            seq_ring_addr_q <= seq_ring_addr_q - RING_ADDR_W'(RING_ENTRIES - 1);
-          end else begin
-            seq_ring_pos_q  <= seq_ring_pos_q + 1'b1;
-            seq_ring_addr_q <= seq_ring_addr_q + 1'b1;
-          end
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  assign release_valid = (seq_state_q == SEQ_RELEASE);
-  assign release_window.window = seq_window_q;
-  assign release_window.chunk = seq_chunk_q;
-
-  // OP RECORDS DONE
-  // An op's records are read for the last time by its last move or drop.
-  // sm_recover gives the op id back only after this notice, because the id
-  // is reserved again at once under full write load.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_done_valid <= 1'b0;
-    end else begin
-      op_done_valid <= seq_issue && ((seq_state_q == SEQ_MOVE) || (seq_state_q == SEQ_DROP_OP))
-                    && (seq_count_q == DROP_W'(1));
-    end
-  end
-
-  assign op_done = seq_op_q;
+  sm_wbuf_win_seq u_seq (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hold           (hold),
+      .init_valid     (init_valid),
+      .attach_pop     (attach_pop),
+      .attach_window  (attach_head.window),
+      .event_pop      (event_pop),
+      .event_head     (event_head),
+      .header_rd_data (header_rd_data),
+      .state_valid    (state.valid),
+      .state_chunk    (state.chunk),
+      .result_valid   (seq_result_valid),
+      .result_first   (result_first[1:0]),
+      .result_count   (result_count),
+      .result_release (result_release),
+      .idle           (seq_idle),
+      .seq_uop_valid  (seq_uop_valid),
+      .seq_uop        (seq_uop),
+      .seq_opslot_addr(seq_opslot_addr),
+      .release_valid  (release_valid),
+      .release_window (release_window),
+      .release_ready  (release_ready),
+      .op_done_valid  (op_done_valid),
+      .op_done        (op_done)
+  );
 
   // IDLE
   assign busy = lookup_pending || attach_pending || event_pending
-             || (seq_state_q != SEQ_IDLE) || modify_valid_q || select_valid_q || ref_valid || lookup_rsp_valid;
+             || !seq_idle || modify_valid_q || select_valid_q || ref_valid || lookup_rsp_valid;
 
 endmodule
