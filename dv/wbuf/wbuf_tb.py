@@ -28,7 +28,7 @@ DRAM_RD = [("slot", SLOT_W), ("ctx", 16)]
 FILL_DONE = [("op", OP_W), ("failed", 1)]
 WINDOW = [("window", WIN_W), ("chunk", CHUNK_IDX_W)]
 WBUF_EVENT = [("kind", 2), ("op", OP_W), ("window", WIN_W)]
-ENC_REQ = [("op", OP_W), ("index", 4), ("cw", 2)]
+ENC_REQ = [("op", OP_W), ("index", 4), ("cw", 2), ("source", 2)]  # source 0 reads the slot
 SLOT = [("slot", SLOT_W)]
 
 WEV_PROGRAM_PASS = 0
