@@ -4,9 +4,11 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. Each finding below is a case that fails on the
 plan as first written, with the fix now in the design and the test or run
-that covers it. A second review of the amended plan added S1 to S6.
+that covers it. A second review of the amended plan added S1 to S6, and a
+review of the rules for the failure paths, the offline record and shutdown
+padding, vector copy and multi-plane grouping added S7 to S22.
 
-Where the covering column says *none yet*, no test exercises the case in the
+Where the covering column says *none yet* or *not yet covered*, no test exercises the case in the
 current build. Tests are named ``suite::test`` as ``make test`` runs them.
 
 First review
@@ -183,6 +185,152 @@ First review
      - DRAIN_LIMIT (233 ms) plus the longest timeout fits well inside CAP.TO
        (1 s).
      - ``top_review::DisableWithFullCompletionQueue``
+
+Failure paths, copy and multi-plane
+-----------------------------------
+
+These rows come from a review of the new rules against the requirements,
+worked through concrete cases on one chunk or one die, with failures,
+CC.EN and ``rst_n`` in mid-operation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - S7
+     - high
+     - A die holds four failed word line marks, and a mark is freed only
+       by a later program at or below it or by an erase. Marks of chunks
+       that are never written again (a free chunk after a dropped first
+       word line, an offline chunk) fill the die, and the next drop
+       loses its mark or stalls the die.
+     - Free a chunk's mark when its drain ends.
+     - not yet covered
+   * - S8
+     - high
+     - The drain after a dropped word line, or the offline flag of a
+       timed-out die, starts between two entries of one 12-entry run.
+       The first entries reserve the word line and the rest fail, so its
+       program waits for fills that are never requested.
+     - Decide drain and offline once per run, at its first entry.
+     - not yet covered
+   * - S9
+     - high
+     - A reset queued behind a program of the same chunk that fails. The
+       erase waits only for reads, so it can reach the die, alone or
+       paired, before the chunk is offline, and a passing erase frees a
+       block that just failed a program.
+     - An erase waits for the die's previous program to report, and the
+       erase of a chunk with a program failure mark ends with Invalid
+       Reset without reaching the die.
+     - not yet covered
+   * - S10
+     - medium-high
+     - A die busy after ``rst_n`` is polled without a limit, so the
+       rebuild never ends and CSTS.RDY never rises for any die.
+     - The poll after ``rst_n`` and the rebuild's reads are timed, and a
+       die that times out there is offline with its chunks.
+     - not yet covered
+   * - S11
+     - medium
+     - A retry's read offset stays set on a die across ``rst_n`` (a
+       timeout in the restore, or ``rst_n`` between set and restore), so
+       the rebuild reads that die at the wrong offset.
+     - Set the read offset of every die to 0 before the rebuild.
+     - not yet covered
+   * - S12
+     - high
+     - A copy source in the buffer takes its reader reference before its
+       destination fails the check. The source is then never read, so
+       the reference is never dropped and the slot leaks.
+     - Drop the reader reference when the destination fails, or look the
+       source up after the destination passed.
+     - not yet covered
+   * - S13
+     - high
+     - Consecutive NAND sources in one page merge into one read op, and
+       a later destination of the merged group fails its check. Its
+       source's codewords land in a slot returned at the check.
+     - Close a merged source op only after its last destination passed,
+       and split out a source whose destination failed.
+     - not yet covered
+   * - S14
+     - medium
+     - A retry pass writes a copy source codeword again after the
+       destination slot counted as filled and dropped its fill
+       reference. A drop of the word line then frees the slot under the
+       late write.
+     - Never write a codeword that already settled, or keep the fill
+       reference until the source op's last pass.
+     - not yet covered
+   * - S15
+     - low
+     - ``rst_n`` between the two halves of a two-plane program or erase
+       leaves the die with an unfinished sequence whose outcome is not
+       specified.
+     - Specify that the die drops an unfinished two-plane sequence on
+       any other command.
+     - not yet covered
+   * - S16
+     - low
+     - A transfer error and a program failure meet on one chunk. Which
+       cause later dropped word lines report depends on host latency
+       against tPROG.
+     - Take the cause of the lowest failed word line, or state that the
+       outcome is free.
+     - not yet covered
+   * - S17
+     - medium-high
+     - The record of a die timeout must be written to the die that timed
+       out, which takes no further NAND cycles, so those chunks came
+       back after ``rst_n``.
+     - Record ops are still sent to a die after its timeout. A die that
+       stays busy times out the record op, and its chunks come back from
+       their probes (a stated limit).
+     - not yet covered
+   * - S18
+     - medium
+     - A normal shutdown after a program failure reports SHST complete
+       while the offline chunk's unsafe sectors are safe only in DRAM.
+       An offline chunk cannot be padded.
+     - None in the design. The specification states the limit.
+     - not yet covered
+   * - S19
+     - medium
+     - Padding that reaches word line 63 leaves no erased word line, so
+       the rebuild skipped its padding check and counted the padding as
+       data up to WP 768.
+     - The rebuild reads the padding marks of the last programmed word
+       lines also when none is erased.
+     - not yet covered
+   * - S20
+     - medium-high
+     - ``rst_n`` cutting a record program made the last record word line
+       undecodable, and the rebuild, reading only that word line, lost
+       every earlier record of the die.
+     - The rebuild decodes the word line below an undecodable last
+       record word line.
+     - not yet covered
+   * - S21
+     - medium
+     - The padding walk released a chunk's window before its padding
+       passed, so a failing padding program left acknowledged unsafe
+       sectors without their buffered copy.
+     - The window is released only when the last padding word line
+       passes, and a failed padding program keeps it.
+     - not yet covered
+   * - S22
+     - low
+     - With one usable record block, a full block is erased and written
+       again in place, and ``rst_n`` between the two loses the die's
+       record.
+     - None. The specification states the limit.
+     - not yet covered
 
 Protocol models
 ---------------
