@@ -209,55 +209,62 @@ CC.EN and ``rst_n`` in mid-operation.
        that are never written again (a free chunk after a dropped first
        word line, an offline chunk) fill the die, and the next drop
        loses its mark or stalls the die.
-     - Free a chunk's mark when its drain ends.
-     - not yet covered
+     - sm_chunk tells sm_sched when a chunk's drain ends, and the die
+       frees the chunk's mark.
+     - ``top_fail_drops::TransferErrorDropsOnFiveChunks``
    * - S8
-     - high
-     - The drain after a dropped word line, or the offline flag of a
-       timed-out die, starts between two entries of one 12-entry run.
+     - low
+     - As the rule was first written, the drain after a dropped word
+       line, or the offline flag of a timed-out die, could start between
+       two entries of one 12-entry run.
        The first entries reserve the word line and the rest fail, so its
        program waits for fills that are never requested.
-     - Decide drain and offline once per run, at its first entry.
-     - not yet covered
+     - None needed in the design. A run is checked once, at its first
+       entry, and the other entries take its verdict. The specification
+       now says so.
+     - no failing case to cover
    * - S9
      - high
      - A reset queued behind a program of the same chunk that fails. The
        erase waits only for reads, so it can reach the die, alone or
        paired, before the chunk is offline, and a passing erase frees a
        block that just failed a program.
-     - An erase waits for the die's previous program to report, and the
-       erase of a chunk with a program failure mark ends with Invalid
-       Reset without reaching the die.
+     - An erase waits for the die's previous program to report. The
+       erase of a chunk whose mark has the program failure cause never
+       reaches the die and ends with Invalid Reset, and such erases are
+       never paired.
      - not yet covered
    * - S10
      - medium-high
      - A die busy after ``rst_n`` is polled without a limit, so the
        rebuild never ends and CSTS.RDY never rises for any die.
-     - The poll after ``rst_n`` and the rebuild's reads are timed, and a
-       die that times out there is offline with its chunks.
+     - The poll after rst_n was already timed. A die that times out
+       there now goes offline, and its chunks are rebuilt offline.
      - not yet covered
    * - S11
      - medium
      - A retry's read offset stays set on a die across ``rst_n`` (a
        timeout in the restore, or ``rst_n`` between set and restore), so
        the rebuild reads that die at the wrong offset.
-     - Set the read offset of every die to 0 before the rebuild.
+     - After rst_n each die's read offset is set to 0 before its first
+       own cycles.
      - not yet covered
    * - S12
      - high
      - A copy source in the buffer takes its reader reference before its
        destination fails the check. The source is then never read, so
        the reference is never dropped and the slot leaks.
-     - Drop the reader reference when the destination fails, or look the
-       source up after the destination passed.
-     - not yet covered
+     - A destination that fails after its source hit the buffer sends a
+       drop of the source's reader reference to sm_wbuf.
+     - ``wbuf::copies_into_reserved_slots``,
+       ``top_copy_paths::CopySourceUnwritten``
    * - S13
      - high
      - Consecutive NAND sources in one page merge into one read op, and
        a later destination of the merged group fails its check. Its
        source's codewords land in a slot returned at the check.
-     - Close a merged source op only after its last destination passed,
-       and split out a source whose destination failed.
+     - Copy sources are never merged. A NAND source becomes its own read
+       op, sent only after its destination passed.
      - not yet covered
    * - S14
      - medium
@@ -265,17 +272,18 @@ CC.EN and ``rst_n`` in mid-operation.
        destination slot counted as filled and dropped its fill
        reference. A drop of the word line then frees the slot under the
        late write.
-     - Never write a codeword that already settled, or keep the fill
-       reference until the source op's last pass.
+     - The copy writer writes each codeword of an entry once and drains
+       repeats, and the codeword that completes a slot is its last
+       write.
      - not yet covered
    * - S15
      - low
      - ``rst_n`` between the two halves of a two-plane program or erase
        leaves the die with an unfinished sequence whose outcome is not
        specified.
-     - Specify that the die drops an unfinished two-plane sequence on
-       any other command.
-     - not yet covered
+     - A die drops an unfinished two-plane sequence on any other
+       command, so the word line stays erased on both planes.
+     - ``top_plane::ResetInsidePair``
    * - S16
      - low
      - A transfer error and a program failure meet on one chunk. Which
@@ -307,7 +315,8 @@ CC.EN and ``rst_n`` in mid-operation.
        data up to WP 768.
      - The rebuild reads the padding marks of the last programmed word
        lines also when none is erased.
-     - not yet covered
+     - ``top_record::ShutdownPaddingAcrossReset`` (padding up to word
+       line 63)
    * - S20
      - medium-high
      - ``rst_n`` cutting a record program made the last record word line
