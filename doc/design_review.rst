@@ -289,8 +289,9 @@ CC.EN and ``rst_n`` in mid-operation.
      - A transfer error and a program failure meet on one chunk. Which
        cause later dropped word lines report depends on host latency
        against tPROG.
-     - Take the cause of the lowest failed word line, or state that the
-       outcome is free.
+     - A dropped word line takes the cause of the lowest failed word
+       line of its chunk, and a head program is dropped only after the
+       die's previous program reported.
      - not yet covered
    * - S17
      - medium-high
