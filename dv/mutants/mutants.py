@@ -15,6 +15,7 @@ import xml.etree.ElementTree as ElementTree
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(os.environ.get("MUTANT_TABLE", ROOT / "dv" / "mutants" / "table.csv"))
 README = pathlib.Path(__file__).resolve().parent / "README.rst"
+EQUIV = pathlib.Path(__file__).resolve().parent / "equiv"
 MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "old_text", "new_text", "kind", "test"]
 
@@ -284,6 +285,27 @@ def run_test(test, build, rtl, timeout):
     return "survived", ""
 
 
+def prove_row(row, work, timeout):
+    """Equivalence of the clean and the mutated RTL by eqy, from the row's config."""
+    template = (EQUIV / f"{row['id']}.eqy").read_text()
+    config = work / "equiv.eqy"
+    config.write_text(template.replace("{gold}", str(ROOT / "rtl")).replace("{gate}", str(work / "rtl")))
+    with (work / "eqy.log").open("w") as log:
+        process = subprocess.Popen(
+            ["eqy", "-f", config.name, "-d", "equiv", "-j", "2"], cwd=work, stdout=log,
+            stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, start_new_session=True,
+        )
+        try:
+            status = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout", "eqy wall-clock limit"
+    if status != 0:
+        return "not proved", f"eqy exit {status}, see {work.name}/eqy.log"
+    return "proved", "equivalent by eqy"
+
+
 def run_row(row, out, timeout, waived):
     work = out / row["id"]
     if work.exists():
@@ -294,7 +316,9 @@ def run_row(row, out, timeout, waived):
         return "not applied", problem
     # A waived row is only applied, which shows that its line is still there.
     if waived:
-        return "waived", "equivalent, see README.rst"
+        return "waived", "see README.rst"
+    if (EQUIV / f"{row['id']}.eqy").exists():
+        return prove_row(row, work, timeout)
     return run_test(row["test"], work, work / "rtl", timeout)
 
 
@@ -338,7 +362,8 @@ def command_run(args):
     # The clean runs go into the same pool as the mutants. A mutant counts
     # only when the clean run of its test passed, because a test that fails
     # on the clean RTL can kill nothing.
-    tests = sorted({row["test"] for row in rows if row["id"] not in waived})
+    proved = {path.stem for path in EQUIV.glob("*.eqy")}
+    tests = sorted({row["test"] for row in rows if row["id"] not in waived | proved})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         clean = {}
         if not args.no_baseline:
@@ -362,7 +387,7 @@ def command_run(args):
         results = []
         for row in rows:
             outcome, detail, seconds = mutant[row["id"]].result()
-            if not baseline.get(row["test"], True):
+            if row["id"] not in waived | proved and not baseline.get(row["test"], True):
                 outcome, detail = "clean fails", f"{row['test']} fails on the clean RTL"
             results.append((row, outcome, detail, seconds))
 
@@ -380,7 +405,7 @@ def command_run(args):
     counts = {}
     for _, outcome, _, _ in results:
         counts[outcome] = counts.get(outcome, 0) + 1
-    passed = counts.get("killed", 0) + counts.get("waived", 0)
+    passed = counts.get("killed", 0) + counts.get("waived", 0) + counts.get("proved", 0)
     listing = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     verdict = "PASS" if passed == len(results) else "FAIL"
     print(f"mutants: {verdict}, {len(results)} rows: {listing} ({time.monotonic() - start:.0f} s)")
