@@ -1,10 +1,11 @@
 import itertools
 
+import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from tb.config import (CHUNK_OFFLINE, REG_AQA, REG_ASQ, REG_RETRY_OFFSET, SECTORS_PER_WORDLINE, ST_WRITE_FAULT,
-                       VENDOR_FIELD_MASKS, VENDOR_RESET_VALUES)
+from tb.config import (CHUNK_OFFLINE, REG_AQA, REG_ASQ, REG_RETRY_OFFSET, SECTORS_PER_WORDLINE, ST_SUCCESS,
+                       ST_WRITE_FAULT, VENDOR_FIELD_MASKS, VENDOR_RESET_VALUES)
 from tb.env import SmTest
 
 WL = SECTORS_PER_WORDLINE
@@ -145,8 +146,30 @@ class RegisterPortBackpressure(KillTest):
             if seen != value:
                 env.fail(f"register 0x{address:04x} reads 0x{seen:08x} under read backpressure, "
                          f"expected 0x{value:08x}")
-        env.regs.master.read_if.r_channel.clear_pause_generator()
-        env.regs.master.write_if.b_channel.clear_pause_generator()
+
+        # READS AND WRITES IN FLIGHT TOGETHER
+        # Reads of one half of the offsets go out while the other half is
+        # written, so every read has a single right answer.
+        for round_number in range(6):
+            if round_number == 3:
+                env.regs.master.read_if.r_channel.clear_pause_generator()
+                env.regs.master.write_if.b_channel.clear_pause_generator()
+            low, high = (0, 4) if round_number % 2 else (4, 0)
+            writes = []
+            for number in range(4):
+                address = REG_RETRY_OFFSET + 4 * (low + number)
+                expected[address] = (expected[address] + 0x17 * (round_number + 1)) & 0xFF
+                writes.append(cocotb.start_soon(env.regs.write(address, expected[address])))
+            reads = {REG_RETRY_OFFSET + 4 * (high + number): None for number in range(4)}
+            for address in reads:
+                reads[address] = cocotb.start_soon(env.regs.read(address))
+            for task in writes:
+                await task
+            for address, task in reads.items():
+                seen = await task
+                if seen != expected[address]:
+                    env.fail(f"register 0x{address:04x} reads 0x{seen:08x} while other registers are written, "
+                             f"expected 0x{expected[address]:08x}")
         await env.finish(chan_busy=False, reusable=False)
 
 
@@ -188,4 +211,42 @@ class ProgramFailureDropsLaterWordLines(KillTest):
         # THE OFFLINE CHUNK STILL SERVES WORD LINE 0
         command = await env.read(env.lbas(*target, 0, WL))
         self.expect_bitmap(command, 0)
+        await env.finish(reusable=False)
+
+
+@pyuvm.test()
+class DramBackpressure(KillTest):
+    """Writes and reads through a buffer memory that is slow to take addresses and data."""
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        await env.start(pairs=2)
+        env.dram_axi.set_backpressure(ar=0.5, aw=0.4, w=0.25, r_gap=0.3)
+
+        # WORD LINES ON SEVERAL UNITS AT ONCE
+        units = [(channel, lun) for lun in range(build.dies) for channel in range(build.channels)][:6]
+        targets = [(channel, lun, 140 + number) for number, (channel, lun) in enumerate(units)]
+        commands = []
+        for number, target in enumerate(targets):
+            lbas = env.lbas(*target, 0, 2 * WL)
+            commands.append(await env.write(lbas, env.payload(2 * WL, "slow"), sqid=1 + number % 2, wait=False))
+        await env.host.wait_all(commands)
+        for command in commands:
+            env.expect_status(command, ST_SUCCESS)
+
+        # FOUR WORD LINES IN ONE CHUNK, SO THE FIRST IS READ FROM NAND
+        deep = targets[0][:2] + (150,)
+        for wordline in range(4):
+            command = await env.write(env.lbas(*deep, wordline * WL, WL), env.payload(WL, "deep"))
+            env.expect_status(command, ST_SUCCESS)
+
+        # READ BACK FROM THE BUFFER AND FROM NAND
+        reads = [await env.read(env.lbas(*target, 0, 2 * WL), sqid=2, wait=False) for target in targets]
+        reads.append(await env.read(env.lbas(*deep, 0, 4 * WL), sqid=1, wait=False))
+        await env.host.wait_all(reads)
+        for command in reads:
+            self.expect_bitmap(command, 0)
+        await env.check_chunks([env.index(*target) for target in targets + [deep]])
+        env.dram_axi.set_backpressure()
         await env.finish(reusable=False)
