@@ -250,3 +250,32 @@ class DramBackpressure(KillTest):
         await env.check_chunks([env.index(*target) for target in targets + [deep]])
         env.dram_axi.set_backpressure()
         await env.finish(reusable=False)
+
+
+@pyuvm.test()
+class HostBackpressure(KillTest):
+    """Many short commands completing together while the host memory is slow to take writes."""
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        await env.start(pairs=4)
+        units = [(channel, lun) for lun in range(build.dies) for channel in range(build.channels)]
+        targets = [(channel, lun, 170) for channel, lun in units[:8]]
+        for target in targets:
+            command = await env.write(env.lbas(*target, 0, WL), env.payload(WL, "host"))
+            env.expect_status(command, ST_SUCCESS)
+
+        # ONE-SECTOR READS FROM EVERY QUEUE WITH A SLOW HOST PORT
+        env.host_axi.set_backpressure(ar=0.6, aw=0.15, w=0.2, r_gap=0.2)
+        reads = []
+        for number in range(96):
+            channel, lun, chunk = targets[number % len(targets)]
+            lba = build.lba(channel, lun, chunk, number % WL)
+            reads.append(await env.read([lba], sqid=1 + number % 4, wait=False))
+        await env.host.wait_all(reads)
+        for command in reads:
+            self.expect_bitmap(command, 0)
+        env.host_axi.set_backpressure()
+        await env.check_chunks([env.index(*target) for target in targets])
+        await env.finish(reusable=False)
