@@ -51,7 +51,10 @@ First review
      - A copy source failure fails the destination word line and every later
        reserved one in the chunk. A program whose word line failed is dropped
        from the queue.
-     - none yet (copy is not built)
+     - ``top_copy::CopySourceUncorrectable`` (retries exhausted on one
+       source of 36), ``top_copy::CopyCommandErrors`` (sources that fail
+       their check), ``top_copy_paths::CopySourceUncorrectable`` and
+       ``top_copy_paths::CopySourceUnwritten``
    * - R4
      - high
      - Reference counts were updated by a multi-cycle path racing safety
@@ -73,8 +76,8 @@ First review
        of a die's queue stopped its reads and hung the die.
      - Only eligible programs and erases count against the guard, whose
        minimum is one.
-     - ``top_review::ResetBehindQueuedReads`` (guard 1); the copy case is
-       not covered yet
+     - ``top_review::ResetBehindQueuedReads`` (guard 1),
+       ``top_copy::CopyWithinOneDie`` (copy within one die, guard 1)
    * - R7
      - medium-high
      - The in-order check stalled on a full die queue, a full ring or a short
@@ -147,8 +150,9 @@ First review
      - 85 copies of 12 entries are admitted on 1,020 credits but create 1,105
        die ops, overflowing the op table.
      - A copy takes one credit per entry plus one per destination word line,
-       and returns unused credits after the check. Specified, not built.
-     - none yet (copy is not built)
+       and returns unused credits after the check.
+     - ``top_copy_load::CopyOpCredits`` (85 copies of 12 sources on one
+       die)
    * - S2
      - high
      - The rebuild took an undecodable word line for a torn program, cut the
@@ -162,9 +166,9 @@ First review
      - high
      - A normal shutdown reported complete while acknowledged unsafe word
        lines existed only in DRAM.
-     - Shutdown pads each open chunk until its data is safe. Specified, not
-       built.
-     - none yet (padding is not built)
+     - Shutdown pads each open chunk until its data is safe, and the rebuild
+       excludes padding word lines from WP.
+     - ``top_record::ShutdownPaddingAcrossReset``
    * - S4
      - high
      - One full CQ with many commands in flight took every tag and stopped
@@ -176,9 +180,9 @@ First review
      - medium
      - Chunks taken offline at run time came back after ``rst_n``, because
        the controller never writes the factory marker.
-     - Run-time offline chunks are recorded in a reserved block per die and
-       applied at the rebuild. Specified, not built.
-     - none yet (the offline record is not built)
+     - Run-time offline chunks are recorded in block 511 of their die and
+       applied at the rebuild.
+     - ``top_record::OfflineRecordAcrossReset``
    * - S6
      - medium
      - With a full CQ, CSTS.RDY fell only after CAP.TO had expired.
@@ -186,12 +190,13 @@ First review
        (1 s).
      - ``top_review::DisableWithFullCompletionQueue``
 
-Failure paths, copy and multi-plane
------------------------------------
+Failure paths, record, copy and multi-plane
+-------------------------------------------
 
-These rows come from a review of the new rules against the requirements,
-worked through concrete cases on one chunk or one die, with failures,
-CC.EN and ``rst_n`` in mid-operation.
+The rules of the failure paths, the offline record and shutdown padding,
+vector copy and multi-plane grouping were reviewed in the same way once
+they were specified, by working concrete cases on one chunk or one die
+with failures, CC.EN and ``rst_n`` in mid-operation.
 
 .. list-table::
    :header-rows: 1
@@ -204,11 +209,11 @@ CC.EN and ``rst_n`` in mid-operation.
      - Covered by
    * - S7
      - high
-     - A die holds four failed word line marks, and a mark is freed only
-       by a later program at or below it or by an erase. Marks of chunks
-       that are never written again (a free chunk after a dropped first
-       word line, an offline chunk) fill the die, and the next drop
-       loses its mark or stalls the die.
+     - A die holds four failed word line marks, and a mark was freed
+       only by a later program at or below it or by an erase. Marks of
+       chunks never written again (a free chunk after a dropped first
+       word line, an offline chunk) filled the die, and the next drop
+       lost its mark or stalled the die.
      - sm_chunk tells sm_sched when a chunk's drain ends, and the die
        frees the chunk's mark.
      - ``top_fail_drops::TransferErrorDropsOnFiveChunks``
@@ -216,9 +221,8 @@ CC.EN and ``rst_n`` in mid-operation.
      - low
      - As the rule was first written, the drain after a dropped word
        line, or the offline flag of a timed-out die, could start between
-       two entries of one 12-entry run.
-       The first entries reserve the word line and the rest fail, so its
-       program waits for fills that are never requested.
+       two entries of one 12-entry run, leaving a program that waits for
+       fills never requested.
      - None needed in the design. A run is checked once, at its first
        entry, and the other entries take its verdict. The specification
        now says so.
@@ -226,9 +230,9 @@ CC.EN and ``rst_n`` in mid-operation.
    * - S9
      - high
      - A reset queued behind a program of the same chunk that fails. The
-       erase waits only for reads, so it can reach the die, alone or
-       paired, before the chunk is offline, and a passing erase frees a
-       block that just failed a program.
+       erase waited only for reads, so it could reach the die, alone or
+       paired, before the failure was marked, and the passing erase
+       brought the offline chunk back as free.
      - An erase waits for the die's previous program to report. The
        erase of a chunk whose mark has the program failure cause never
        reaches the die and ends with Invalid Reset, and such erases are
@@ -236,41 +240,41 @@ CC.EN and ``rst_n`` in mid-operation.
      - not yet covered
    * - S10
      - medium-high
-     - A die busy after ``rst_n`` is polled without a limit, so the
-       rebuild never ends and CSTS.RDY never rises for any die.
-     - The poll after rst_n was already timed. A die that times out
-       there now goes offline, and its chunks are rebuilt offline.
+     - A die still busy after ``rst_n`` had its chunks rebuilt closed
+       and full.
+     - The poll after ``rst_n`` is timed. A die that times out there
+       goes offline, and its chunks are rebuilt offline.
      - not yet covered
    * - S11
      - medium
-     - A retry's read offset stays set on a die across ``rst_n`` (a
+     - A retry's read offset stayed set on a die across ``rst_n`` (a
        timeout in the restore, or ``rst_n`` between set and restore), so
-       the rebuild reads that die at the wrong offset.
-     - After rst_n each die's read offset is set to 0 before its first
-       own cycles.
+       the rebuild read that die at the wrong offset.
+     - The first op of each die after ``rst_n`` sets its read offset to
+       0.
      - not yet covered
    * - S12
      - high
-     - A copy source in the buffer takes its reader reference before its
-       destination fails the check. The source is then never read, so
-       the reference is never dropped and the slot leaks.
+     - A copy source in the buffer took its reader reference before its
+       destination failed the check. The source was then never read, so
+       the reference was never dropped and the slot leaked.
      - A destination that fails after its source hit the buffer sends a
        drop of the source's reader reference to sm_wbuf.
      - ``wbuf::copies_into_reserved_slots``,
        ``top_copy_paths::CopySourceUnwritten``
    * - S13
      - high
-     - Consecutive NAND sources in one page merge into one read op, and
-       a later destination of the merged group fails its check. Its
-       source's codewords land in a slot returned at the check.
+     - Consecutive NAND sources in one page merged into one read op, and
+       a later destination of the group failed its check, so its
+       source's codewords landed in a slot returned at the check.
      - Copy sources are never merged. A NAND source becomes its own read
        op, sent only after its destination passed.
      - not yet covered
    * - S14
      - medium
-     - A retry pass writes a copy source codeword again after the
+     - A retry pass wrote a copy source codeword again after the
        destination slot counted as filled and dropped its fill
-       reference. A drop of the word line then frees the slot under the
+       reference. A drop of the word line then freed the slot under the
        late write.
      - The copy writer writes each codeword of an entry once and drains
        repeats, and the codeword that completes a slot is its last
@@ -279,74 +283,71 @@ CC.EN and ``rst_n`` in mid-operation.
    * - S15
      - low
      - ``rst_n`` between the two halves of a two-plane program or erase
-       leaves the die with an unfinished sequence whose outcome is not
+       left the die with an unfinished sequence whose outcome was not
        specified.
      - A die drops an unfinished two-plane sequence on any other
        command, so the word line stays erased on both planes.
-     - ``top_plane::ResetInsidePair``
+     - not yet covered
    * - S16
      - low
-     - A transfer error and a program failure meet on one chunk. Which
-       cause later dropped word lines report depends on host latency
-       against tPROG.
-     - A dropped word line takes the cause of the lowest failed word
-       line of its chunk, and a head program is dropped only after the
-       die's previous program reported.
-     - not yet covered
+     - The cause of a dropped word line depended on whether host data or
+       the program status of an earlier word line arrived first.
+     - A program is dropped only after the die's previous program has
+       reported, so it takes the cause of the lowest failed word line
+       below it.
+     - ``top_fail_drops::ProgramFailureLateDrops`` (program failure
+       cause only)
    * - S17
      - medium-high
-     - The record of a die timeout must be written to the die that timed
-       out, which takes no further NAND cycles, so those chunks came
-       back after ``rst_n``.
-     - Record ops are still sent to a die after its timeout. A die that
-       stays busy times out the record op, and its chunks come back from
-       their probes (a stated limit).
-     - not yet covered
+     - A die that timed out took no more ops, so the record of its own
+       timeout never reached it and its chunks came back after
+       ``rst_n``.
+     - Record ops are still sent to a die after its timeout, once a poll
+       finds it ready. A die that stays busy is not recorded, which the
+       specification states.
+     - ``top_record::OfflineRecordAcrossReset``
    * - S18
      - medium
-     - A normal shutdown after a program failure reports SHST complete
-       while the offline chunk's unsafe sectors are safe only in DRAM.
-       An offline chunk cannot be padded.
-     - None in the design. The specification states the limit.
-     - not yet covered
+     - After a program failure, the unsafe word lines of the offline
+       chunk were still only in DRAM when SHST reported complete. An
+       offline chunk cannot be padded.
+     - None in the design, since no program may go to a failed block.
+       The specification states the limit.
+     - none (a stated limit)
    * - S19
      - medium
-     - Padding that reaches word line 63 leaves no erased word line, so
-       the rebuild skipped its padding check and counted the padding as
-       data up to WP 768.
+     - Padding that reached word line 63 was counted as data after
+       ``rst_n``, because the padding check ran only below WP 768.
      - The rebuild reads the padding marks of the last programmed word
        lines also when none is erased.
-     - ``top_record::ShutdownPaddingAcrossReset`` (padding up to word
-       line 63)
+     - ``top_record::ShutdownPaddingAcrossReset``
    * - S20
      - medium-high
-     - ``rst_n`` cutting a record program made the last record word line
-       undecodable, and the rebuild, reading only that word line, lost
-       every earlier record of the die.
-     - The rebuild decodes the word line below an undecodable last
-       record word line.
+     - A record program cut by ``rst_n`` left an undecodable last word
+       line, and the rebuild lost every earlier record of the die.
+     - The rebuild decodes the word line below an undecodable last one.
      - not yet covered
    * - S21
      - medium
-     - The padding walk released a chunk's window before its padding
-       passed, so a failing padding program left acknowledged unsafe
-       sectors without their buffered copy.
-     - The window is released only when the last padding word line
-       passes, and a failed padding program keeps it.
+     - The padding walk released the window before the padding passed,
+       so a failed padding program left acknowledged unsafe sectors to
+       be read from NAND.
+     - The window is released when the chunk's last padding word line
+       passes, and kept when one fails.
      - not yet covered
    * - S22
      - low
-     - With one usable record block, a full block is erased and written
-       again in place, and ``rst_n`` between the two loses the die's
-       record.
+     - With one usable record block, ``rst_n`` between its erase in
+       place and the program lost the die's record.
      - None. The specification states the limit.
-     - not yet covered
+     - none (a stated limit)
 
 Protocol models
 ---------------
 
 The Murphi models of ``model/`` found three faults in the amended plan
-before the RTL was written.
+before the RTL was written, and a fourth in the reservation pointer rule of
+the failure paths.
 
 .. list-table::
    :header-rows: 1
@@ -377,3 +378,12 @@ before the RTL was written.
      - A lookup that missed on a slot with count zero freed the slot again.
      - Only a drop that takes a count to zero frees the slot.
      - ``model/count_pipeline.m``, the ``sm_wbuf_ref`` proof
+   * - M4
+     - high
+     - Word lines 0 and 1 of a chunk reserved, then word line 0 dropped. RP
+       went back to 0 while word line 1 was still reserved, so a new write
+       reserved word line 1 a second time.
+     - After a drop the chunk drains: writes fail with Write Next Unit until
+       every word line reserved before the drop has ended, and RP then
+       equals WP.
+     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``

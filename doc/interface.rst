@@ -52,6 +52,12 @@ A word line is unsafe until three later word lines of its chunk have been
 programmed, or until its chunk is full. Unsafe sectors are kept in the DRAM
 buffer and reads of them are served from there.
 
+Block 511 of both planes, chunks 1022 and 1023 of every parallel unit, holds
+the offline record (see `Offline record`_). These two chunks always read
+offline in the chunk information log, so a write to them fails with Offline
+Chunk and a reset with Invalid Reset. The geometry page still counts 1,024
+chunks per parallel unit.
+
 Addresses
 ~~~~~~~~~
 
@@ -277,19 +283,21 @@ Disable
   Reserved word lines that never started fail, and each chunk's reservation
   pointer returns to the first of them, since a program already on the die
   still moves WP up to it. Erases that never started leave their chunks as
-  they were, with the reset-pending mark cleared. CSTS.RDY then falls once
-  every unit has drained and the dies are idle, and every I/O queue is
-  deleted. The chunk table, wear indexes and offline state survive.
+  they were, with the reset-pending mark cleared. Record writes and padding
+  programs are never cancelled. CSTS.RDY then falls once every unit has
+  drained, every record write has ended and the dies are idle, and every I/O
+  queue is deleted. The chunk table, wear indexes and offline state survive.
 
 Normal shutdown
-  CC.SHN = 01 stops fetch and lets every fetched command finish. CSTS.SHST
-  reads 01 while it drains and 10 when the dies are idle. RDY stays 1 and the
-  queues stay until CC.EN is cleared, after which SHST reads 00 again. Unsafe word lines of
-  open chunks are then still only in DRAM, which a later build closes by
-  padding (see `Known gaps`_).
+  CC.SHN = 01 stops fetch and lets every fetched command finish. Every open
+  chunk is then padded (see `Shutdown padding`_), and CSTS.SHST reads 10
+  once the padding and any record writes have ended and the dies are idle.
+  SHST reads 01 until then. RDY stays 1 and the queues stay until CC.EN is
+  cleared, after which SHST reads 00 again.
 
 Abrupt shutdown
-  CC.SHN = 10 (or 11) drains as a disable does and then reports SHST = 10.
+  CC.SHN = 10 (or 11) drains as a disable does, pads nothing, and then
+  reports SHST = 10.
   Clearing CC.EN during a shutdown turns it into a disable.
 
 CAP.TO is 1 s. It covers DRAIN_LIMIT at its reset value (233 ms), the longest
@@ -428,7 +436,7 @@ Opc    Command        Notes
 0x90   chunk reset    each entry names a chunk; its sector field must be 0
 0x91   vector write   entry ``i`` takes the 4 KiB at data offset ``4096*i``
 0x92   vector read    entry ``i`` lands at data offset ``4096*i``
-0x93   vector copy    not built yet, returns Invalid Opcode
+0x93   vector copy    source entry ``i`` is copied to destination entry ``i``
 =====  =============  ============================================================
 
 Submission entry
@@ -442,9 +450,10 @@ Dword     Content
 6 to 7    PRP1, may carry a dword-aligned offset
 8 to 9    PRP2, the second page or a PRP list pointer
 10 to 11  LBA list address, or the LBA itself when NLB is 0; a list is 8-byte
-          aligned and must not cross a 4 KiB page
+          aligned and must not cross a 4 KiB page (for a copy, the source list)
 12        NLB [5:0], entries minus one
-14 to 15  copy only: destination LBA list
+14 to 15  copy only: destination LBA list address, or the destination LBA itself
+          when NLB is 0, with the same rules as dwords 10 and 11
 ========  ========================================================================
 
 Completion entry
@@ -459,10 +468,10 @@ is Successful when no entry failed. Otherwise it is the status of the
 lowest-numbered failed entry.
 
 A command that fails as a whole fails every entry, so bits 0 to NLB are set:
-an opcode other than 0x90 to 0x92 (Invalid Opcode), an NSID other than 1
+an opcode other than 0x90 to 0x93 (Invalid Opcode), an NSID other than 1
 (Invalid Namespace or Format), an LBA list address that is not 8-byte aligned
 or crosses a 4 KiB page (Invalid Field), and an LBA list that cannot be read
-(Data Transfer Error).
+(Data Transfer Error). For a copy these apply to either list.
 
 Entry outcomes
 ~~~~~~~~~~~~~~
@@ -475,25 +484,37 @@ Code    Name                        Returned when
 0x000   Successful                  read data delivered, word line programmed, or
                                     chunk erased
 0x004   Data Transfer Error         the entry's data could not be moved over the
-                                    host port, or its LBA or PRP list could not
-                                    be read
+                                    host port, its LBA or PRP list could not be
+                                    read, or its word line was dropped after a
+                                    transfer error (see `Failures`_)
 0x008   Aborted, SQ Deletion        CC.EN cleared or the SQ deleted before the
                                     entry finished
 0x080   LBA Out of Range            an address field is out of range
-0x280   Write Fault                 the entry's word line failed to program, or
-                                    the reset's erase failed
+0x280   Write Fault                 the entry's word line failed to program or
+                                    timed out, it was dropped after a program
+                                    failure of its chunk, or the reset's erase
+                                    failed or timed out
 0x281   Unrecovered Read Error      a codeword stayed uncorrectable after the
-                                    last retry, or a sector below WP reads erased
-0x2C0   Offline Chunk               write to an offline chunk
-0x2C1   Invalid Reset               reset of a chunk that is offline or has a
-                                    reset pending
+                                    last retry, a sector below WP reads erased,
+                                    or the die timed out or is offline and the
+                                    sector is not in the buffer
+0x2C0   Offline Chunk               write to an offline chunk or to any chunk
+                                    of an offline die
+0x2C1   Invalid Reset               reset of a chunk that is offline, that has a
+                                    reset pending, or that lies on an offline die
 0x2F0   Write Next Unit             write to a closed chunk or one with a reset
-                                    pending, or a run that does not start at RP
-                                    or is not whole word lines
+                                    pending, a run that does not start at RP or
+                                    is not whole word lines, or a write to a
+                                    chunk still draining after a dropped word
+                                    line
 0x2F1   Too Many Open Chunks        write to a free chunk when its unit has 4
                                     open chunks or 128 are open in all
 0x2F2   Unwritten                   read at or above WP, or of a chunk with a
                                     reset pending
+0x2F3   Copy Source Failed          copy destination not programmed because a
+                                    copy source of its word line, or of an
+                                    earlier reserved word line of its chunk,
+                                    failed
 ======  ==========================  =============================================
 
 Reads
@@ -506,9 +527,12 @@ Writes
   Entries to one chunk must form runs: consecutive entries with consecutive
   sectors of one chunk. A run must start at the chunk's reservation pointer
   (RP, the sector after the last accepted write, counting writes still in
-  flight) and its length must be a multiple of 12. Every entry of a run that
-  breaks a rule fails with Write Next Unit. A write entry succeeds when its
-  word line has been programmed with pass status. WP then covers it.
+  flight) and its length must be a multiple of 12. A run is checked as a
+  whole when its first entry is checked, and every entry of the run takes
+  that verdict, so a run is never split by a state change of its chunk or
+  die. Every entry of a run that breaks a rule fails with Write Next Unit. A
+  write entry succeeds when its word line has been programmed with pass
+  status. WP then covers it.
 
 Resets
   A reset sets the chunk's reset-pending mark and queues an erase. While the
@@ -516,18 +540,57 @@ Resets
   Next Unit. When the erase passes the chunk is free with WP = 0 and its wear
   index grows by one. A reset of a free chunk erases it again.
 
+Copies
+  A copy has NLB + 1 source entries and as many destination entries. The
+  4 KiB of source ``i`` is written to destination ``i``. Each source is
+  checked as a read and fails with the status a read of it would get. Each
+  destination is checked as a write, so the destination list must form runs
+  that start at RP and cover whole word lines. Entries are checked in index
+  order, source ``i`` just before destination ``i``. A source and its
+  destination may lie in one chunk. Sources between the safe pointer and WP
+  are copied inside the buffer and the others are read from NAND, with the
+  retry ladder of a host read. The data written is the corrected data, and
+  no data crosses the host port, so the PRPs are ignored.
+
+  A destination word line is programmed only when every one of its 12 sources
+  has been read without error. When a source fails, its destination word line
+  and every later reserved word line of that chunk are dropped, exactly as
+  after a host transfer error of a write, with a failed copy source as the
+  cause. The chunk's state and WP are unchanged.
+
+  Bit ``i`` of the bitmap covers source ``i`` and destination ``i`` together.
+  Entry ``i`` succeeds when the word line of destination ``i`` has been
+  programmed with pass status. Otherwise it reports the first of these that
+  applies:
+
+  1. Destination ``i`` failed its check: that status. Source ``i`` is then
+     not read.
+  2. Source ``i`` failed its check: that status.
+  3. A codeword of source ``i`` stayed uncorrectable after the last retry or
+     read erased, or its die timed out: Unrecovered Read Error.
+  4. The word line of destination ``i`` failed to program: Write Fault, and
+     the chunk goes offline as for a write.
+  5. The word line of destination ``i`` was dropped: Copy Source Failed when
+     a copy source caused the drop, Write Fault after a program failure of an
+     earlier word line, Data Transfer Error after a host transfer error of an
+     earlier write, and Aborted, SQ Deletion when CC.EN was cleared.
+
+  A write entry whose word line is dropped because of an earlier copy's
+  source failure also reports Copy Source Failed.
+
 The chunk states move as follows: free to open when its first word line
 passes, open to closed when WP reaches 768, any state to free when an erase
 passes, and to offline on a factory marker, a program or erase failure, or a
-timeout of its die.
+timeout of its die (see `Failures`_).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
 Commands are checked entry by entry in the order they were fetched, across all
 queues, with one exception: a read, a reset or a command that fails as a whole
-may be checked ahead of an older write that is still waiting at admission for
-buffer slots. The order between queues is the arbitration's. Entries of one
+may be checked ahead of an older write or copy that is still waiting at
+admission for buffer slots. Writes and copies are checked in fetch order among
+themselves. The order between queues is the arbitration's. Entries of one
 parallel unit reach the die in check order.
 
 - A read and a write of the same sector: the read is checked against WP. A
@@ -541,6 +604,20 @@ parallel unit reach the die in check order.
 - A program failure with reads of the same chunk in flight: a read checked
   before the failure returns data when its sector is below the final WP, and
   Unwritten otherwise.
+- A copy source and a write of its sector: the source is checked against WP
+  as a read is. A source checked before its word line's program passed fails
+  with Unwritten.
+- A copy source and a reset of its chunk: as a read and a reset. A source
+  checked before the reset is copied with its old data.
+- A copy source that becomes safe, or whose chunk's window is released, while
+  it is being copied from the buffer: the buffered data is copied. The slot
+  is not reused before the copy has read it.
+- A copy and a write to one destination chunk: as two writes.
+- A write to a chunk whose copy destination is dropped after a source
+  failure: a run reserved before the drop was known is dropped with Copy
+  Source Failed, and a later run meets the rules of a chunk after a dropped
+  word line. Which of the two happens is free, so the host must wait for the
+  copy's completion before it writes that chunk again.
 - A doorbell write racing the fetch: the fetcher uses the newest tail it has
   seen. A doorbell naming entries already fetched changes nothing.
 - Completion queue entries of one queue are posted in the order the commands
@@ -559,6 +636,110 @@ programmed. On a data write for a read command, the entries whose data did
 not fully reach the host fail. Every command still gets exactly one
 completion. An error on a submission entry fetch or a completion entry write
 sets CSTS.CFS.
+
+Failures
+--------
+
+Every failure is reported per entry in the completion bitmap. No sector is
+remapped, and no sector acknowledged as written is lost while its chunk is
+not reset.
+
+Program failure
+  The word line whose program ends with FAIL set fails with Write Fault on
+  each of its entries. The chunk goes offline and WP stays after the last word
+  line that passed. Every sector below WP stays readable, from the buffer
+  while its word line is unsafe and from NAND after. Word lines of the chunk
+  reserved after the failed one are dropped (see below).
+
+Erase failure
+  The reset entry fails with Write Fault and the chunk goes offline, with its
+  reset-pending mark cleared.
+
+Reset behind a program failure
+  A reset checked while a program of its chunk was still queued or on the
+  die is not sent to the die when that program fails. The reset entry fails
+  with Invalid Reset, the chunk stays offline and keeps its buffer window
+  until a later reset of the offline chunk releases it.
+
+Read retry
+  A codeword that does not decode is read again at each of the RETRY_LEVELS
+  offsets in turn. Each retry sets the read offset with Set Features before
+  the page read and sets it back to 0 after the transfer. A codeword still
+  uncorrectable after the last level fails its entry with Unrecovered Read
+  Error and none of its data reaches the host. Codewords that decoded on an
+  earlier pass are not flagged by a later pass.
+
+Dropped word lines
+  A word line is dropped, and never programmed, when its own host data did
+  not arrive, or when an earlier word line of its chunk failed and it was
+  reserved before that failure was known. Each dropped word line carries the
+  cause of the lowest failed word line of its chunk at or below it (its own
+  transfer error counts), and every one of its entries reports the status of
+  that cause:
+
+  ====================================  ======================================
+  Cause                                 Status of the dropped entries
+  ====================================  ======================================
+  program failure or program timeout    Write Fault (0x280)
+  host transfer error                   Data Transfer Error (0x004)
+  failed copy source                    the status that vector copy gives a
+                                        destination whose source failed
+  ====================================  ======================================
+
+  A word line with no failure cause that is dropped because CC.EN was
+  cleared reports Aborted, SQ Deletion. A program is dropped only after the
+  transfer of its host data has ended, so a dropped entry never completes
+  while its data is still moving.
+
+Reservation pointer after a drop
+  Once the first word line of a chunk is dropped, the chunk drains. Every
+  write or copy destination checked to a draining chunk fails with Write
+  Next Unit. The chunk drains until every word line reserved before the drop
+  has ended, programmed, failed or dropped. RP then equals WP, and the next
+  write must start at WP. RP never moves back over a word line reserved
+  after the drop, because no word line is reserved while the chunk drains.
+  A write to a chunk that is offline and draining fails with Offline Chunk.
+  A free chunk whose only reserved word lines were all dropped stays free
+  and gives its buffer window back.
+
+Busy timeout
+  A die that stays busy after any operation (page read, program, erase or
+  the Set Features of a retry) for longer than the TIMEOUT register of the
+  operation's kind (TIMEOUT_READ for a Set Features) goes offline until ``rst_n``. The operation that timed out
+  ends as follows:
+
+  - a read reports Unrecovered Read Error on every entry whose data had not
+    fully reached the host (data already transferred from the die before the
+    timeout is decoded and delivered normally, so a retry read that times out
+    while its read offset is set back still delivers what it read);
+  - a program fails with Write Fault, as a program failure;
+  - an erase fails with Write Fault, as an erase failure.
+
+  Every chunk of the die that is open, or free with word lines reserved,
+  goes offline. Every operation already queued for the die ends without a
+  NAND cycle: reads with Unrecovered Read Error, programs with Write Fault
+  (each once its host data transfer has ended), and erases with Write Fault,
+  taking their chunks offline. Entries checked after the timeout fail at
+  once, unless they are reads served from the buffer:
+
+  ==================  =======================================================
+  Entry               Outcome on an offline die
+  ==================  =======================================================
+  read                served from the buffer when its word line is unsafe,
+                      otherwise Unrecovered Read Error; at or above WP
+                      Unwritten
+  write, copy dest.   Offline Chunk
+  reset               Invalid Reset; a chunk holding a buffer window gives it
+                      up, so its unsafe sectors read as Unrecovered Read Error
+                      from then on
+  ==================  =======================================================
+
+  The unsafe sectors of the chunks taken offline stay readable from the
+  buffer until each chunk's reset releases its window. Closed chunks and free
+  chunks without reservations keep their state in the chunk information log.
+  Other dies are not affected. An entry checked while the timeout is being
+  handled (within a few hundred cycles of the die's last status poll) may end
+  either as a queued operation or as an entry checked after the timeout.
 
 NAND cycles
 -----------
@@ -585,10 +766,12 @@ Page layout
   Sector ``s`` sits at column ``4376*s`` and its codeword ``k`` at
   ``4376*s + 1094*k``, 1,024 data bytes then 70 parity bytes. Columns 17,504
   and 17,505 hold the programmed mark, written 0x00 0x00 with every page the
-  controller programs. The mark reads programmed when its 16 bits hold at
-  least 8 zero bits. Columns 18,430 and 18,431 of page 0 of each block and
-  plane hold the factory bad-block marker: 0xFF 0xFF is good. The controller
-  never writes columns 17,506 and above.
+  controller programs. Columns 17,506 and 17,507 hold the padding mark,
+  written 0x00 0x00 on the pages of a padding word line and 0xFF 0xFF on
+  every other page. Either mark reads set when its 16 bits hold at least 8
+  zero bits. Columns 18,430 and 18,431 of page 0 of each block and plane
+  hold the factory bad-block marker: 0xFF 0xFF is good. The controller never
+  writes columns 17,508 and above.
 
 The sequences are as follows.
 
@@ -599,8 +782,8 @@ Read page          00h, column (2), row (3), 30h; busy for tR
 Change column      06h, column (2), row (3), E0h, then read cycles from that
                    column onward
 Program            for each page ``p`` of the word line: 80h, column 0 (2),
-                   row of page ``3w + p`` (3), 8,753 data latch cycles for
-                   columns 0 to 17,505, then 1Ah for the lower and middle
+                   row of page ``3w + p`` (3), 8,754 data latch cycles for
+                   columns 0 to 17,507, then 1Ah for the lower and middle
                    pages (no busy) or 10h for the upper page (busy for tPROG)
 Erase              60h, row of page 0 (3), D0h; busy for tBERS
 Status             78h, row (3), one read cycle; the answer's byte is the
@@ -614,7 +797,10 @@ erase in bit 0, and the per-plane fail flags in bits 2 (plane 0) and 3 (plane
 1). Only status commands are sent to a busy die. The controller polls a busy
 die first after the operation's POLL_DELAY and then every POLL_INTERVAL,
 between data bursts. After ``rst_n`` it polls every die until ready before
-giving it work.
+giving it work, and then sets its read offset to 0 with Set Features, since
+a die may still hold a retry offset from before the reset. The poll and the
+Set Features are timed with the limit of the first operation given to the
+die.
 
 A page read transfers only the wanted sectors, 4,376 bytes each, starting at
 the first wanted sector's column. The read offset set by Set Features applies
@@ -645,7 +831,9 @@ as erased.
 Chunk table rebuild
 -------------------
 
-At the first enable after ``rst_n`` every chunk of every die is probed.
+At the first enable after ``rst_n`` every chunk of every die is probed. On
+each die the two record chunks (1022 and 1023) are probed first, and the
+record they hold is read before any other chunk of the die is started.
 
 1. Page 0 of the chunk's block is read, then the marker word and the
    programmed mark. A set marker makes the chunk offline. Otherwise an erased
@@ -653,26 +841,49 @@ At the first enable after ``rst_n`` every chunk of every die is probed.
 2. Otherwise a binary search over word lines 1 to 63 reads the programmed
    mark of each probed word line's lower page and finds the first erased word
    line ``w``. WP is ``12w``, or 768 when none is erased.
-3. The first codeword of the last programmed word line's lower page is
-   decoded. The chunk is closed when WP is 768 or that codeword does not
-   decode, and open otherwise.
+3. The padding mark of the lower page of the last programmed word line is
+   read, then that of the one below it while each reads set, for at most
+   three word lines. The padding word lines found are excluded from WP, and
+   the chunk is then closed.
+4. Otherwise the chunk is closed when WP is 768. Below that, the first
+   codeword of the last programmed word line's lower page is decoded, and the
+   chunk is closed when it does not decode and open otherwise.
 
-A word line that does not decode counts as programmed, so its sectors read
-back flagged and no data behind it is hidden, and the chunk can still be
-reset. Wear indexes restart at zero, because they are not kept on the media.
+A chunk whose bit is set in its die's record is made offline at once, without
+probes, with WP = 0. A word line that does not decode counts as programmed, so its
+sectors read back flagged and no data behind it is hidden, and the chunk can
+still be reset. A die that times out during the rebuild goes offline (see
+`Failures`_), its remaining probes end at once, and every one of its chunks
+is reported offline, because its state is unknown. The rebuild still ends.
+Wear indexes restart at zero, because they are not kept on the media.
 
+The record chunks take steps 1 and 2 only, and their last programmed word
+line is then decoded whether or not the block is full. When that codeword
+does not decode, the word line below it is decoded instead, because only the
+last record program can have been cut short. The record chunks always end
+offline with WP = 0.
+
+Offline record
+--------------
+
+A chunk taken offline at run time stays offline after ``rst_n`` because its
+die keeps a record of it in block 511. The record of a die is a bitmap of its
+1,024 chunks. A chunk's bit is set when the chunk goes offline from any other
+state by a program failure, an erase failure or a busy timeout of its die.
+Factory bad blocks are not recorded, because their marker already makes them
+offline. Record ops are the only ops still sent to a die after its busy
+timeout. A die that answers again takes the record of its own timeout, and
+one that stays busy times out the record op as well, so its chunks come back
+after ``rst_n`` from their probes alone.
+
+Every record write programs the next erased word line of the die's current
+record block with the whole bitmap. The data of the word line is as follows,
+and every codeword carries its BCH parity.
+
+=========================  =======================================
 Known gaps
 ----------
 
 These rules are specified for builds to come and are not implemented yet.
 
-- Vector copy, with one op credit per entry plus one for every 12 entries
-  (its destination word lines), unused credits returned after the check.
-- The read-retry ladder over RETRY_LEVELS offsets.
-- Program and erase failure handling, busy timeouts and die offline.
-- A normal shutdown pads every open chunk with word lines tagged as padding in
-  the spare bytes until its data is safe. The rebuild excludes them from WP
-  and marks the chunk closed.
-- Chunks taken offline at run time are recorded in a reserved block of their
-  die, which the rebuild applies, so they stay offline after ``rst_n``.
 - Abort, asynchronous events, interrupt coalescing and the other log pages.

@@ -47,9 +47,11 @@ package sm_pkg;
   localparam int PAGE_BYTES         = 18432;
   localparam int PAGE_CW_BYTES      = SECTORS_PER_PAGE * SECTOR_RAW_BYTES;      // 17,504
   localparam int MARK_COLUMN        = PAGE_CW_BYTES;                            // programmed mark, two bytes written 0x00
-  localparam int PAGE_PROG_BYTES    = PAGE_CW_BYTES + 2;                        // bytes a page program transfers
+  localparam int PAGE_PROG_BYTES    = PAGE_CW_BYTES + 4;                        // bytes a page program transfers, marks included
   localparam int MARKER_COLUMN      = PAGE_BYTES - 2;                           // factory bad-block marker, 18,430, never written
   localparam int TOTAL_CHUNKS       = NUM_CHANNELS * DIES_PER_CHANNEL * CHUNKS_PER_PU;
+  localparam int PAD_MARK_COLUMN    = MARK_COLUMN + 2;                          // padding mark, 17,506
+  localparam int RECORD_BLOCK       = BLOCKS_PER_PLANE - 1;                     // offline record, both planes
 
   localparam int CHUNK_W  = $clog2(CHUNKS_PER_PU);          // 10
   localparam int SECTOR_W = $clog2(SECTORS_PER_CHUNK);      // 10
@@ -76,8 +78,9 @@ package sm_pkg;
   localparam int WIN_W            = $clog2(NUM_WINDOWS);
   localparam int WINDOWS_PER_PU   = 4;
   localparam int RING_ENTRIES     = 48;
-  localparam int UNIT_W           = 9;                      // completion units, 4 per entry
+  localparam int UNIT_W           = 10;                     // completion units, 4 per entry, 8 per copy entry
   localparam int RETRY_W          = 4;                      // read offset level 0 to 8
+  localparam int MEDIA_OPS        = 64;                     // op ids kept for record and padding ops
 
   // HOST PORTS
   localparam int HOST_ADDR_W      = 64;
@@ -132,6 +135,7 @@ package sm_pkg;
   localparam logic [STATUS_W-1:0] ST_WRITE_NEXT_UNIT    = 11'h2F0;  // write not at RP or not whole word lines
   localparam logic [STATUS_W-1:0] ST_TOO_MANY_OPEN      = 11'h2F1;
   localparam logic [STATUS_W-1:0] ST_UNWRITTEN          = 11'h2F2;  // read at or past WP, or reset pending
+  localparam logic [STATUS_W-1:0] ST_COPY_SOURCE_FAILED = 11'h2F3;  // copy destination dropped for a failed source
 
   // OPCODES
   localparam logic [7:0] OPC_ADM_DELETE_SQ    = 8'h00;
@@ -172,6 +176,7 @@ package sm_pkg;
     logic cancel;         // cancel work that has not started, complete it with the abort status
     logic drop_cqe;       // completions with no room may be dropped and counted
     logic scan_start;     // one-cycle pulse: rebuild the chunk table from the media
+    logic pad_start;      // one-cycle pulse: pad every open chunk
     logic queues_clear;   // one-cycle pulse: delete every I/O queue, forget admin queue state
   } sm_ctrl_t;
 
@@ -283,6 +288,7 @@ package sm_pkg;
     logic [15:0]        cid;
     logic [7:0]         opcode;
     logic [ENTRY_W-1:0] last_entry;   // entries minus one
+    logic               copy;         // a copy past intake checks, eight units an entry
   } sm_cmd_hdr_t;
 
   // PRP setup for a tag (sm_vector to sm_dma)
@@ -422,7 +428,36 @@ package sm_pkg;
   typedef struct packed {
     logic [OP_W-1:0] op;
     logic            failed;
+    logic            copy_source;     // failed because a copy source failed
   } sm_fill_done_t;
+
+  // COPIES
+  // destination slot of a copy entry read from NAND (sm_vector to sm_dma)
+  typedef struct packed {
+    logic [TAG_W-1:0]   tag;
+    logic [ENTRY_W-1:0] entry;
+    logic [SLOT_W-1:0]  slot;
+  } sm_copy_dest_t;
+
+  typedef enum logic [1:0] {
+    SCOPY_COPY,                       // source slot to destination slot
+    SCOPY_DROP_SOURCE,                // destination failed its check: drop the source's reader reference
+    SCOPY_CANCEL_DEST                 // source failed its check: cancel the destination's fill
+  } sm_slot_copy_e;
+
+  // copy inside the buffer (sm_vector to sm_wbuf)
+  typedef struct packed {
+    sm_slot_copy_e     kind;
+    logic [SLOT_W-1:0] source;
+    logic [SLOT_W-1:0] dest;
+  } sm_slot_copy_t;
+
+  // NAND copy source that failed for good (sm_recover to sm_dma)
+  typedef struct packed {
+    logic [TAG_W-1:0]         tag;
+    logic [ENTRY_W-1:0]       entry;
+    logic [CW_PER_SECTOR-1:0] good;   // codewords whose data was delivered
+  } sm_copy_fail_t;
 
   // DIE OPERATIONS
   typedef enum logic [2:0] {
@@ -431,13 +466,15 @@ package sm_pkg;
     OPK_ERASE,
     OPK_SCAN_MARKER,                  // page 0: marker and programmed mark words
     OPK_SCAN_PAGE,                    // programmed mark word of a page
-    OPK_SCAN_DECODE                   // first codeword of a page, through the decoder
+    OPK_SCAN_DECODE,                  // first codeword of a page, through the decoder
+    OPK_SCAN_PAD                      // padding mark word of a page
   } sm_op_kind_e;
 
   typedef enum logic [1:0] {
     DEST_HOST,
     DEST_COPY,
-    DEST_SCAN
+    DEST_SCAN,
+    DEST_MEDIA                        // record or padding program and record erase, no command
   } sm_dest_e;
 
   typedef struct packed {
@@ -498,11 +535,19 @@ package sm_pkg;
     logic [5:0]  corrected;
   } sm_cw_status_t;
 
+  // where an encoder takes a codeword's data from
+  typedef enum logic [1:0] {
+    ENC_SRC_BUFFER,                   // the op's slot in the write buffer
+    ENC_SRC_ZERO,                     // padding
+    ENC_SRC_RECORD                    // the offline record image
+  } sm_enc_source_e;
+
   // encode request: codeword cw of sector index of the op's word line
   typedef struct packed {
     logic [OP_W-1:0] op;
     logic [3:0]      index;
     logic [1:0]      cw;
+    sm_enc_source_e  source;
   } sm_enc_req_t;
 
   // COMPLETION UNITS (sm_dma to sm_recover)
@@ -517,6 +562,8 @@ package sm_pkg;
     logic [TAG_W-1:0]    tag;
     logic [ENTRY_W-1:0]  entry;
     logic [STATUS_W-1:0] status;
+    logic                failed;      // flags the entry; a copy source that is not read settles units only
+    logic [3:0]          unit_count;  // completion units settled, 4 an entry, 8 a whole copy entry
   } sm_entry_err_t;
 
   // buffer events (sm_recover to sm_wbuf)

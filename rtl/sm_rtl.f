@@ -12,14 +12,17 @@ common/sm_rr_arb.sv
 sm_regs_msix.sv
 sm_regs.sv
 sm_queue_arb.sv
+sm_queue_db.sv
 sm_queue_fetch.sv
 sm_queue_post.sv
+sm_queue_qop.sv
 sm_queue_rr.sv
 sm_queue.sv
 sm_admin_page.sv
 sm_admin.sv
 sm_dma_bch.sv
 sm_dma_bufrd.sv
+sm_dma_copy.sv
 sm_dma_fill.sv
 sm_dma_prp.sv
 sm_dma_qlane.sv
@@ -29,17 +32,22 @@ sm_dma_wr.sv
 sm_dma.sv
 sm_vector_admit.sv
 sm_vector_dispatch.sv
+sm_vector_fill.sv
 sm_vector_front.sv
 sm_vector_walk.sv
 sm_vector.sv
 sm_chunk_pool.sv
 sm_chunk_scan.sv
+sm_chunk_record.sv
+sm_chunk_pad.sv
 sm_chunk.sv
+sm_wbuf_copy.sv
 sm_wbuf_fill.sv
 sm_wbuf_rd.sv
 sm_wbuf_ref.sv
 sm_wbuf_win.sv
 sm_wbuf_wr.sv
+sm_wbuf_wrarb.sv
 sm_wbuf.sv
 sm_sched_alloc.sv
 sm_sched_die.sv
@@ -61,4 +69,6 @@ sm_bch.sv
 sm_recover_op.sv
 sm_recover_tag.sv
 sm_recover.sv
+sm_enc_source.sv
+sm_media_route.sv
 sm_top.sv

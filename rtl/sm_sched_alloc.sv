@@ -44,6 +44,8 @@ module sm_sched_alloc
     input  logic [1:0][OP_W-1:0] lookup_id,
     output logic [1:0]           lookup_done,
     output logic [1:0]           lookup_failed,
+    output logic [1:0]           lookup_copy,    // the failed fill was a copy source's
+    output logic                 fill_copy,
 
     output logic idle
 );
@@ -185,6 +187,8 @@ module sm_sched_alloc
   logic               ev_free_q;
   logic [   OP_W-1:0] ev_id_q;
   logic               ev_failed_q;
+  logic               ev_copy_q;
+  logic [NUM_OPS-1:0] fill_copy_q;
 
   assign take_fill = init_done_q && wbuf_sched_fill_valid;
   assign take_free = init_done_q && recover_sched_free_valid && !wbuf_sched_fill_valid;
@@ -218,6 +222,7 @@ module sm_sched_alloc
     if (take_fill) begin
       ev_id_q     <= wbuf_sched_fill.op;
       ev_failed_q <= wbuf_sched_fill.failed;
+      ev_copy_q   <= wbuf_sched_fill.copy_source;
     end else if (take_free) begin
       ev_id_q <= recover_sched_free;
     end
@@ -244,14 +249,17 @@ module sm_sched_alloc
     if (!rst_n) begin
       fill_done_q   <= '0;
       fill_failed_q <= '0;
+      fill_copy_q   <= '0;
     end else begin
       if (ev_fill_q) begin
         fill_done_q[ev_id_q]   <= 1'b1;
         fill_failed_q[ev_id_q] <= ev_failed_q;
+        fill_copy_q[ev_id_q]   <= ev_copy_q;
       end
       if (release_valid) begin
         fill_done_q[ev_id_q]   <= 1'b0;
         fill_failed_q[ev_id_q] <= 1'b0;
+        fill_copy_q[ev_id_q]   <= 1'b0;
       end
     end
   end
@@ -262,15 +270,18 @@ module sm_sched_alloc
   assign fill_valid       = ev_fill_q;
   assign fill_id          = ev_id_q;
   assign fill_failed      = ev_failed_q;
+  assign fill_copy        = ev_copy_q;
 
   // Lookups see the notice being applied this cycle.
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       lookup_done[i]   = fill_done_q[lookup_id[i]];
       lookup_failed[i] = fill_failed_q[lookup_id[i]];
+      lookup_copy[i]   = fill_copy_q[lookup_id[i]];
       if (ev_fill_q && (ev_id_q == lookup_id[i])) begin
         lookup_done[i]   = 1'b1;
         lookup_failed[i] = ev_failed_q;
+        lookup_copy[i]   = ev_copy_q;
       end
     end
   end

@@ -228,9 +228,18 @@ module sm_top
   logic [SLOT_W-1:0] wbuf_vector_slot;
   logic            vector_wbuf_slot_ready;
   logic [SLOT_W:0] wbuf_vector_free_count;
-  logic            vector_wbuf_slot_return_valid;
-  logic [SLOT_W-1:0] vector_wbuf_slot_return;
-  logic            wbuf_vector_slot_return_ready;
+  logic            vector_wbuf_copy_valid;
+  sm_slot_copy_t   vector_wbuf_copy;
+  logic            wbuf_vector_copy_ready;
+  logic            vector_dma_copy_dest_valid;
+  sm_copy_dest_t   vector_dma_copy_dest;
+  logic            dma_vector_copy_dest_ready;
+  logic            recover_dma_copy_fail_valid;
+  sm_copy_fail_t   recover_dma_copy_fail;
+  logic            dma_recover_copy_fail_ready;
+  logic            dma_wbuf_copy_wr_valid;
+  sm_dram_wr_t     dma_wbuf_copy_wr;
+  logic            wbuf_dma_copy_wr_ready;
   logic            vector_wbuf_reserve_valid;
   sm_reserve_t     vector_wbuf_reserve;
   logic            wbuf_vector_reserve_ready;
@@ -252,9 +261,14 @@ module sm_top
   logic            chunk_sched_scan_valid;
   sm_op_t          chunk_sched_scan;
   logic            sched_chunk_scan_ready;
+  logic                   chunk_sched_mark_free_valid;
+  logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free;
   logic            recover_chunk_ev_valid;
   sm_chunk_event_t recover_chunk_ev;
   logic            chunk_recover_ev_ready;
+  logic             recover_chunk_offline_valid;
+  logic [DIE_W-1:0] recover_chunk_offline_die;
+  logic             chunk_recover_offline_ready;
   logic            recover_wbuf_ev_valid;
   sm_wbuf_event_t  recover_wbuf_ev;
   logic            wbuf_recover_ev_ready;
@@ -275,6 +289,24 @@ module sm_top
   logic            recover_sched_retry_valid;
   sm_op_t          recover_sched_retry;
   logic            sched_recover_retry_ready;
+
+  // MEDIA OP ROUTING
+  logic            sched_route_start_valid;
+  sm_op_t          sched_route_start;
+  logic            route_sched_start_ready;
+  logic            sched_route_end_valid;
+  sm_op_end_t      sched_route_end;
+  logic            route_sched_end_ready;
+  logic            route_sched_free_valid;
+  logic [OP_W-1:0] route_sched_free;
+  logic            sched_route_free_ready;
+  logic            sched_chunk_media_end_valid;
+  sm_op_end_t      sched_chunk_media_end;
+  logic            chunk_sched_media_end_ready;
+  logic            route_regs_idle;
+  logic            chunk_regs_media_idle;
+  logic [CHUNKS_PER_PU-1:0] chunk_bch_record_image;
+  logic [7:0]      chunk_bch_record_generation;
 
   // DMA AND WBUF
   logic            dma_wbuf_wr_valid;
@@ -332,6 +364,13 @@ module sm_top
   logic          [NUM_ENCODERS-1:0][127:0] wbuf_bch_data;
   logic          [NUM_ENCODERS-1:0]        wbuf_bch_data_last;
   logic          [NUM_ENCODERS-1:0]        bch_wbuf_data_ready;
+  logic          [NUM_ENCODERS-1:0]        bch_src_rd_valid;
+  sm_enc_req_t   [NUM_ENCODERS-1:0]        bch_src_rd_req;
+  logic          [NUM_ENCODERS-1:0]        src_bch_rd_ready;
+  logic          [NUM_ENCODERS-1:0]        src_bch_data_valid;
+  logic          [NUM_ENCODERS-1:0][127:0] src_bch_data;
+  logic          [NUM_ENCODERS-1:0]        src_bch_data_last;
+  logic          [NUM_ENCODERS-1:0]        bch_src_data_ready;
 
   // REGISTERS
   sm_regs u_regs (
@@ -376,6 +415,7 @@ module sm_top
     .wbuf_regs_idle        (wbuf_regs_idle),
     .chan_regs_idle        (chan_regs_idle),
     .chunk_regs_scan_done  (chunk_regs_scan_done),
+    .chunk_regs_media_idle (chunk_regs_media_idle && route_regs_idle),
     .chan_regs_busy_count  (chan_regs_busy_count)
   );
 
@@ -540,9 +580,18 @@ module sm_top
     .vector_dma_bufrd_valid (vector_dma_bufrd_valid),
     .vector_dma_bufrd       (vector_dma_bufrd),
     .dma_vector_bufrd_ready (dma_vector_bufrd_ready),
+    .vector_dma_copy_dest_valid (vector_dma_copy_dest_valid),
+    .vector_dma_copy_dest   (vector_dma_copy_dest),
+    .dma_vector_copy_dest_ready (dma_vector_copy_dest_ready),
+    .recover_dma_copy_fail_valid (recover_dma_copy_fail_valid),
+    .recover_dma_copy_fail  (recover_dma_copy_fail),
+    .dma_recover_copy_fail_ready (dma_recover_copy_fail_ready),
     .dma_wbuf_wr_valid      (dma_wbuf_wr_valid),
     .dma_wbuf_wr            (dma_wbuf_wr),
     .wbuf_dma_wr_ready      (wbuf_dma_wr_ready),
+    .dma_wbuf_copy_wr_valid (dma_wbuf_copy_wr_valid),
+    .dma_wbuf_copy_wr       (dma_wbuf_copy_wr),
+    .wbuf_dma_copy_wr_ready (wbuf_dma_copy_wr_ready),
     .dma_wbuf_rd_valid      (dma_wbuf_rd_valid),
     .dma_wbuf_rd            (dma_wbuf_rd),
     .wbuf_dma_rd_ready      (wbuf_dma_rd_ready),
@@ -612,12 +661,15 @@ module sm_top
     .wbuf_vector_slot              (wbuf_vector_slot),
     .vector_wbuf_slot_ready        (vector_wbuf_slot_ready),
     .wbuf_vector_free_count        (wbuf_vector_free_count),
-    .vector_wbuf_slot_return_valid (vector_wbuf_slot_return_valid),
-    .vector_wbuf_slot_return       (vector_wbuf_slot_return),
-    .wbuf_vector_slot_return_ready (wbuf_vector_slot_return_ready),
     .vector_wbuf_reserve_valid     (vector_wbuf_reserve_valid),
     .vector_wbuf_reserve           (vector_wbuf_reserve),
     .wbuf_vector_reserve_ready     (wbuf_vector_reserve_ready),
+    .vector_wbuf_copy_valid        (vector_wbuf_copy_valid),
+    .vector_wbuf_copy              (vector_wbuf_copy),
+    .wbuf_vector_copy_ready        (wbuf_vector_copy_ready),
+    .vector_dma_copy_dest_valid    (vector_dma_copy_dest_valid),
+    .vector_dma_copy_dest          (vector_dma_copy_dest),
+    .dma_vector_copy_dest_ready    (dma_vector_copy_dest_ready),
     .sched_vector_opid_valid       (sched_vector_opid_valid),
     .sched_vector_opid             (sched_vector_opid),
     .vector_sched_opid_ready       (vector_sched_opid_ready),
@@ -641,6 +693,9 @@ module sm_top
     .recover_chunk_ev_valid   (recover_chunk_ev_valid),
     .recover_chunk_ev         (recover_chunk_ev),
     .chunk_recover_ev_ready   (chunk_recover_ev_ready),
+    .recover_chunk_offline_valid(recover_chunk_offline_valid),
+    .recover_chunk_offline_die  (recover_chunk_offline_die),
+    .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .chunk_wbuf_attach_valid  (chunk_wbuf_attach_valid),
     .chunk_wbuf_attach        (chunk_wbuf_attach),
     .wbuf_chunk_attach_ready  (wbuf_chunk_attach_ready),
@@ -650,11 +705,23 @@ module sm_top
     .chunk_sched_scan_valid   (chunk_sched_scan_valid),
     .chunk_sched_scan         (chunk_sched_scan),
     .sched_chunk_scan_ready   (sched_chunk_scan_ready),
+    .chunk_sched_mark_free_valid(chunk_sched_mark_free_valid),
+    .chunk_sched_mark_free      (chunk_sched_mark_free),
     .admin_chunk_rd_valid     (admin_chunk_rd_valid),
     .admin_chunk_rd_idx       (admin_chunk_rd_idx),
     .chunk_admin_rd_ready     (chunk_admin_rd_ready),
     .chunk_admin_rd_valid     (chunk_admin_rd_valid),
-    .chunk_admin_rd           (chunk_admin_rd)
+    .chunk_admin_rd           (chunk_admin_rd),
+    .bch_chunk_dec_valid      (bch_dma_valid & dma_bch_ready),
+    .bch_chunk_dec_data       (bch_dma_data),
+    .bch_chunk_dec_last       (bch_dma_last),
+    .bch_chunk_dec_meta       (bch_dma_meta),
+    .sched_chunk_media_end_valid(sched_chunk_media_end_valid),
+    .sched_chunk_media_end    (sched_chunk_media_end),
+    .chunk_sched_media_end_ready(chunk_sched_media_end_ready),
+    .chunk_bch_record_image   (chunk_bch_record_image),
+    .chunk_bch_record_generation(chunk_bch_record_generation),
+    .chunk_regs_media_idle    (chunk_regs_media_idle)
   );
 
   // WRITE BUFFER
@@ -701,12 +768,15 @@ module sm_top
     .wbuf_vector_slot              (wbuf_vector_slot),
     .vector_wbuf_slot_ready        (vector_wbuf_slot_ready),
     .wbuf_vector_free_count        (wbuf_vector_free_count),
-    .vector_wbuf_slot_return_valid (vector_wbuf_slot_return_valid),
-    .vector_wbuf_slot_return       (vector_wbuf_slot_return),
-    .wbuf_vector_slot_return_ready (wbuf_vector_slot_return_ready),
     .vector_wbuf_reserve_valid     (vector_wbuf_reserve_valid),
     .vector_wbuf_reserve           (vector_wbuf_reserve),
     .wbuf_vector_reserve_ready     (wbuf_vector_reserve_ready),
+    .vector_wbuf_copy_valid        (vector_wbuf_copy_valid),
+    .vector_wbuf_copy              (vector_wbuf_copy),
+    .wbuf_vector_copy_ready        (wbuf_vector_copy_ready),
+    .dma_wbuf_copy_wr_valid        (dma_wbuf_copy_wr_valid),
+    .dma_wbuf_copy_wr              (dma_wbuf_copy_wr),
+    .wbuf_dma_copy_wr_ready        (wbuf_dma_copy_wr_ready),
     .dma_wbuf_wr_valid             (dma_wbuf_wr_valid),
     .dma_wbuf_wr                   (dma_wbuf_wr),
     .wbuf_dma_wr_ready             (wbuf_dma_wr_ready),
@@ -760,6 +830,8 @@ module sm_top
     .chunk_sched_scan_valid    (chunk_sched_scan_valid),
     .chunk_sched_scan          (chunk_sched_scan),
     .sched_chunk_scan_ready    (sched_chunk_scan_ready),
+    .chunk_sched_mark_free_valid(chunk_sched_mark_free_valid),
+    .chunk_sched_mark_free      (chunk_sched_mark_free),
     .wbuf_sched_fill_valid     (wbuf_sched_fill_valid),
     .wbuf_sched_fill           (wbuf_sched_fill),
     .sched_wbuf_fill_ready     (sched_wbuf_fill_ready),
@@ -769,18 +841,46 @@ module sm_top
     .chan_sched_done_valid     (chan_sched_done_valid),
     .chan_sched_done           (chan_sched_done),
     .sched_chan_done_ready     (sched_chan_done_ready),
-    .sched_recover_start_valid (sched_recover_start_valid),
-    .sched_recover_start       (sched_recover_start),
-    .recover_sched_start_ready (recover_sched_start_ready),
-    .sched_recover_end_valid   (sched_recover_end_valid),
-    .sched_recover_end         (sched_recover_end),
-    .recover_sched_end_ready   (recover_sched_end_ready),
-    .recover_sched_free_valid  (recover_sched_free_valid),
-    .recover_sched_free        (recover_sched_free),
-    .sched_recover_free_ready  (sched_recover_free_ready),
+    .sched_recover_start_valid (sched_route_start_valid),
+    .sched_recover_start       (sched_route_start),
+    .recover_sched_start_ready (route_sched_start_ready),
+    .sched_recover_end_valid   (sched_route_end_valid),
+    .sched_recover_end         (sched_route_end),
+    .recover_sched_end_ready   (route_sched_end_ready),
+    .recover_sched_free_valid  (route_sched_free_valid),
+    .recover_sched_free        (route_sched_free),
+    .sched_recover_free_ready  (sched_route_free_ready),
     .recover_sched_retry_valid (recover_sched_retry_valid),
     .recover_sched_retry       (recover_sched_retry),
     .sched_recover_retry_ready (sched_recover_retry_ready)
+  );
+
+  // MEDIA OP ROUTING
+  sm_media_route u_media_route (
+    .clk                (clk),
+    .rst_n              (rst_n_sync),
+    .sched_start_valid  (sched_route_start_valid),
+    .sched_start        (sched_route_start),
+    .sched_start_ready  (route_sched_start_ready),
+    .sched_end_valid    (sched_route_end_valid),
+    .sched_end          (sched_route_end),
+    .sched_end_ready    (route_sched_end_ready),
+    .recover_start_valid(sched_recover_start_valid),
+    .recover_start      (sched_recover_start),
+    .recover_start_ready(recover_sched_start_ready),
+    .recover_end_valid  (sched_recover_end_valid),
+    .recover_end        (sched_recover_end),
+    .recover_end_ready  (recover_sched_end_ready),
+    .media_end_valid    (sched_chunk_media_end_valid),
+    .media_end          (sched_chunk_media_end),
+    .media_end_ready    (chunk_sched_media_end_ready),
+    .recover_free_valid (recover_sched_free_valid),
+    .recover_free       (recover_sched_free),
+    .recover_free_ready (sched_recover_free_ready),
+    .sched_free_valid   (route_sched_free_valid),
+    .sched_free         (route_sched_free),
+    .sched_free_ready   (sched_route_free_ready),
+    .idle               (route_regs_idle)
   );
 
   // NAND CHANNELS
@@ -844,18 +944,42 @@ module sm_top
     .chan_bch_enc_valid  (chan_bch_enc_valid),
     .chan_bch_enc_req    (chan_bch_enc_req),
     .bch_chan_enc_ready  (bch_chan_enc_ready),
-    .bch_wbuf_rd_valid   (bch_wbuf_rd_valid),
-    .bch_wbuf_rd_req     (bch_wbuf_rd_req),
-    .wbuf_bch_rd_ready   (wbuf_bch_rd_ready),
-    .wbuf_bch_data_valid (wbuf_bch_data_valid),
-    .wbuf_bch_data       (wbuf_bch_data),
-    .wbuf_bch_data_last  (wbuf_bch_data_last),
-    .bch_wbuf_data_ready (bch_wbuf_data_ready),
+    .bch_wbuf_rd_valid   (bch_src_rd_valid),
+    .bch_wbuf_rd_req     (bch_src_rd_req),
+    .wbuf_bch_rd_ready   (src_bch_rd_ready),
+    .wbuf_bch_data_valid (src_bch_data_valid),
+    .wbuf_bch_data       (src_bch_data),
+    .wbuf_bch_data_last  (src_bch_data_last),
+    .bch_wbuf_data_ready (bch_src_data_ready),
     .bch_chan_enc_valid  (bch_chan_enc_valid),
     .bch_chan_enc_data   (bch_chan_enc_data),
     .bch_chan_enc_last   (bch_chan_enc_last),
     .chan_bch_enc_ready  (chan_bch_enc_ready)
   );
+
+  // ENCODER DATA SOURCES
+  for (genvar e = 0; e < NUM_ENCODERS; e++) begin : g_enc_source
+    sm_enc_source u_enc_source (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .rd_valid         (bch_src_rd_valid[e]),
+      .rd_req           (bch_src_rd_req[e]),
+      .rd_ready         (src_bch_rd_ready[e]),
+      .data_valid       (src_bch_data_valid[e]),
+      .data             (src_bch_data[e]),
+      .data_last        (src_bch_data_last[e]),
+      .data_ready       (bch_src_data_ready[e]),
+      .wbuf_rd_valid    (bch_wbuf_rd_valid[e]),
+      .wbuf_rd_req      (bch_wbuf_rd_req[e]),
+      .wbuf_rd_ready    (wbuf_bch_rd_ready[e]),
+      .wbuf_data_valid  (wbuf_bch_data_valid[e]),
+      .wbuf_data        (wbuf_bch_data[e]),
+      .wbuf_data_last   (wbuf_bch_data_last[e]),
+      .wbuf_data_ready  (bch_wbuf_data_ready[e]),
+      .record_image     (chunk_bch_record_image),
+      .record_generation(chunk_bch_record_generation)
+    );
+  end
 
   // COMPLETION HUB
   sm_recover u_recover (
@@ -888,9 +1012,15 @@ module sm_top
     .recover_sched_retry_valid (recover_sched_retry_valid),
     .recover_sched_retry       (recover_sched_retry),
     .sched_recover_retry_ready (sched_recover_retry_ready),
+    .recover_dma_copy_fail_valid (recover_dma_copy_fail_valid),
+    .recover_dma_copy_fail     (recover_dma_copy_fail),
+    .dma_recover_copy_fail_ready (dma_recover_copy_fail_ready),
     .recover_chunk_ev_valid    (recover_chunk_ev_valid),
     .recover_chunk_ev          (recover_chunk_ev),
     .chunk_recover_ev_ready    (chunk_recover_ev_ready),
+    .recover_chunk_offline_valid(recover_chunk_offline_valid),
+    .recover_chunk_offline_die  (recover_chunk_offline_die),
+    .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .recover_wbuf_ev_valid     (recover_wbuf_ev_valid),
     .recover_wbuf_ev           (recover_wbuf_ev),
     .wbuf_recover_ev_ready     (wbuf_recover_ev_ready),

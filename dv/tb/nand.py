@@ -22,6 +22,21 @@ OUTPUT_ENABLE = 1 << 28
 
 
 @dataclasses.dataclass
+class StuckTrigger:
+    """Busy for `cycles` (forever by default) on the next op of a kind that matches."""
+
+    kind: str
+    match: object = None
+    cycles: int = None
+    fired_cycle: int = None
+    detail: object = None
+
+    @property
+    def fired(self):
+        return self.fired_cycle is not None
+
+
+@dataclasses.dataclass
 class DieTiming:
     read: int = 100          # tR
     program: int = 400       # tPROG
@@ -58,6 +73,7 @@ class Die:
         self.erase_failures = set()
         self.bit_errors = {}
         self.stuck_kinds = set()
+        self.stuck_triggers = []
         self.torn_pages = set()
         self.tear_mode = "erased"
         self.power_on()
@@ -133,12 +149,40 @@ class Die:
             value |= STATUS_RDY | STATUS_ARDY
         return value
 
-    def _go_busy(self, cycle, kind, duration):
+    def stick(self, kind, match=None, cycles=None):
+        """Stay busy on the next read, program, erase or feature whose detail matches.
+
+        The detail is (block, plane, page) for a read, (block, plane,
+        word line) for a program, (block, plane) for an erase and the new
+        offset for a feature.
+        """
+        trigger = StuckTrigger(kind, match, cycles)
+        self.stuck_triggers.append(trigger)
+        return trigger
+
+    def armed(self, kind):
+        return kind in self.stuck_kinds or any(trigger.kind == kind and not trigger.fired
+                                               for trigger in self.stuck_triggers)
+
+    def unstick(self, cycle):
+        """The die answers again from this cycle on, its stuck op ended."""
+        self.stuck_kinds.clear()
+        self.stuck_triggers.clear()
+        if self.busy_until > cycle:
+            self.busy_until = cycle
+
+    def _go_busy(self, cycle, kind, duration, detail=None):
+        self.busy_kind = kind
         if kind in self.stuck_kinds:
             self.busy_until = FOREVER
-        else:
-            self.busy_until = cycle + max(1, duration)
-        self.busy_kind = kind
+            return
+        for trigger in self.stuck_triggers:
+            if trigger.kind == kind and not trigger.fired and (trigger.match is None or trigger.match(detail)):
+                trigger.fired_cycle = cycle
+                trigger.detail = detail
+                self.busy_until = FOREVER if trigger.cycles is None else cycle + trigger.cycles
+                return
+        self.busy_until = cycle + max(1, duration)
 
     # POWER CUT
     def power_cut(self, cycle):
@@ -254,7 +298,7 @@ class Die:
         self.registers[plane] = (block, page, content)
         self.state = "idle"
         self.in_progress = None
-        self._go_busy(cycle, "read", self.timing.read)
+        self._go_busy(cycle, "read", self.timing.read, (block, plane, page))
         self.events.page_read(self, block, plane, page, cycle)
 
     def _change_column(self):
@@ -277,6 +321,7 @@ class Die:
         if column != 0:
             self.fail(f"{self.name}: program with column {column}, expected 0")
         self.program_row = self._row_checked(row)
+        self.events.program_page(self, *self.program_row)
         self.program_data = bytearray([0xFF]) * PAGE_BYTES
         self.column = 0
         self.state = "program_data"
@@ -297,7 +342,7 @@ class Die:
                 self.read_offset = self.feature_data[0] & 0xFF
                 self.state = "idle"
                 self.in_progress = None
-                self._go_busy(cycle, "feature", self.timing.feature)
+                self._go_busy(cycle, "feature", self.timing.feature, self.read_offset)
                 self.events.feature(self, self.read_offset, cycle)
         else:
             self.fail(f"{self.name}: data cycle in state {self.state}")
@@ -357,7 +402,8 @@ class Die:
                     committed.append((key, data))
             self.events.program(self, block, plane, wordline, datas, not failed, cycle)
         self.status_fail = (STATUS_FAIL | failed_planes) if failed_planes else 0
-        self._go_busy(cycle, "program", self.timing.program)
+        detail = (wordlines[0][0], wordlines[0][1], wordlines[0][2]) if wordlines else None
+        self._go_busy(cycle, "program", self.timing.program, detail)
         self.in_progress = ("program", committed)
 
     def _start_erase(self, cycle):
@@ -379,7 +425,7 @@ class Die:
         self.status_fail = (STATUS_FAIL | (STATUS_PLANE0_FAIL if plane == 0 else STATUS_PLANE1_FAIL)) \
             if failed else 0
         self.state = "idle"
-        self._go_busy(cycle, "erase", self.timing.erase)
+        self._go_busy(cycle, "erase", self.timing.erase, (block, plane))
         self.in_progress = ("erase", (block, plane, saved, was_erased))
         self.events.erase(self, block, plane, not failed, cycle)
 
