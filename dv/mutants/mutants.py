@@ -214,12 +214,17 @@ def command_add(args):
 def apply_row(row, work):
     target = work / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    wanted = row["old_text"].strip()
+    # Lines compare with runs of spaces taken as one, because a formatter
+    # realigns a statement when its neighbours change.
+    def squeeze(text):
+        return " ".join(text.split())
+
+    wanted = squeeze(row["old_text"])
     index = int(row["line"]) - 1
-    if not (0 <= index < len(lines) and lines[index].strip() == wanted):
+    if not (0 <= index < len(lines) and squeeze(lines[index]) == wanted):
         # A moved line is the copy of its text nearest to where it was drawn.
         matches = sorted(
-            (abs(number - index), number) for number, line in enumerate(lines) if line.strip() == wanted
+            (abs(number - index), number) for number, line in enumerate(lines) if squeeze(line) == wanted
         )
         if not matches or (len(matches) > 1 and matches[0][0] == matches[1][0]):
             return f"old text not found once in {row['file']}"
