@@ -5,7 +5,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from tb.config import (CHUNK_OFFLINE, REG_AQA, REG_ASQ, REG_RETRY_OFFSET, SECTORS_PER_WORDLINE, ST_SUCCESS,
-                       ST_WRITE_FAULT, VENDOR_FIELD_MASKS, VENDOR_RESET_VALUES)
+                       ST_UNWRITTEN, ST_WRITE_FAULT, VENDOR_FIELD_MASKS, VENDOR_RESET_VALUES)
 from tb.env import SmTest
 
 WL = SECTORS_PER_WORDLINE
@@ -276,6 +276,20 @@ class HostBackpressure(KillTest):
         await env.host.wait_all(reads)
         for command in reads:
             self.expect_bitmap(command, 0)
+
+        # READS PAST WP COMPLETE AT THEIR CHECK, MANY AT ONCE
+        # They move no data, so their completions arrive faster than a slow
+        # host port takes the entries.
+        env.host_axi.set_backpressure(ar=0.6, aw=0.05, w=0.1)
+        unwritten = []
+        for number in range(120):
+            channel, lun, chunk = targets[number % len(targets)]
+            lba = build.lba(channel, lun, chunk, WL + number % WL)
+            unwritten.append(await env.read([lba], sqid=1 + number % 4, wait=False))
+        await env.host.wait_all(unwritten)
+        for command in unwritten:
+            env.expect_status(command, ST_UNWRITTEN)
+            self.expect_bitmap(command, 1)
         env.host_axi.set_backpressure()
         await env.check_chunks([env.index(*target) for target in targets])
         await env.finish(reusable=False)
