@@ -109,7 +109,7 @@ Each feature below has a passing self-checking test in `make test`.
 | clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
-| mutants | every row killed, proved or waived | 30 rows: 25 killed, 1 proved equivalent, 2 waived, 2 survive | `make mutants` |
+| mutants | every row killed, proved or waived | 30 rows: 24 killed, 1 proved equivalent, 2 waived, 3 survive | `make mutants` |
 | CI time, lint, test, elab and mutants | 10 minutes | 31.5 minutes on 8 cores while other jobs loaded the machine | `make ci` |
 
 ## Known issues
@@ -123,6 +123,8 @@ Missed targets:
 - CI takes longer than the 10 minutes aimed at, because every top-level
   suite rebuilds the chunk table once at enable (about 150,000 cycles in the
   default build).
+- Mutant row 24 survives its test since the failure path work was merged,
+  and needs a new test or a proof.
 - Mutant rows 15 and 22 survive every test, so `make mutants` fails. Each
   changes only the cycles in which its unit stalls, and both waivers are
   taken (see `dv/mutants/README.rst`). The mutant runs add about 95 minutes
