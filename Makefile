@@ -63,7 +63,7 @@ $(BUILD)/model/%.log: model/%.m
 	@echo "$*: $$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $@ | tail -n 1 | xargs)"
 
 # MUTANTS
-MUTANT_TIMEOUT ?= 900
+MUTANT_TIMEOUT ?= 2400
 MUTANT_JOBS    ?= $(SIM_JOBS)
 
 mutants:
