@@ -4,9 +4,11 @@ Design review
 The plan was reviewed before any design work by reviewers who had only the
 requirements and the plan. Each finding below is a case that fails on the
 plan as first written, with the fix now in the design and the test or run
-that covers it. A second review of the amended plan added S1 to S6.
+that covers it. A second review of the amended plan added S1 to S6, and a
+review of the rules for the failure paths, the offline record and shutdown
+padding, vector copy and multi-plane grouping added S7 to S22.
 
-Where the covering column says *none yet*, no test exercises the case in the
+Where the covering column says *none yet* or *not yet covered*, no test exercises the case in the
 current build. Tests are named ``suite::test`` as ``make test`` runs them.
 
 First review
@@ -29,8 +31,8 @@ First review
      - WP moves only when a word line's program passes. Reads at or above WP
        report Unwritten.
      - ``top_media::ProgramFailure`` (the failure and later reads of the
-       failed word line), ``top_fail::ProgramFailureReadsInFlight`` (reads
-       checked before and during the failure)
+       failed word line); reads in flight during the failure are not
+       covered yet
    * - R2
      - high
      - A failure path dropped a slot's residency while host data was still
@@ -40,9 +42,8 @@ First review
        acknowledged or its cancelled transfer has drained. Failure paths drop
        only residency.
      - ``wbuf::random_interleavings`` (fills, cancels and drops on few
-       slots), ``top_fail_drops::ProgramFailureLateDrops`` and
-       ``top_fail_drops::TransferErrorLateDrops`` (a failure while a later
-       write's data is held back)
+       slots); the top-level case of a failure during a later fill is not
+       covered yet
    * - R3
      - high
      - A copy whose source stayed uncorrectable left its destination word
@@ -84,8 +85,7 @@ First review
      - Admission holds op credits and slots before the check. Die queues are
        linked lists in one table, and the check never stalls on a per-chunk
        or per-die condition.
-     - ``top_fail_load::ProgramFailureUnderLoad``, and the ``top_fail_die``
-       tests (other dies keep working while one is stuck busy)
+     - none yet (the program-failure throughput test is not built)
    * - R8
      - medium
      - Berlekamp-Massey ran 2t = 80 iterations, 160 cycles, below the decoder
@@ -151,7 +151,7 @@ First review
        die ops, overflowing the op table.
      - A copy takes one credit per entry plus one per destination word line,
        and returns unused credits after the check.
-     - ``top_copy_load::CopyOpCredits`` (85 copies of 12 sources on one
+     - ``top_copy_credit::CopyOpCredits`` (85 copies of 12 sources on one
        die)
    * - S2
      - high
@@ -190,11 +190,13 @@ First review
        (1 s).
      - ``top_review::DisableWithFullCompletionQueue``
 
-Offline record and padding
---------------------------
+Failure paths, record, copy and multi-plane
+-------------------------------------------
 
-The rules of the offline record and of the shutdown padding were reviewed in
-the same way once they were specified.
+The rules of the failure paths, the offline record and shutdown padding,
+vector copy and multi-plane grouping were reviewed in the same way once
+they were specified, by working concrete cases on one chunk or one die
+with failures, CC.EN and ``rst_n`` in mid-operation.
 
 .. list-table::
    :header-rows: 1
@@ -205,45 +207,139 @@ the same way once they were specified.
      - Failing case
      - Fix
      - Covered by
-   * - P1
+   * - S7
+     - high
+     - A die holds four failed word line marks, and a mark was freed
+       only by a later program at or below it or by an erase. Marks of
+       chunks never written again (a free chunk after a dropped first
+       word line, an offline chunk) filled the die, and the next drop
+       lost its mark or stalled the die.
+     - sm_chunk tells sm_sched when a chunk's drain ends, and the die
+       frees the chunk's mark.
+     - ``top_fail_drops::TransferErrorDropsOnFiveChunks``
+   * - S8
+     - low
+     - As the rule was first written, the drain after a dropped word
+       line, or the offline flag of a timed-out die, could start between
+       two entries of one 12-entry run, leaving a program that waits for
+       fills never requested.
+     - None needed in the design. A run is checked once, at its first
+       entry, and the other entries take its verdict. The specification
+       now says so.
+     - no failing case to cover
+   * - S9
+     - high
+     - A reset queued behind a program of the same chunk that fails. The
+       erase waited only for reads, so it could reach the die, alone or
+       paired, before the failure was marked, and the passing erase
+       brought the offline chunk back as free.
+     - An erase waits for the die's previous program to report. The
+       erase of a chunk whose mark has the program failure cause never
+       reaches the die and ends with Invalid Reset, and such erases are
+       never paired.
+     - not yet covered
+   * - S10
+     - medium-high
+     - A die still busy after ``rst_n`` had its chunks rebuilt closed
+       and full.
+     - The poll after ``rst_n`` is timed. A die that times out there
+       goes offline, and its chunks are rebuilt offline.
+     - not yet covered
+   * - S11
+     - medium
+     - A retry's read offset stayed set on a die across ``rst_n`` (a
+       timeout in the restore, or ``rst_n`` between set and restore), so
+       the rebuild read that die at the wrong offset.
+     - The first op of each die after ``rst_n`` sets its read offset to
+       0.
+     - not yet covered
+   * - S12
+     - high
+     - A copy source in the buffer took its reader reference before its
+       destination failed the check. The source was then never read, so
+       the reference was never dropped and the slot leaked.
+     - A destination that fails after its source hit the buffer sends a
+       drop of the source's reader reference to sm_wbuf.
+     - ``wbuf::copies_into_reserved_slots``,
+       ``top_copy_paths::CopySourceUnwritten``
+   * - S13
+     - high
+     - Consecutive NAND sources in one page merged into one read op, and
+       a later destination of the group failed its check, so its
+       source's codewords landed in a slot returned at the check.
+     - Copy sources are never merged. A NAND source becomes its own read
+       op, sent only after its destination passed.
+     - not yet covered
+   * - S14
+     - medium
+     - A retry pass wrote a copy source codeword again after the
+       destination slot counted as filled and dropped its fill
+       reference. A drop of the word line then freed the slot under the
+       late write.
+     - The copy writer writes each codeword of an entry once and drains
+       repeats, and the codeword that completes a slot is its last
+       write.
+     - not yet covered
+   * - S15
+     - low
+     - ``rst_n`` between the two halves of a two-plane program or erase
+       left the die with an unfinished sequence whose outcome was not
+       specified.
+     - A die drops an unfinished two-plane sequence on any other
+       command, so the word line stays erased on both planes.
+     - not yet covered
+   * - S16
+     - low
+     - The cause of a dropped word line depended on whether host data or
+       the program status of an earlier word line arrived first.
+     - A program is dropped only after the die's previous program has
+       reported, so it takes the cause of the lowest failed word line
+       below it.
+     - ``top_fail_drops::ProgramFailureLateDrops`` (program failure
+       cause only)
+   * - S17
      - medium-high
      - A die that timed out took no more ops, so the record of its own
-       timeout never reached it and its chunks came back after ``rst_n``.
-     - Record ops are still sent to a die after its timeout, after a poll
+       timeout never reached it and its chunks came back after
+       ``rst_n``.
+     - Record ops are still sent to a die after its timeout, once a poll
        finds it ready. A die that stays busy is not recorded, which the
        specification states.
      - ``top_record::OfflineRecordAcrossReset``
-   * - P2
+   * - S18
      - medium
-     - After a program failure, the unsafe word lines of the offline chunk
-       were still only in DRAM when SHST reported complete.
-     - Stated as a limit. No program may go to a failed block.
+     - After a program failure, the unsafe word lines of the offline
+       chunk were still only in DRAM when SHST reported complete. An
+       offline chunk cannot be padded.
+     - None in the design, since no program may go to a failed block.
+       The specification states the limit.
      - none (a stated limit)
-   * - P3
+   * - S19
      - medium
      - Padding that reached word line 63 was counted as data after
        ``rst_n``, because the padding check ran only below WP 768.
-     - The rebuild reads the padding marks of the last programmed word lines
-       also when none is erased.
+     - The rebuild reads the padding marks of the last programmed word
+       lines also when none is erased.
      - ``top_record::ShutdownPaddingAcrossReset``
-   * - P4
+   * - S20
      - medium-high
-     - A record program cut by ``rst_n`` left an undecodable last word line,
-       and the rebuild lost every earlier record of the die.
+     - A record program cut by ``rst_n`` left an undecodable last word
+       line, and the rebuild lost every earlier record of the die.
      - The rebuild decodes the word line below an undecodable last one.
-     - ``top_record_faults::RecordProgramCutByReset``
-   * - P5
+     - not yet covered
+   * - S21
      - medium
-     - The padding walk released the window before the padding passed, so a
-       failed padding program left unsafe sectors to be read from NAND.
+     - The padding walk released the window before the padding passed,
+       so a failed padding program left acknowledged unsafe sectors to
+       be read from NAND.
      - The window is released when the chunk's last padding word line
        passes, and kept when one fails.
-     - ``top_record_faults::PaddingProgramFailure``
-   * - P6
+     - not yet covered
+   * - S22
      - low
-     - With one usable record block, a ``rst_n`` between its erase in place
-       and the program lost the die's record.
-     - Stated as a limit.
+     - With one usable record block, ``rst_n`` between its erase in
+       place and the program lost the die's record.
+     - None. The specification states the limit.
      - none (a stated limit)
 
 Protocol models
@@ -290,64 +386,4 @@ the failure paths.
      - After a drop the chunk drains: writes fail with Write Next Unit until
        every word line reserved before the drop has ended, and RP then
        equals WP.
-     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``,
-       ``top_fail_drops::TransferErrorDropsOnFiveChunks``
-
-Failure paths
--------------
-
-The rules of busy timeouts, drop causes and the drain after a drop were
-reviewed in the same way once specified.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 6 10 34 30 20
-
-   * - Id
-     - Severity
-     - Failing case
-     - Fix
-     - Covered by
-   * - P1
-     - high
-     - Failed word line marks were cleared only by a later program at or
-       below them or by an erase. Chunks that failed and were never written
-       or reset again held all four marks of their die, so a fifth failure
-       let a later word line be programmed above a dropped one.
-     - The chunk table frees a chunk's mark when its drain ends.
-     - ``top_fail_drops::TransferErrorDropsOnFiveChunks``
-   * - P2
-     - high
-     - A reset queued behind a program of its chunk could reach the die as
-       soon as the die was idle, before the program failure was marked, and
-       the passed erase brought the offline chunk back as free.
-     - An erase waits for the die's previous program to report, and an
-       erase of a chunk that failed a program is not sent. The reset fails
-       with Invalid Reset.
-     - ``top_fail_drops::ResetBehindProgramFailure``
-   * - P3
-     - medium-high
-     - A die still busy after ``rst_n`` left its chunks closed and full after
-       the rebuild.
-     - The poll after ``rst_n`` is timed, the die goes offline and its
-       chunks are rebuilt as offline.
-     - ``top_fail_reset::ResetWithStuckDieAndStaleOffset``
-   * - P4
-     - medium
-     - A die could keep a retry read offset across ``rst_n``, so the rebuild
-       read it at the wrong level.
-     - The first op after ``rst_n`` sets the read offset of its die to 0.
-     - ``top_fail_reset::ResetWithStuckDieAndStaleOffset``
-   * - P5
-     - low
-     - The cause of a dropped word line depended on whether host data or a
-       program status of an earlier word line arrived first.
-     - A program is dropped only after the die's previous program has
-       reported, so it takes the cause of the lowest failed word line below
-       it.
-     - ``top_fail_drops::ProgramFailureLateDrops``,
-       ``top_fail_drops::DropCauseOfLowestFailure``
-
-A case where the drain or the offline flag seemed to start between the
-entries of one word line is not a fault, because a write run is checked as
-a whole at its first entry.
+     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``

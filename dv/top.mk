@@ -9,6 +9,7 @@ TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_pe
                       top_fail top_fail_drops top_fail_die top_fail_load top_fail_reset top_record \
                       top_record_faults
 TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
+TOP_DEFAULT_SUITES += top_kills
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -33,6 +34,7 @@ top_copy_MODULES     := test_copy
 top_copy_load_MODULES := test_copy_load
 top_copy_credit_MODULES := test_copy_credit
 top_copy_paths_MODULES := test_copy_paths
+top_kills_MODULES    := test_mutant_kills
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
 

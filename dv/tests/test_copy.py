@@ -45,7 +45,7 @@ class ProgramPages:
 
 
 class CopyTest(ReviewTest):
-    watchdog_cycles = 3_000_000
+    watchdog_cycles = 1_500_000
 
     def units(self):
         build = self.env.build
@@ -226,8 +226,6 @@ class CopyCommandErrors(CopyTest):
 
         # WHOLE-COMMAND FAILURES ON EITHER LIST
         destinations = env.lbas(*target, 0, WL)
-        command = await env.copy(lbas[:WL], destinations, nsid=2)
-        env.expect_status(command, ST_INVALID_NS)
         for side in (0, 1):
             address = env.lba_list(lbas[:WL] if side == 0 else destinations)
             content = env.host_memory.read(address, 8 * WL)
@@ -294,6 +292,11 @@ class CopyCommandErrors(CopyTest):
         self.expect_entries(command, {})
         await self.check_copied(command, [data for _, data in sources[WL:]])
         await env.check_chunks([env.index(*target)])
+
+        # A WRONG NAMESPACE FAILS THE WHOLE COPY
+        command = await env.copy(lbas[:WL], env.lbas(*target, 3 * WL, WL), nsid=2)
+        self.expect_bitmap(command, (1 << WL) - 1)
+        env.expect_status(command, ST_INVALID_NS)
         await env.finish()
 
 
@@ -331,11 +334,6 @@ class CopySourceUncorrectable(CopyTest):
         statuses = {number: ST_COPY_SOURCE_FAILED for number in range(WL, 3 * WL)}
         statuses[WL + 2] = ST_UNRECOVERED_READ
         self.expect_entries(copy, statuses)
-        # Whether the write was checked before or after RP returned is free,
-        # and it is never programmed either way.
-        if later.completion.status not in (ST_COPY_SOURCE_FAILED, ST_WRITE_NEXT_UNIT):
-            env.fail(f"{later}: status {status_name(later.completion.status)}, expected Copy Source Failed "
-                     f"or Write Next Unit")
         self.expect_bitmap(later, (1 << WL) - 1)
 
         # ONLY WORD LINE 0 WAS SENT, AND THE BAD CODEWORD NEVER REACHED DRAM
@@ -364,6 +362,12 @@ class CopySourceUncorrectable(CopyTest):
         if pages.wordlines(*target) != [0, 1]:
             env.fail(f"word lines {pages.wordlines(*target)} of chunk {index} reached the die, expected 0 and 1")
         await env.check_chunks([index])
+
+        # Whether the write was checked before or after the drop was known is
+        # free, and it is never programmed either way.
+        if later.completion.status not in (ST_COPY_SOURCE_FAILED, ST_WRITE_NEXT_UNIT):
+            env.fail(f"{later}: status {status_name(later.completion.status)}, expected Copy Source Failed "
+                     f"or Write Next Unit")
         await env.finish()
 
 
@@ -456,6 +460,48 @@ class CopyAndResetOfSource(CopyTest):
         self.expect_entries(command, {index: ST_UNWRITTEN for index in range(WL)})
         await self.expect_chunk(env.index(*units[8], 451), CHUNK_FREE, 0)
         await env.check_chunks([env.index(*source), env.index(*units[7], 451), env.index(*units[8], 451)])
+        await env.finish()
+
+
+@pyuvm.test()
+class CopySourceReleasedWhileCopied(CopyTest):
+    """Buffer sources whose slots lose residency while the copy reads them, with new writes behind."""
+
+    async def body(self):
+        env = self.env
+        suite_media(env)
+        await env.start(pairs=1)
+        units = self.units()
+        released = (*units[10], 480)
+        turning = (*units[11], 480)
+        written = await self.write_sources([released], 2)
+        written.update(await self.write_sources([turning], 3))
+        env.dram_axi.set_backpressure(ar=0.3, aw=0.8, w=0.8, r_gap=0.6)
+
+        # A RESET RELEASES ONE WINDOW, A WRITE MAKES THE OTHER SOURCE SAFE
+        first = await env.copy(env.lbas(*released, 0, 2 * WL), env.lbas(*units[12], 481, 0, 2 * WL), wait=False)
+        reset = await env.chunk_reset([env.build.lba(*released, 0)], wait=False)
+        second = await env.copy(env.lbas(*turning, 0, WL), env.lbas(*units[13], 481, 0, WL), wait=False)
+        safety = await env.write(env.lbas(*turning, 3 * WL, WL), env.payload(WL), wait=False)
+
+        # NEW WRITES TAKE THE SLOTS THAT COME FREE
+        others = []
+        for number in range(6):
+            target = (*units[(14 + number) % len(units)], 482)
+            others.append(await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL, "reuse", number),
+                                          wait=False))
+        await env.host.wait_all([first, reset, second, safety] + others)
+        env.dram_axi.set_backpressure()
+        self.expect_entries(first, {})
+        env.expect_status(reset, ST_SUCCESS)
+        self.expect_entries(second, {})
+        env.expect_status(safety, ST_SUCCESS)
+        for command in others:
+            env.expect_status(command, ST_SUCCESS)
+        await self.check_copied(first, [written[(*released, sector)] for sector in range(2 * WL)])
+        await self.check_copied(second, [written[(*turning, sector)] for sector in range(WL)])
+        await env.check_chunks([env.index(*released), env.index(*turning), env.index(*units[12], 481),
+                                env.index(*units[13], 481)])
         await env.finish()
 
 
