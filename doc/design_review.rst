@@ -31,8 +31,8 @@ First review
      - WP moves only when a word line's program passes. Reads at or above WP
        report Unwritten.
      - ``top_media::ProgramFailure`` (the failure and later reads of the
-       failed word line); reads in flight during the failure are not
-       covered yet
+       failed word line), ``top_fail::ProgramFailureReadsInFlight`` (reads
+       checked before and during the failure)
    * - R2
      - high
      - A failure path dropped a slot's residency while host data was still
@@ -42,8 +42,9 @@ First review
        acknowledged or its cancelled transfer has drained. Failure paths drop
        only residency.
      - ``wbuf::random_interleavings`` (fills, cancels and drops on few
-       slots); the top-level case of a failure during a later fill is not
-       covered yet
+       slots), ``top_fail_drops::ProgramFailureLateDrops`` and
+       ``top_fail_drops::TransferErrorLateDrops`` (a failure while a later
+       write's data is held back)
    * - R3
      - high
      - A copy whose source stayed uncorrectable left its destination word
@@ -85,7 +86,10 @@ First review
      - Admission holds op credits and slots before the check. Die queues are
        linked lists in one table, and the check never stalls on a per-chunk
        or per-die condition.
-     - none yet (the program-failure throughput test is not built)
+     - ``top_fail_load::ProgramFailureUnderLoad`` (a known failure: the
+       offline record write costs the failing die's channel up to 7.2%),
+       and the ``top_fail_die`` tests (other dies keep working while one is
+       stuck busy)
    * - R8
      - medium
      - Berlekamp-Massey ran 2t = 80 iterations, 160 cycles, below the decoder
@@ -237,14 +241,15 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        erase of a chunk whose mark has the program failure cause never
        reaches the die and ends with Invalid Reset, and such erases are
        never paired.
-     - not yet covered
+     - ``top_fail_drops::ResetBehindProgramFailure`` (a known failure: a
+       scheduler assertion stops it)
    * - S10
      - medium-high
      - A die still busy after ``rst_n`` had its chunks rebuilt closed
        and full.
      - The poll after ``rst_n`` is timed. A die that times out there
        goes offline, and its chunks are rebuilt offline.
-     - not yet covered
+     - ``top_fail_reset::ResetWithStuckDieAndStaleOffset``
    * - S11
      - medium
      - A retry's read offset stayed set on a die across ``rst_n`` (a
@@ -252,7 +257,7 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        the rebuild read that die at the wrong offset.
      - The first op of each die after ``rst_n`` sets its read offset to
        0.
-     - not yet covered
+     - ``top_fail_reset::ResetWithStuckDieAndStaleOffset``
    * - S12
      - high
      - A copy source in the buffer took its reader reference before its
@@ -295,8 +300,8 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
      - A program is dropped only after the die's previous program has
        reported, so it takes the cause of the lowest failed word line
        below it.
-     - ``top_fail_drops::ProgramFailureLateDrops`` (program failure
-       cause only)
+     - ``top_fail_drops::ProgramFailureLateDrops``,
+       ``top_fail_drops::DropCauseOfLowestFailure``
    * - S17
      - medium-high
      - A die that timed out took no more ops, so the record of its own
@@ -326,7 +331,7 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
      - A record program cut by ``rst_n`` left an undecodable last word
        line, and the rebuild lost every earlier record of the die.
      - The rebuild decodes the word line below an undecodable last one.
-     - not yet covered
+     - ``top_record_faults::RecordProgramCutByReset``
    * - S21
      - medium
      - The padding walk released the window before the padding passed,
@@ -334,7 +339,7 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        be read from NAND.
      - The window is released when the chunk's last padding word line
        passes, and kept when one fails.
-     - not yet covered
+     - ``top_record_faults::PaddingProgramFailure``
    * - S22
      - low
      - With one usable record block, ``rst_n`` between its erase in
