@@ -87,7 +87,7 @@ First review
        linked lists in one table, and the check never stalls on a per-chunk
        or per-die condition.
      - ``top_fail_load::ProgramFailureUnderLoad`` (a known failure: the
-       offline record write costs the failing die's channel up to 7.2%),
+       offline record write costs the failing die's channel up to 6.9%),
        and the ``top_fail_die`` tests (other dies keep working while one is
        stuck busy)
    * - R8

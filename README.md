@@ -107,7 +107,7 @@ Each feature below has a passing self-checking test in `make test`.
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | clock, whole top, slow corner | 575 MHz | met with 23 ps to spare by the layout estimate; with ideal clocks, unbuffered high fan-out nets reach -1,339 ps, which layout must repair and has not been run | `make synth` |
 | clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
-| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 7.2%, on another die of the failing die's channel, from the offline record write; at most 0.2% on other channels | `make test-top_fail_load` |
+| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 6.9%, on another die of the failing die's channel, from the offline record write; at most 0.2% on other channels | `make test-top_fail_load` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
 | mutants | every row killed, proved or waived | 30 rows: 24 killed, 1 proved equivalent, 2 waived, 3 survive | `make mutants` |
@@ -125,7 +125,7 @@ Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
 Missed targets:
 
 - Program failure under full load: the offline record write after the
-  failure costs the other dies of the same channel up to 7.2% of their
+  failure costs the other dies of the same channel up to 6.9% of their
   throughput (`top_fail_load::ProgramFailureUnderLoad`, limit 5%).
 - Timing is met only by synthesis's layout estimate. Layout (`make pnr`) has not been run, and nets of high fan-out (the chunk table's write row among them) show up to -1,339 ps with ideal clocks.
 - CI takes longer than the 10 minutes aimed at, because every top-level
