@@ -346,7 +346,7 @@ Protocol models
 ---------------
 
 The Murphi models of ``model/`` found three faults in the amended plan
-before the RTL was written, and a fourth in the reservation pointer rule of
+while the RTL was being written, and a fourth in the reservation pointer rule of
 the failure paths.
 
 .. list-table::
