@@ -124,8 +124,23 @@ complete in DRAM, and an erase once every read of its die that entered before
 it has been freed. An eligible program or erase goes after at most
 READ_GUARD reads.
 
+Multi-plane grouping works on the program/erase queue of a die, which keeps
+its first two ops prefetched from the table instead of one. The second op is
+checked against the head in registers: same kind, the other plane of the same
+block, the same word line for a program, and its own readiness (fill notice,
+failed word line marks, and for an erase an empty read count in both
+buckets). When the head is offered and the registered match holds, the
+channel gets the plane 0 op with its partner's id, both ops leave together and
+``sm_sched_report`` sends two starts. The die's previous-program check tracks
+both ids of a pair, and a failure of either sets the mark of its own chunk.
+
 ``sm_chan`` runs one op per die and interleaves dies on the bus, so one die's
-array time overlaps another's transfer. Read data is cut into codewords in two
+array time overlaps another's transfer. A pair runs as one op of its die with
+a plane bit in each bus request. Its page sequences alternate planes, and the
+program buffers request the encoder in the same order, switching op id every
+16 codewords, so the two word lines stay apart. The die splits the status
+byte into one done per op, plane 0's first, so ``sm_recover`` and
+``sm_chunk`` see two ordinary single-plane ends. Read data is cut into codewords in two
 read buffers and handed to a decoder at 8 bytes a cycle. Program data is
 requested from the encoder a codeword ahead into two program buffers.
 

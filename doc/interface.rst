@@ -251,6 +251,10 @@ Offset         Name               Reset       Meaning
                                               k + 1, k from 0 to 7
 0x4100 + 4c    CHAN_BUSY c        0           [31:0] read only, data-bus busy cycles of
                                               channel c since reset, wrapping
+0x4180         PAIRED_PROGRAMS    0           [31:0] read only, two-plane programs
+                                              started since reset, wrapping
+0x4184         PAIRED_ERASES      0           [31:0] read only, two-plane erases
+                                              started since reset, wrapping
 =============  =================  ==========  =========================================
 
 Enable, disable and shutdown
@@ -620,8 +624,77 @@ A page read transfers only the wanted sectors, 4,376 bytes each, starting at
 the first wanted sector's column. The read offset set by Set Features applies
 to later reads of that die until it is set again; 0 is the nominal level.
 
-A two-plane program, used by multi-plane grouping in a later build, ends
-plane 0's pages with 11h and follows them with plane 1's.
+Two-plane operations
+~~~~~~~~~~~~~~~~~~~~
+
+Programs and erases of the two planes of one block go to the die together
+when the controller finds them ready at the same time. Reads are never paired,
+because single-plane reads already keep the data bus busy. A pair always
+names chunks ``2b`` and ``2b+1`` of one parallel unit, so the rows of its two
+planes differ only in the plane bit, and plane 0 always goes first on the bus.
+
+=================  ==========================================================
+Operation          Cycles
+=================  ==========================================================
+Two-plane program  for each page ``p`` of the word line: 80h, column 0 (2),
+                   plane 0 row of page ``3w + p`` (3), 8,753 data latch
+                   cycles, 11h (no busy); then 80h, column 0 (2), plane 1 row
+                   of the same page (3), 8,753 data latch cycles, and 1Ah for
+                   the lower and middle pages (no busy) or 10h for the upper
+                   page (busy for tPROG, both planes)
+Two-plane erase    60h, plane 0 row of page 0 (3); then 60h, plane 1 row of
+                   page 0 (3), D0h; busy for tBERS, both planes
+=================  ==========================================================
+
+A program pair therefore takes six page sequences in the order lower plane 0,
+lower plane 1, middle plane 0, middle plane 1, upper plane 0, upper plane 1,
+each with its own 80h. Cycles to other dies of the channel may come between
+these sequences, and between the two halves of a two-plane erase. No cycle
+goes to the pair's die between them, status polls included, so a die sees
+11h, or 60h and a row without D0h, always followed by the other plane's part.
+The die programs or erases both planes at the final 10h or D0h.
+
+The controller polls a pair with one Read Status Enhanced carrying the plane
+0 row, after POLL_DELAY_PROG or POLL_DELAY_ERASE and then every
+POLL_INTERVAL, exactly as a single op. Once RDY is set, the op of plane 0
+fails when status bit 2 is set and the op of plane 1 when bit 3 is set. When
+bit 0 is set with neither plane bit, both ops fail. A pair that stays busy
+past the kind's timeout times out both ops, and the die goes offline.
+
+Each op of a pair then ends on its own, as if it had gone alone:
+
+- A program that fails takes only its own chunk offline under the program
+  failure rules. The other plane's word line passes, its WP moves and its
+  sectors succeed.
+- An erase that fails takes only its own chunk offline under the erase
+  failure rules. The other chunk becomes free.
+- Clearing CC.EN lets a pair already on the die finish, both ops updating
+  their chunks.
+
+Pairing rule
+~~~~~~~~~~~~
+
+The programs and erases of one die leave in check order. A pair is formed
+from the oldest of them that has not left (the head) and the one checked
+directly after it for the same die, and only when all of the following hold
+at the moment the head would go:
+
+- Both are programs or both are erases, of chunks ``2b`` and ``2b+1`` of the
+  die, and two programs are of the same word line.
+- The head is ready to go. A program is ready when every sector of its word
+  line is in the buffer with no failed fill, no earlier word line of its
+  chunk has failed, and the die's previous program has reported its status.
+  An erase is ready when every read of the die checked before it has
+  finished.
+- The second op is ready under the same rules. A second erase is ready only
+  when no read of the die is outstanding at all.
+
+Otherwise the head goes alone, and the second op becomes the head. A head
+never waits for a partner, so a pair never passes an older op of either
+plane. Reads go ahead of a pair exactly as ahead of a single program or
+erase, and the pair counts as one op against READ_GUARD. A program whose
+fill failed, or whose word line lies above a failed one, is never paired and
+ends alone without reaching the die.
 
 Bus busy count
   A channel's data bus is busy in every cycle from the first to the last word
