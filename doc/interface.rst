@@ -652,7 +652,10 @@ each with its own 80h. Cycles to other dies of the channel may come between
 these sequences, and between the two halves of a two-plane erase. No cycle
 goes to the pair's die between them, status polls included, so a die sees
 11h, or 60h and a row without D0h, always followed by the other plane's part.
-The die programs or erases both planes at the final 10h or D0h.
+The die programs or erases both planes at the final 10h or D0h. A die that
+gets any other command before the other plane's part (a status poll after
+``rst_n``, for example) drops the unfinished sequence, so neither plane is
+programmed or erased and the word line stays erased on both.
 
 The controller polls a pair with one Read Status Enhanced carrying the plane
 0 row, after POLL_DELAY_PROG or POLL_DELAY_ERASE and then every
@@ -685,9 +688,11 @@ at the moment the head would go:
   line is in the buffer with no failed fill, no earlier word line of its
   chunk has failed, and the die's previous program has reported its status.
   An erase is ready when every read of the die checked before it has
-  finished.
+  finished and the die's previous program has reported its status.
 - The second op is ready under the same rules. A second erase is ready only
   when no read of the die is outstanding at all.
+- For two erases, no earlier word line of either chunk has failed. An erase
+  of such a chunk always goes alone.
 
 Otherwise the head goes alone, and the second op becomes the head. A head
 never waits for a partner, so a pair never passes an older op of either

@@ -20,6 +20,7 @@ module sm_chan
     // OPS FROM SCHED
     input  logic        [DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
     input  sm_op_t      [DIES_PER_CHANNEL-1:0] sched_chan_op,
+    input  sm_op_pair_t [DIES_PER_CHANNEL-1:0] sched_chan_pair,
     output logic        [DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
     output logic                               chan_sched_done_valid,
     output sm_op_done_t                        chan_sched_done,
@@ -60,6 +61,7 @@ module sm_chan
   // DIES
   sm_die_req_t [D-1:0] die_req;
   sm_op_t      [D-1:0] die_op;
+  sm_op_pair_t [D-1:0] die_pair;
   logic        [D-1:0] die_grant;
   logic        [D-1:0] die_done;
   logic        [ 15:0] die_word;
@@ -77,9 +79,11 @@ module sm_chan
         .vendor      (regs_all_vendor),
         .op_valid    (sched_chan_op_valid[d]),
         .op_in       (sched_chan_op[d]),
+        .pair_in     (sched_chan_pair[d]),
         .op_ready    (chan_sched_op_ready[d]),
         .req         (die_req[d]),
         .op          (die_op[d]),
+        .pair        (die_pair[d]),
         .seq_grant   (die_grant[d]),
         .seq_done    (die_done[d]),
         .seq_word    (die_word),
@@ -170,6 +174,7 @@ module sm_chan
       .rst_n         (rst_n),
       .stream_req    (stream_req),
       .die_op        (die_op),
+      .die_pair      (die_pair),
       .stream_grant  (stream_grant),
       .enc_valid     (chan_bch_enc_valid),
       .enc_req       (chan_bch_enc_req),

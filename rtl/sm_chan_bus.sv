@@ -206,7 +206,8 @@ module sm_chan_bus
     endcase
   end
 
-  assign setup_row = ROW_W'({pick_op.chunk, setup_page});
+  // The plane 1 part of a pair addresses the other plane of the op's block.
+  assign setup_row = ROW_W'({pick_op.chunk[CHUNK_W-1:1], pick_op.chunk[0] | pick_req.plane, setup_page});
   assign setup_cw  = (pick_req.kind == SEQ_XFER) && (pick_op.kind inside {OPK_READ, OPK_SCAN_DECODE});
 
   always_comb begin
@@ -246,7 +247,7 @@ module sm_chan_bus
       SEQ_ERASE: begin
         setup_cmd1       = NAND_ERASE_1;
         setup_cmd2       = NAND_ERASE_2;
-        setup_has_cmd2   = 1'b1;
+        setup_has_cmd2   = !pick_req.multi;
         setup_addr_count = 3'd3;
       end
       SEQ_POLL: begin
@@ -318,6 +319,7 @@ module sm_chan_bus
   always_comb begin
     ending = 1'b0;
     case (phase_q)
+      PH_ADDR: ending = (addr_left_q == 3'd1) && !has_cmd2_q && (kind_q == SEQ_ERASE);
       PH_CMD2: ending = (kind_q != SEQ_XFER);
       PH_DIN:  ending = din_last && (kind_q == SEQ_SETF);
       PH_DOUT: ending = last_answer;
@@ -407,7 +409,11 @@ module sm_chan_bus
       cmd1_q     <= setup_cmd1;
       cmd2_q     <= setup_cmd2;
       has_cmd2_q <= setup_has_cmd2;
-      cmd3_q     <= (pick_req.page == 2'd2) ? NAND_PROG_2 : NAND_PROG_PAGE_NEXT;
+      if (pick_req.multi) begin
+        cmd3_q <= NAND_PROG_MP_NEXT;
+      end else begin
+        cmd3_q <= (pick_req.page == 2'd2) ? NAND_PROG_2 : NAND_PROG_PAGE_NEXT;
+      end
       sink_q     <= setup_sink;
       feature_q  <= pick_req.feature;
       if (pick_req.kind == SEQ_SETF) begin

@@ -12,13 +12,15 @@ module sm_chan_die
     /* verilator lint_on UNUSEDSIGNAL */
 
     // OP FROM SCHED
-    input  logic   op_valid,
-    input  sm_op_t op_in,
-    output logic   op_ready,
+    input  logic        op_valid,
+    input  sm_op_t      op_in,
+    input  sm_op_pair_t pair_in,
+    output logic        op_ready,
 
     // SEQUENCER
     output sm_die_req_t        req,
     output sm_op_t             op,
+    output sm_op_pair_t        pair,
     input  logic               seq_grant,
     input  logic               seq_done,
     input  logic        [15:0] seq_word,   // status byte in [7:0], or the scan word
@@ -45,7 +47,8 @@ module sm_chan_die
     ST_WAIT,     // die busy, status polls
     ST_XFER,     // data out
     ST_RESTORE,  // read offset back to nominal
-    ST_FINISH    // done report waits for its register
+    ST_FINISH,   // done report waits for its register
+    ST_PARTNER   // done report of a pair's plane 1 op
   } state_e;
 
   typedef enum logic [2:0] {
@@ -62,6 +65,8 @@ module sm_chan_die
   state_e                     state_q;
   wait_e                      wait_q;
   sm_op_t                     op_q;
+  sm_op_pair_t                pair_q;
+  logic                       plane_q;  // pair: plane 1 part of the step
   logic                       granted_q;  // sequence running on the bus
   logic          [       1:0] page_q;
   logic                       second_q;
@@ -76,6 +81,8 @@ module sm_chan_die
   sm_op_done_t                done_q;
   sm_op_status_e              pending_status_q;
   logic          [PLANES-1:0] pending_planes_q;
+  sm_op_status_e              partner_status_q;
+  logic          [PLANES-1:0] partner_planes_q;
 
   logic                       accept;
   logic                       retry_read;
@@ -91,12 +98,16 @@ module sm_chan_die
   logic                       finish;
   sm_op_status_e              finish_status;
   logic          [PLANES-1:0] finish_planes;
+  sm_op_status_e              split_status;
+  sm_op_status_e              split_partner_status;
+  logic                       report_load;
   logic                       finish_programmed;
   state_e                     first_state;
 
   assign accept        = op_valid && op_ready;
   assign op_ready      = (state_q == ST_IDLE);
   assign op            = op_q;
+  assign pair          = pair_q;
   assign busy          = (state_q != ST_IDLE);
   assign retry_read    = (op_q.kind == OPK_READ) && (op_q.retry != '0);
   assign stream_req    = (state_q == ST_PROG) && !stream_q;
@@ -139,6 +150,8 @@ module sm_chan_die
   always_comb begin
     req         = '0;
     req.page    = page_q;
+    req.plane   = plane_q;
+    req.multi   = pair_q.valid && !plane_q;
     req.second  = second_q;
     req.feature = (state_q == ST_SETF) ? vendor.retry_offset[3'(op_q.retry-1'b1)] : 8'h00;
     case (state_q)
@@ -208,6 +221,18 @@ module sm_chan_die
     end
   end
 
+  // PAIR STATUS SPLIT
+  // Each op of a pair takes the fail flag of its own plane. A fail with no
+  // plane flag fails both.
+  always_comb begin
+    split_status         = finish_status;
+    split_partner_status = finish_status;
+    if (pair_q.valid && (finish_status == OPST_FAIL) && (finish_planes != '0)) begin
+      split_status         = finish_planes[0] ? OPST_FAIL : OPST_PASS;
+      split_partner_status = finish_planes[1] ? OPST_FAIL : OPST_PASS;
+    end
+  end
+
   // STEP STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,6 +240,7 @@ module sm_chan_die
       wait_q       <= WAIT_INIT;
       granted_q    <= 1'b0;
       page_q       <= '0;
+      plane_q      <= 1'b0;
       second_q     <= 1'b0;
       stream_q     <= 1'b0;
       need_ready_q <= 1'b1;
@@ -246,6 +272,7 @@ module sm_chan_die
 
       if (accept) begin
         state_q      <= ST_START;
+        plane_q      <= 1'b0;
         page_q       <= '0;
         second_q     <= 1'b0;
         stream_q     <= 1'b0;
@@ -266,7 +293,11 @@ module sm_chan_die
           state_q <= first_state;
         end
       end else if (finish) begin
-        state_q      <= done_valid_q ? ST_FINISH : ST_IDLE;
+        if (done_valid_q) begin
+          state_q <= ST_FINISH;
+        end else begin
+          state_q <= pair_q.valid ? ST_PARTNER : ST_IDLE;
+        end
         programmed_q <= finish_programmed;
         if (finish_status == OPST_TIMEOUT) begin
           offline_q <= 1'b1;
@@ -286,19 +317,29 @@ module sm_chan_die
             busy_timer_q <= '0;
           end
           ST_ARRAY: begin
-            state_q      <= ST_WAIT;
-            wait_q       <= WAIT_ARRAY;
-            poll_timer_q <= array_delay;
-            busy_timer_q <= '0;
+            if (pair_q.valid && !plane_q) begin
+              plane_q <= 1'b1;
+            end else begin
+              plane_q      <= 1'b0;
+              state_q      <= ST_WAIT;
+              wait_q       <= WAIT_ARRAY;
+              poll_timer_q <= array_delay;
+              busy_timer_q <= '0;
+            end
           end
           ST_PROG: begin
-            if (page_q == 2'd2) begin
+            if (pair_q.valid && !plane_q) begin
+              plane_q <= 1'b1;
+            end else if (page_q == 2'd2) begin
+              plane_q      <= 1'b0;
+              state_q      <= ST_WAIT;
               state_q      <= ST_WAIT;
               wait_q       <= WAIT_PROG;
               poll_timer_q <= vendor.poll_delay_prog;
               busy_timer_q <= '0;
             end else begin
-              page_q <= page_q + 1'b1;
+              plane_q <= 1'b0;
+              page_q  <= page_q + 1'b1;
             end
           end
           ST_WAIT: begin
@@ -328,6 +369,8 @@ module sm_chan_die
           end
         endcase
       end else if (state_q == ST_FINISH && !done_valid_q) begin
+        state_q <= pair_q.valid ? ST_PARTNER : ST_IDLE;
+      end else if (state_q == ST_PARTNER && !done_valid_q) begin
         state_q <= ST_IDLE;
       end
     end
@@ -362,30 +405,46 @@ module sm_chan_die
   // A finishing op goes straight to idle when its report register is free,
   // so the next op can start while the report waits for sched. Otherwise the
   // result waits in ST_FINISH.
+  assign report_load = (finish || state_q == ST_FINISH || state_q == ST_PARTNER) && !done_valid_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_valid_q <= 1'b0;
-    end else if ((finish || state_q == ST_FINISH) && !done_valid_q) begin
+    end else if (report_load) begin
       done_valid_q <= 1'b1;
     end else if (done_ready) begin
       done_valid_q <= 1'b0;
     end
   end
 
+  // A pair reports its plane 0 op first, then the plane 1 op from
+  // ST_PARTNER, each with only its own plane flag.
   always_ff @(posedge clk) begin
     if (finish) begin
-      pending_status_q <= finish_status;
-      pending_planes_q <= finish_planes;
+      pending_status_q <= split_status;
+      pending_planes_q <= pair_q.valid ? (finish_planes & 2'b01) : finish_planes;
+      partner_status_q <= split_partner_status;
+      partner_planes_q <= finish_planes & 2'b10;
     end else if (accept) begin
       pending_status_q <= OPST_TIMEOUT;
       pending_planes_q <= '0;
+      partner_status_q <= OPST_TIMEOUT;
+      partner_planes_q <= '0;
     end
-    if ((finish || state_q == ST_FINISH) && !done_valid_q) begin
-      done_q.id         <= op_q.id;
-      done_q.status     <= finish ? finish_status : pending_status_q;
-      done_q.plane_fail <= finish ? finish_planes : pending_planes_q;
+    if (report_load) begin
+      done_q.id         <= (state_q == ST_PARTNER) ? pair_q.id : op_q.id;
       done_q.marker_set <= marker_set_q;
       done_q.programmed <= finish ? finish_programmed : programmed_q;
+      if (state_q == ST_PARTNER) begin
+        done_q.status     <= partner_status_q;
+        done_q.plane_fail <= partner_planes_q;
+      end else if (finish) begin
+        done_q.status     <= split_status;
+        done_q.plane_fail <= pair_q.valid ? (finish_planes & 2'b01) : finish_planes;
+      end else begin
+        done_q.status     <= pending_status_q;
+        done_q.plane_fail <= pending_planes_q;
+      end
     end
   end
 
@@ -393,6 +452,14 @@ module sm_chan_die
   always_ff @(posedge clk) begin
     if (accept) begin
       op_q <= op_in;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_q <= '0;
+    end else if (accept) begin
+      pair_q <= pair_in;
     end
   end
 

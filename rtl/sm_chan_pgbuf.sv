@@ -9,6 +9,7 @@ module sm_chan_pgbuf
     // PROGRAM STREAM OWNERSHIP
     input  logic   [DIES_PER_CHANNEL-1:0] stream_req,
     input  sm_op_t [DIES_PER_CHANNEL-1:0] die_op,
+    input  sm_op_pair_t [DIES_PER_CHANNEL-1:0] die_pair,
     output logic   [DIES_PER_CHANNEL-1:0] stream_grant,
 
     // ENCODER
@@ -32,7 +33,7 @@ module sm_chan_pgbuf
 
   localparam int D = DIES_PER_CHANNEL;
   localparam int CW_PER_WL = PAGES_PER_WL * SECTORS_PER_PAGE * CW_PER_SECTOR;  // 48
-  localparam int REQ_W = $clog2(CW_PER_WL);
+  localparam int REQ_W = $clog2(2 * CW_PER_WL);
   localparam int OUT_W = 65;
   localparam int OUT_DEPTH = 3;
   localparam logic [CW_BEAT_W:0] BEATS = (CW_BEAT_W + 1)'(CW_BEATS64);
@@ -53,9 +54,13 @@ module sm_chan_pgbuf
 
   // STREAM OWNER
   // One program op at a time has its 48 codewords requested, in bus order.
+  // A pair has 96, its two ops taking turns every 16 codewords (one page).
   logic             owner_valid_q;
   logic [LUN_W-1:0] owner_lun_q;
   logic [ OP_W-1:0] owner_op_q;
+  logic             owner_pair_q;
+  logic [ OP_W-1:0] owner_partner_q;
+  logic [REQ_W-1:0] owner_last;
   logic [REQ_W-1:0] req_count_q;
   logic             alloc_q;
   logic             claim;
@@ -80,27 +85,39 @@ module sm_chan_pgbuf
     end
   end
 
-  assign enc_valid     = owner_valid_q && (state_q[alloc_q] == BUF_EMPTY);
-  assign enc_req.op    = owner_op_q;
-  assign enc_req.index = req_count_q[REQ_W-1:2];
-  assign enc_req.cw    = req_count_q[1:0];
+  assign enc_valid = owner_valid_q && (state_q[alloc_q] == BUF_EMPTY);
+  assign enc_req.cw = req_count_q[1:0];
+  assign owner_last = owner_pair_q ? REQ_W'(2 * CW_PER_WL - 1) : REQ_W'(CW_PER_WL - 1);
+
+  always_comb begin
+    if (owner_pair_q) begin
+      enc_req.op    = req_count_q[4] ? owner_partner_q : owner_op_q;
+      enc_req.index = {req_count_q[6:5], req_count_q[3:2]};
+    end else begin
+      enc_req.op    = owner_op_q;
+      enc_req.index = req_count_q[5:2];
+    end
+  end
+
   assign enc_take      = enc_valid && enc_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner_valid_q <= 1'b0;
+      owner_pair_q  <= 1'b0;
       owner_lun_q   <= '0;
       req_count_q   <= '0;
       alloc_q       <= 1'b0;
     end else begin
       if (claim) begin
         owner_valid_q <= 1'b1;
+        owner_pair_q  <= die_pair[claim_lun].valid;
         owner_lun_q   <= claim_lun;
         req_count_q   <= '0;
       end else if (enc_take) begin
         alloc_q     <= !alloc_q;
         req_count_q <= req_count_q + 1'b1;
-        if (req_count_q == REQ_W'(CW_PER_WL - 1)) begin
+        if (req_count_q == owner_last) begin
           owner_valid_q <= 1'b0;
         end
       end
@@ -109,7 +126,8 @@ module sm_chan_pgbuf
 
   always_ff @(posedge clk) begin
     if (claim) begin
-      owner_op_q <= die_op[claim_lun].id;
+      owner_op_q      <= die_op[claim_lun].id;
+      owner_partner_q <= die_pair[claim_lun].id;
     end
   end
 

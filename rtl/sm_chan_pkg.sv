@@ -53,6 +53,8 @@ package sm_chan_pkg;
     logic         valid;
     sm_seq_kind_e kind;
     logic [1:0]   page;     // program: page within the word line
+    logic         plane;    // pair: the plane 1 part
+    logic         multi;    // pair: plane 0 part, ends in 11h or without D0h
     logic         second;   // scan marker: the programmed mark word
     logic [7:0]   feature;  // set features: read offset value
   } sm_die_req_t;

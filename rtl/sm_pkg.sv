@@ -456,6 +456,12 @@ package sm_pkg;
     logic [WIN_W-1:0]       window;   // erase: window to release at start
   } sm_op_t;
 
+  // partner of a two-plane op (sched to chan): plane 1 of the offered op's block
+  typedef struct packed {
+    logic            valid;
+    logic [OP_W-1:0] id;
+  } sm_op_pair_t;
+
   typedef enum logic [1:0] {
     OPST_PASS,
     OPST_FAIL,

@@ -54,7 +54,9 @@ module sm_regs
     input logic                          wbuf_regs_idle,
     input logic [NUM_CHANNELS-1:0]       chan_regs_idle,
     input logic                          chunk_regs_scan_done,
-    input logic [NUM_CHANNELS-1:0][31:0] chan_regs_busy_count
+    input logic [NUM_CHANNELS-1:0][31:0] chan_regs_busy_count,
+    input logic                   [31:0] sched_regs_pair_programs,
+    input logic                   [31:0] sched_regs_pair_erases
 );
 
   localparam int PBA_WORDS = (NUM_VECTORS + 31) / 32;
@@ -87,6 +89,8 @@ module sm_regs
   localparam logic [WORD_W-1:0] W_DRAIN = W_GUARD + WORD_W'(10);
   localparam logic [WORD_W-1:0] W_OFFSET = W_GUARD + WORD_W'(16);  // 0x4040, eight words
   localparam logic [WORD_W-1:0] W_BUSY = W_GUARD + WORD_W'(64);  // 0x4100, one word a channel
+  localparam logic [WORD_W-1:0] W_PAIR_PROG = W_GUARD + WORD_W'(96);  // 0x4180
+  localparam logic [WORD_W-1:0] W_PAIR_ERASE = W_GUARD + WORD_W'(97);
 
   // CAP fields
   localparam logic [15:0] CAP_MQES = 16'd1023;
@@ -310,6 +314,8 @@ module sm_regs
       W_ERASED: read_value = 32'(vendor_q.erased_zero_limit);
       W_RETRIES: read_value = 32'(vendor_q.retry_levels);
       W_DRAIN: read_value = drain_limit_q;
+      W_PAIR_PROG: read_value = sched_regs_pair_programs;
+      W_PAIR_ERASE: read_value = sched_regs_pair_erases;
       default: begin
         if (hit_offset) begin
           read_value = 32'(vendor_q.retry_offset[access_word[2:0]]);

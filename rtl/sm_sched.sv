@@ -32,6 +32,7 @@ module sm_sched
     // CHANNELS
     output logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
     output sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
+    output sm_op_pair_t [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair,
     input  logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
     input  logic        [NUM_CHANNELS-1:0]                       chan_sched_done_valid,
     input  sm_op_done_t [NUM_CHANNELS-1:0]                       chan_sched_done,
@@ -49,7 +50,11 @@ module sm_sched
     output logic                  sched_recover_free_ready,
     input  logic                  recover_sched_retry_valid,
     input  sm_op_t                recover_sched_retry,
-    output logic                  sched_recover_retry_ready
+    output logic                  sched_recover_retry_ready,
+
+    // TWO-PLANE COUNTS
+    output logic [31:0] sched_regs_pair_programs,
+    output logic [31:0] sched_regs_pair_erases
 );
 
   localparam int D = DIES_PER_CHANNEL;
@@ -94,6 +99,8 @@ module sm_sched
   logic   [ NUM_DIES-1:0]                     read_pending;
   logic   [ NUM_DIES-1:0]                     offer_valid;
   sm_op_t [ NUM_DIES-1:0]                     offer_op;
+  sm_op_pair_t [NUM_DIES-1:0]                 offer_pair;
+  sm_op_t [ NUM_DIES-1:0]                     offer_partner;
   logic   [ NUM_DIES-1:0]                     take;
 
   // ID ALLOCATION
@@ -402,6 +409,8 @@ module sm_sched
         .block             (block[d]),
         .offer_valid       (offer_valid[d]),
         .offer_op          (offer_op[d]),
+        .offer_pair        (offer_pair[d]),
+        .offer_partner     (offer_partner[d]),
         .take              (take[d])
     );
   end
@@ -532,6 +541,8 @@ module sm_sched
   // and only while the channel's start report register is free.
   logic   [NUM_CHANNELS-1:0] take_valid;
   sm_op_t [NUM_CHANNELS-1:0] take_op;
+  logic   [NUM_CHANNELS-1:0] take_pair;
+  sm_op_t [NUM_CHANNELS-1:0] take_partner;
   logic   [NUM_CHANNELS-1:0] start_busy;
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_offer
@@ -549,13 +560,18 @@ module sm_sched
     end
 
     always_comb begin
-      take_op[ch] = offer_op[ch*D];
+      take_op[ch]      = offer_op[ch*D];
+      take_pair[ch]    = 1'b0;
+      take_partner[ch] = offer_partner[ch*D];
       for (int lun = 0; lun < D; lun++) begin
         sched_chan_op[ch][lun]       = offer_op[ch*D+lun];
+        sched_chan_pair[ch][lun]     = offer_pair[ch*D+lun];
         sched_chan_op_valid[ch][lun] = pick[lun];
         take[ch*D+lun]               = pick[lun];
         if (pick[lun]) begin
-          take_op[ch] = offer_op[ch*D+lun];
+          take_op[ch]      = offer_op[ch*D+lun];
+          take_pair[ch]    = offer_pair[ch*D+lun].valid;
+          take_partner[ch] = offer_partner[ch*D+lun];
         end
       end
     end
@@ -571,6 +587,8 @@ module sm_sched
       .rst_n                    (rst_n),
       .take_valid               (take_valid),
       .take_op                  (take_op),
+      .take_pair                (take_pair),
+      .take_partner             (take_partner),
       .start_busy               (start_busy),
       .sched_recover_start_valid(sched_recover_start_valid),
       .sched_recover_start      (sched_recover_start),
@@ -589,6 +607,41 @@ module sm_sched
       .recover_sched_end_ready  (recover_sched_end_ready),
       .idle                     (report_idle)
   );
+
+  // PAIR COUNTS
+  // Pairs taken in a cycle are counted in a second stage, to keep the
+  // population count and the add apart.
+  localparam int PAIRS_W = $clog2(NUM_CHANNELS + 1);
+
+  logic [NUM_CHANNELS-1:0] pair_program_q;
+  logic [NUM_CHANNELS-1:0] pair_erase_q;
+  logic [     PAIRS_W-1:0] pair_program_sum_q;
+  logic [     PAIRS_W-1:0] pair_erase_sum_q;
+  logic [            31:0] pair_programs_q;
+  logic [            31:0] pair_erases_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_program_q     <= '0;
+      pair_erase_q       <= '0;
+      pair_program_sum_q <= '0;
+      pair_erase_sum_q   <= '0;
+      pair_programs_q    <= '0;
+      pair_erases_q      <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        pair_program_q[ch] <= take_valid[ch] && take_pair[ch] && (take_op[ch].kind == OPK_PROGRAM);
+        pair_erase_q[ch]   <= take_valid[ch] && take_pair[ch] && (take_op[ch].kind == OPK_ERASE);
+      end
+      pair_program_sum_q <= PAIRS_W'($countones(pair_program_q));
+      pair_erase_sum_q   <= PAIRS_W'($countones(pair_erase_q));
+      pair_programs_q    <= pair_programs_q + 32'(pair_program_sum_q);
+      pair_erases_q      <= pair_erases_q + 32'(pair_erase_sum_q);
+    end
+  end
+
+  assign sched_regs_pair_programs = pair_programs_q;
+  assign sched_regs_pair_erases   = pair_erases_q;
 
   // IDLE
   logic idle_q;

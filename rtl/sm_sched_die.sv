@@ -51,14 +51,29 @@ module sm_sched_die
 
     // OFFER TO THE CHANNEL
     input  logic   block,        // retry insert this cycle
-    output logic   offer_valid,
-    output sm_op_t offer_op,
-    input  logic   take
+    output logic        offer_valid,
+    output sm_op_t      offer_op,
+    output sm_op_pair_t offer_pair,     // partner of a two-plane op
+    output sm_op_t      offer_partner,  // the partner op, for its start report
+    input  logic        take
 );
 
   localparam int QR = 0;  // reads, retries and scans
   localparam int QP = 1;  // programs and erases
   localparam int COUNT_W = OP_W + 1;
+
+  // program/erase slot: a prefetched op with its fill flags
+  typedef struct packed {
+    sm_op_t op;
+    logic   fill_done;
+    logic   fill_failed;
+  } slot_t;
+
+  slot_t [1:0] qp_cur;
+  slot_t [1:0] qp_next;
+  logic  [1:0] qp_valid_next;
+  logic        qp_load;
+  slot_t       qp_load_slot;
 
   // LIST AND HEAD STATE
   logic   [1:0][   OP_W-1:0] head_q;
@@ -70,6 +85,16 @@ module sm_sched_die
   sm_op_t [1:0]              pf_op_q;
   logic                      pf_fill_done_q;
   logic                      pf_fill_failed_q;
+
+  // SECOND PROGRAM/ERASE OP
+  // The op behind the program/erase head is also prefetched, so that it can
+  // go with the head as a two-plane pair.
+  logic                      pf2_valid_q;
+  sm_op_t                    pf2_op_q;
+  logic                      pf2_fill_done_q;
+  logic                      pf2_fill_failed_q;
+  logic                      pair_match_q;  // pf2 is the head's ready partner, a cycle late
+  logic                      reads_clear_q;  // no read of the die outstanding, a cycle late
 
   // BARRIER AND GUARD STATE
   logic   [1:0][COUNT_W-1:0] reads_q;  // reads entered and not yet freed, per bucket
@@ -88,6 +113,8 @@ module sm_sched_die
   logic   [3:0]              guard_limit;
   logic                      arm;
   logic   [1:0]              leave;
+  logic                      leave_pair;
+  logic   [1:0]              direct;  // new op goes straight to a prefetch slot
 
   // FAILED WORD LINE STATE
   // One mark per chunk whose later word lines must not be programmed, as
@@ -104,12 +131,13 @@ module sm_sched_die
 
   fail_mark_t [     MARKS-1:0] mark_q;
   logic       [MARK_IDX_W-1:0] mark_next_q;  // mark replaced when no mark has the chunk
-  logic                        prog_valid_q;  // a program is on the die, its done not yet in
-  logic                        prog_done_q;  // its done came in
-  logic                        prog_failed_q;  // and it failed
-  logic       [      OP_W-1:0] prog_id_q;
-  logic       [   CHUNK_W-1:0] prog_chunk_q;
-  logic       [    PAGE_W-1:0] prog_page_q;
+  // Slot 1 holds the second program of a pair.
+  logic       [           1:0]              prog_valid_q;  // a program is on the die, its done not yet in
+  logic       [           1:0]              prog_done_q;  // its done came in
+  logic       [           1:0]              prog_failed_q;  // and it failed
+  logic       [           1:0][   OP_W-1:0] prog_id_q;
+  logic       [           1:0][CHUNK_W-1:0] prog_chunk_q;
+  logic       [    PAGE_W-1:0]              prog_page_q;
   logic                        drop_mark_q;  // a program dropped for its fill, its mark not yet set
   logic       [   CHUNK_W-1:0] drop_chunk_q;
   logic       [    PAGE_W-1:0] drop_page_q;
@@ -122,7 +150,8 @@ module sm_sched_die
   logic       [     MARKS-1:0] mark_clear;
   logic                        beyond_fail;
   logic                        program_ready;
-  logic                        prog_match;
+  logic       [           1:0] prog_match;
+  logic       [     MARKS-1:0] mark_same2;
   logic                        mark_set;
   logic       [   CHUNK_W-1:0] mark_set_chunk;
   logic       [    PAGE_W-1:0] mark_set_page;
@@ -159,19 +188,20 @@ module sm_sched_die
 
   // OFFER
   // An erase is ready once the bucket of reads that entered before it has
-  // drained. A program is ready once its data is complete in the buffer and
-  // the die's previous program has reported, so a program failure is marked
-  // before a later word line of that chunk can start. The mark check of a
+  // drained. A program is ready once its data is complete in the buffer.
+  // Both also wait until the die's previous program has reported, so a
+  // program failure is marked before a later word line or an erase of that
+  // chunk can start. The mark check of a
   // new head or after a new mark takes a cycle, to keep the compare off the
   // offer and drop paths.
-  assign program_ready = pf_fill_done_q && !pf_fill_failed_q && program_ok_q && !prog_valid_q;
+  assign program_ready = pf_fill_done_q && !pf_fill_failed_q && program_ok_q && (prog_valid_q == '0);
 
   always_comb begin
     pe_ready = 1'b0;
     if (pf_valid_q[QP] && !cancel) begin
       case (pf_op_q[QP].kind)
         OPK_PROGRAM: pe_ready = program_ready;
-        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q;
+        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q && (prog_valid_q == '0);
         default:     pe_ready = 1'b1;
       endcase
     end
@@ -183,7 +213,18 @@ module sm_sched_die
   // the rebuild to finish. Everything else at a head is dropped instead.
   assign scan_head   = pf_valid_q[QR] && (pf_op_q[QR].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE});
   assign offer_valid = (choose_pe || pf_valid_q[QR]) && (!cancel || scan_head) && !block;
-  assign offer_op = choose_pe ? pf_op_q[QP] : pf_op_q[QR];
+  // A pair is offered as its plane 0 op, with the plane 1 op as partner.
+  always_comb begin
+    offer_op         = choose_pe ? pf_op_q[QP] : pf_op_q[QR];
+    offer_partner    = pf2_op_q;
+    offer_pair.valid = choose_pe && pair_match_q;
+    offer_pair.id    = pf2_op_q.id;
+    if (choose_pe && pair_match_q && pf_op_q[QP].chunk[0]) begin
+      offer_op         = pf2_op_q;
+      offer_partner    = pf_op_q[QP];
+      offer_pair.id    = pf_op_q[QP].id;
+    end
+  end
 
   // REFILL AND DROP REQUESTS
   always_comb begin
@@ -191,6 +232,7 @@ module sm_sched_die
       refill_req[q]  = nonempty_q[q] && !pf_valid_q[q] && !pf_pending_q[q];
       refill_addr[q] = head_q[q];
     end
+    refill_req[QP] = nonempty_q[QP] && !(pf_valid_q[QP] && pf2_valid_q) && !pf_pending_q[QP];
     if (hold || block) begin
       refill_req[QR] = 1'b0;
     end
@@ -207,6 +249,10 @@ module sm_sched_die
 
   assign leave[QR] = (take && !choose_pe) || drop_issue[QR];
   assign leave[QP] = (take && choose_pe) || drop_issue[QP];
+  assign leave_pair = take && choose_pe && pair_match_q;
+
+  assign direct[QR] = !nonempty_q[QR] && !pf_valid_q[QR] && !pf_pending_q[QR];
+  assign direct[QP] = !nonempty_q[QP] && !(pf_valid_q[QP] && pf2_valid_q) && !pf_pending_q[QP];
 
   // NEXT POINTER WRITES
   // An op joining a list links the old tail to it. A retry put ahead of the
@@ -234,8 +280,9 @@ module sm_sched_die
       pf_pending_q   <= '0;
       pending_more_q <= '0;
     end else begin
+      pf_valid_q[QP] <= qp_valid_next[0];
       for (int q = 0; q < 2; q++) begin
-        if (leave[q]) begin
+        if (leave[q] && (q == QR)) begin
           pf_valid_q[q] <= 1'b0;
         end
 
@@ -248,7 +295,9 @@ module sm_sched_die
           end
         end
         if (refill_done && (refill_queue == 1'(q))) begin
-          pf_valid_q[q]   <= 1'b1;
+          if (q == QR) begin
+            pf_valid_q[q] <= 1'b1;
+          end
           pf_pending_q[q] <= 1'b0;
           if (pending_more_q[q]) begin
             head_q[q] <= refill_next;
@@ -257,8 +306,10 @@ module sm_sched_die
 
         // new op: straight to the head when the queue is empty, else to the tail
         if (enq_new && (enq_queue == 1'(q))) begin
-          if (!nonempty_q[q] && !pf_valid_q[q] && !pf_pending_q[q]) begin
-            pf_valid_q[q] <= 1'b1;
+          if (direct[q]) begin
+            if (q == QR) begin
+              pf_valid_q[q] <= 1'b1;
+            end
           end else if (nonempty_q[q]) begin
             tail_q[q] <= enq_op.id;
             if (refill_issue[q] && (head_q[q] == tail_q[q])) begin
@@ -290,32 +341,115 @@ module sm_sched_die
   // Prefetched op contents. A fill notice for the program at the head sets
   // its flags here; one for an op being loaded comes with the load.
   always_ff @(posedge clk) begin
-    for (int q = 0; q < 2; q++) begin
-      if (refill_done && (refill_queue == 1'(q))) begin
-        pf_op_q[q] <= refill_op;
-      end
-      if (enq_valid && (enq_queue == 1'(q)) && !nonempty_q[q] && !pf_valid_q[q] && !pf_pending_q[q]) begin
-        pf_op_q[q] <= enq_op;
-      end
+    if (refill_done && (refill_queue == 1'(QR))) begin
+      pf_op_q[QR] <= refill_op;
+    end
+    if (enq_valid && (enq_queue == 1'(QR)) && direct[QR]) begin
+      pf_op_q[QR] <= enq_op;
     end
     if (enq_insert) begin
       pf_op_q[QR] <= enq_op;
     end
   end
 
+  // PROGRAM/ERASE SLOTS
+  // Slot 0 is the head and slot 1 the op behind it. A head leaving alone
+  // moves slot 1 up, and a pair empties both. A loaded op takes the first
+  // slot still free after that, with fill flags from its lookup, while a
+  // fill notice sets the flags of the slot its op ends up in.
+  assign qp_load = (refill_done && (refill_queue == 1'(QP))) || (enq_new && (enq_queue == 1'(QP)) && direct[QP]);
+
+  always_comb begin
+    qp_cur[0] = '{op: pf_op_q[QP], fill_done: pf_fill_done_q, fill_failed: pf_fill_failed_q};
+    qp_cur[1] = '{op: pf2_op_q, fill_done: pf2_fill_done_q, fill_failed: pf2_fill_failed_q};
+    for (int i = 0; i < 2; i++) begin
+      if (fill_valid && (qp_cur[i].op.id == fill_id)) begin
+        qp_cur[i].fill_done   = 1'b1;
+        qp_cur[i].fill_failed = fill_failed;
+      end
+    end
+
+    if (refill_done && (refill_queue == 1'(QP))) begin
+      qp_load_slot = '{op: refill_op, fill_done: refill_fill_done, fill_failed: refill_fill_failed};
+    end else begin
+      qp_load_slot = '{op: enq_op, fill_done: enq_fill_done, fill_failed: enq_fill_failed};
+    end
+
+    qp_next          = qp_cur;
+    qp_valid_next[0] = pf_valid_q[QP];
+    qp_valid_next[1] = pf2_valid_q;
+    if (leave[QP]) begin
+      qp_next[0]       = qp_cur[1];
+      qp_valid_next[0] = pf2_valid_q && !leave_pair;
+      qp_valid_next[1] = 1'b0;
+    end
+    if (qp_load) begin
+      if (!qp_valid_next[0]) begin
+        qp_next[0]       = qp_load_slot;
+        qp_valid_next[0] = 1'b1;
+      end else begin
+        qp_next[1]       = qp_load_slot;
+        qp_valid_next[1] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pf_op_q[QP] <= qp_next[0].op;
+    pf2_op_q    <= qp_next[1].op;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pf_fill_done_q   <= 1'b0;
-      pf_fill_failed_q <= 1'b0;
-    end else if (refill_done && (refill_queue == 1'(QP))) begin
-      pf_fill_done_q   <= refill_fill_done;
-      pf_fill_failed_q <= refill_fill_failed;
-    end else if (enq_new && (enq_queue == 1'(QP)) && !nonempty_q[QP] && !pf_valid_q[QP] && !pf_pending_q[QP]) begin
-      pf_fill_done_q   <= enq_fill_done;
-      pf_fill_failed_q <= enq_fill_failed;
-    end else if (fill_valid && pf_valid_q[QP] && (pf_op_q[QP].id == fill_id)) begin
-      pf_fill_done_q   <= 1'b1;
-      pf_fill_failed_q <= fill_failed;
+      pf2_valid_q       <= 1'b0;
+      pf_fill_done_q    <= 1'b0;
+      pf_fill_failed_q  <= 1'b0;
+      pf2_fill_done_q   <= 1'b0;
+      pf2_fill_failed_q <= 1'b0;
+    end else begin
+      pf2_valid_q       <= qp_valid_next[1];
+      pf_fill_done_q    <= qp_next[0].fill_done;
+      pf_fill_failed_q  <= qp_next[0].fill_failed;
+      pf2_fill_done_q   <= qp_next[1].fill_done;
+      pf2_fill_failed_q <= qp_next[1].fill_failed;
+    end
+  end
+
+  // PAIR MATCH
+  // Slot 1 pairs with the head when it is the same kind on the other plane of
+  // the same block, at the same word line for a program, and ready by itself.
+  // A second erase also needs every read of the die freed, since reads may
+  // have entered between the two erases. The match is registered and cleared
+  // for a cycle after the head changes or a mark is set, so it is never stale.
+  logic pair_same;
+  logic pair_ready;
+
+  always_comb begin
+    for (int m = 0; m < MARKS; m++) begin
+      mark_same2[m] = mark_q[m].valid && (mark_q[m].chunk == pf2_op_q.chunk);
+    end
+    pair_same = (pf_op_q[QP].kind == pf2_op_q.kind)
+             && (pf_op_q[QP].chunk[CHUNK_W-1:1] == pf2_op_q.chunk[CHUNK_W-1:1])
+             && (pf_op_q[QP].chunk[0] != pf2_op_q.chunk[0])
+             && ((pf2_op_q.kind == OPK_ERASE)
+                 || ((pf2_op_q.kind == OPK_PROGRAM) && (pf_op_q[QP].page == pf2_op_q.page)));
+    // An erase of a chunk with a failed word line mark is never paired, so
+    // that it meets the mark at the head.
+    case (pf2_op_q.kind)
+      OPK_PROGRAM: pair_ready = pf2_fill_done_q && !pf2_fill_failed_q && (mark_same2 == '0);
+      OPK_ERASE:   pair_ready = reads_clear_q && (mark_same2 == '0) && (mark_same == '0);
+      default:     pair_ready = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_match_q  <= 1'b0;
+      reads_clear_q <= 1'b0;
+    end else begin
+      pair_match_q  <= pf_valid_q[QP] && pf2_valid_q && pair_same && pair_ready
+                    && !leave[QP] && !mark_set && !cancel;
+      reads_clear_q <= (reads_q[0] == '0) && (reads_q[1] == '0);
     end
   end
 
@@ -352,29 +486,35 @@ module sm_sched_die
   // PROGRAM ON THE DIE
   // The done is matched a cycle after it came in, to keep the compare off
   // the drop path. Until then no other program of the die can start.
-  assign prog_match = prog_valid_q && done_valid && (done_id == prog_id_q);
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      prog_match[i] = prog_valid_q[i] && done_valid && (done_id == prog_id_q[i]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prog_valid_q  <= 1'b0;
-      prog_done_q   <= 1'b0;
-      prog_failed_q <= 1'b0;
+      prog_valid_q  <= '0;
+      prog_done_q   <= '0;
+      prog_failed_q <= '0;
     end else begin
       prog_done_q   <= prog_match;
-      prog_failed_q <= prog_match && done_failed;
+      prog_failed_q <= prog_match & {2{done_failed}};
       if (take && choose_pe && head_program) begin
-        prog_valid_q <= 1'b1;
-      end else if (prog_done_q) begin
-        prog_valid_q <= 1'b0;
+        prog_valid_q <= {leave_pair, 1'b1};
+      end else begin
+        prog_valid_q <= prog_valid_q & ~prog_done_q;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take && choose_pe && head_program) begin
-      prog_id_q    <= pf_op_q[QP].id;
-      prog_chunk_q <= pf_op_q[QP].chunk;
-      prog_page_q  <= pf_op_q[QP].page;
+      prog_id_q[0]    <= pf_op_q[QP].id;
+      prog_chunk_q[0] <= pf_op_q[QP].chunk;
+      prog_id_q[1]    <= pf2_op_q.id;
+      prog_chunk_q[1] <= pf2_op_q.chunk;
+      prog_page_q     <= pf_op_q[QP].page;
     end
   end
 
@@ -386,7 +526,7 @@ module sm_sched_die
       drop_mark_q <= 1'b0;
     end else if (drop_issue[QP] && head_program && pf_fill_failed_q) begin
       drop_mark_q <= 1'b1;
-    end else if (!prog_failed_q) begin
+    end else if (prog_failed_q == '0) begin
       drop_mark_q <= 1'b0;
     end
   end
@@ -402,9 +542,20 @@ module sm_sched_die
   // A mark is set by a program failure on the die or by a program dropped
   // for its own failed fill, one a cycle. A chunk's mark only moves down, and
   // a head program is checked again after every new mark.
-  assign mark_set = prog_failed_q || drop_mark_q;
-  assign mark_set_chunk = prog_failed_q ? prog_chunk_q : drop_chunk_q;
-  assign mark_set_page = prog_failed_q ? prog_page_q : drop_page_q;
+  // The two dones of a pair come in on different cycles, so at most one
+  // program failure is marked at a time.
+  assign mark_set = (prog_failed_q != '0) || drop_mark_q;
+  assign mark_set_page = (prog_failed_q != '0) ? prog_page_q : drop_page_q;
+
+  always_comb begin
+    mark_set_chunk = drop_chunk_q;
+    if (prog_failed_q[1]) begin
+      mark_set_chunk = prog_chunk_q[1];
+    end
+    if (prog_failed_q[0]) begin
+      mark_set_chunk = prog_chunk_q[0];
+    end
+  end
 
   always_comb begin
     mark_found = 1'b0;
@@ -428,8 +579,9 @@ module sm_sched_die
       program_ok_q <= 1'b0;
       beyond_q     <= 1'b0;
     end else begin
-      program_ok_q <= head_program && !beyond_fail && !mark_set;
-      beyond_q     <= head_program && beyond_fail && !mark_set;
+      // cleared for a cycle when slot 1 moves up, as for a new head
+      program_ok_q <= head_program && !beyond_fail && !mark_set && !leave[QP];
+      beyond_q     <= head_program && beyond_fail && !mark_set && !leave[QP];
       for (int m = 0; m < MARKS; m++) begin
         if (mark_clear[m]) begin
           mark_q[m].valid <= 1'b0;

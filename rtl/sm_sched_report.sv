@@ -8,6 +8,8 @@ module sm_sched_report
     // OPS TAKEN BY THE CHANNELS
     input logic [NUM_CHANNELS-1:0] take_valid,
     input sm_op_t [NUM_CHANNELS-1:0] take_op,
+    input logic [NUM_CHANNELS-1:0] take_pair,  // take_partner goes too
+    input sm_op_t [NUM_CHANNELS-1:0] take_partner,
     output logic [NUM_CHANNELS-1:0] start_busy,  // no take on the channel this cycle
     output logic sched_recover_start_valid,
     output sm_op_t sched_recover_start,
@@ -42,9 +44,13 @@ module sm_sched_report
 
   // START REPORTS
   // A taken op waits in its channel's register, one per channel, and a
-  // round robin over the channels moves one a cycle to the output.
+  // round robin over the channels moves one a cycle to the output. The
+  // partner of a pair waits in a second register and follows its op.
   logic   [NUM_CHANNELS-1:0] start_valid_q;
   sm_op_t [NUM_CHANNELS-1:0] start_op_q;
+  logic   [NUM_CHANNELS-1:0] partner_valid_q;
+  sm_op_t [NUM_CHANNELS-1:0] partner_op_q;
+  logic   [NUM_CHANNELS-1:0] start_request;
   logic                      out_valid_q;
   sm_op_t                    out_op_q;
   logic   [    CH_IDX_W-1:0] out_ch_q;
@@ -60,24 +66,32 @@ module sm_sched_report
   ) u_start_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (start_valid_q),
+      .request    (start_request),
       .advance    (out_load),
       .grant      (start_grant),
       .grant_index(start_index),
       .grant_valid(start_any)
   );
 
+  assign start_request = start_valid_q | partner_valid_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      start_valid_q <= '0;
-      out_valid_q   <= 1'b0;
-      out_ch_q      <= '0;
+      start_valid_q   <= '0;
+      partner_valid_q <= '0;
+      out_valid_q     <= 1'b0;
+      out_ch_q        <= '0;
     end else begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         if (take_valid[ch]) begin
-          start_valid_q[ch] <= 1'b1;
+          start_valid_q[ch]   <= 1'b1;
+          partner_valid_q[ch] <= take_pair[ch];
         end else if (out_load && start_grant[ch]) begin
-          start_valid_q[ch] <= 1'b0;
+          if (start_valid_q[ch]) begin
+            start_valid_q[ch] <= 1'b0;
+          end else begin
+            partner_valid_q[ch] <= 1'b0;
+          end
         end
       end
       if (out_load) begin
@@ -92,15 +106,16 @@ module sm_sched_report
   always_ff @(posedge clk) begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       if (take_valid[ch]) begin
-        start_op_q[ch] <= take_op[ch];
+        start_op_q[ch]   <= take_op[ch];
+        partner_op_q[ch] <= take_partner[ch];
       end
     end
     if (out_load) begin
-      out_op_q <= start_op_q[start_index];
+      out_op_q <= start_valid_q[start_index] ? start_op_q[start_index] : partner_op_q[start_index];
     end
   end
 
-  assign start_busy                = start_valid_q;
+  assign start_busy                = start_request;
   assign sched_recover_start_valid = out_valid_q;
   assign sched_recover_start       = out_op_q;
 
@@ -130,7 +145,7 @@ module sm_sched_report
 
   always_comb begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      done_allowed[ch] = !start_valid_q[ch] && !(out_valid_q && (out_ch_q == CH_IDX_W'(ch)));
+      done_allowed[ch] = !start_request[ch] && !(out_valid_q && (out_ch_q == CH_IDX_W'(ch)));
     end
   end
 
@@ -240,7 +255,7 @@ module sm_sched_report
   );
 
   assign sched_recover_end = fifo_out;
-  assign idle = (start_valid_q == '0) && !out_valid_q && (held_valid_q == '0) && !stage_valid_q
+  assign idle = (start_request == '0) && !out_valid_q && (held_valid_q == '0) && !stage_valid_q
               && (fifo_count == '0);
 
 endmodule

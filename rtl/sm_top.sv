@@ -297,6 +297,9 @@ module sm_top
   // SCHED AND CHANNELS
   logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid;
   sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op;
+  sm_op_pair_t [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair;
+  logic        [                31:0]                   sched_regs_pair_programs;
+  logic        [                31:0]                   sched_regs_pair_erases;
   logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready;
   logic        [NUM_CHANNELS-1:0]                       chan_sched_done_valid;
   sm_op_done_t [NUM_CHANNELS-1:0]                       chan_sched_done;
@@ -376,7 +379,9 @@ module sm_top
     .wbuf_regs_idle        (wbuf_regs_idle),
     .chan_regs_idle        (chan_regs_idle),
     .chunk_regs_scan_done  (chunk_regs_scan_done),
-    .chan_regs_busy_count  (chan_regs_busy_count)
+    .chan_regs_busy_count  (chan_regs_busy_count),
+    .sched_regs_pair_programs(sched_regs_pair_programs),
+    .sched_regs_pair_erases  (sched_regs_pair_erases)
   );
 
   // QUEUES
@@ -765,6 +770,7 @@ module sm_top
     .sched_wbuf_fill_ready     (sched_wbuf_fill_ready),
     .sched_chan_op_valid       (sched_chan_op_valid),
     .sched_chan_op             (sched_chan_op),
+    .sched_chan_pair           (sched_chan_pair),
     .chan_sched_op_ready       (chan_sched_op_ready),
     .chan_sched_done_valid     (chan_sched_done_valid),
     .chan_sched_done           (chan_sched_done),
@@ -780,7 +786,9 @@ module sm_top
     .sched_recover_free_ready  (sched_recover_free_ready),
     .recover_sched_retry_valid (recover_sched_retry_valid),
     .recover_sched_retry       (recover_sched_retry),
-    .sched_recover_retry_ready (sched_recover_retry_ready)
+    .sched_recover_retry_ready (sched_recover_retry_ready),
+    .sched_regs_pair_programs  (sched_regs_pair_programs),
+    .sched_regs_pair_erases    (sched_regs_pair_erases)
   );
 
   // NAND CHANNELS
@@ -796,6 +804,7 @@ module sm_top
       .chan_regs_busy_count  (chan_regs_busy_count[ch]),
       .sched_chan_op_valid   (sched_chan_op_valid[ch]),
       .sched_chan_op         (sched_chan_op[ch]),
+      .sched_chan_pair       (sched_chan_pair[ch]),
       .chan_sched_op_ready   (chan_sched_op_ready[ch]),
       .chan_sched_done_valid (chan_sched_done_valid[ch]),
       .chan_sched_done       (chan_sched_done[ch]),

@@ -11,6 +11,7 @@ module sm_chan_checker
 
     input logic        [DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
     input sm_op_t      [DIES_PER_CHANNEL-1:0] sched_chan_op,
+    input sm_op_pair_t [DIES_PER_CHANNEL-1:0] sched_chan_pair,
     input logic        [DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
     input logic                               chan_sched_done_valid,
     input sm_op_done_t                        chan_sched_done,
@@ -64,6 +65,40 @@ module sm_chan_checker
                      sched_chan_op_valid[lun] && chan_sched_op_ready[lun]
                      |-> sched_chan_op[lun].die == DIE_W'((CHANNEL << LUN_W) | lun))
     else $error("chan %0d: op for die %0h taken by lun %0d", CHANNEL, sched_chan_op[lun].die, lun);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sched_chan_op_valid[lun] && sched_chan_pair[lun].valid
+                     |-> sched_chan_op[lun].kind inside {OPK_PROGRAM, OPK_ERASE})
+    else $error("chan %0d: pair of op kind %0d", CHANNEL, sched_chan_op[lun].kind);
+
+    // TWO-PLANE SEQUENCES
+    // Once a die has seen 11h, or 60h for an erase, its next command must
+    // continue the same operation, so no poll or other op cuts into a pair.
+    logic command;
+    logic prog_open_q;
+    logic erase_open_q;
+
+    assign command = !nand_we_n && nand_cle && !nand_ce_n[lun];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prog_open_q  <= 1'b0;
+        erase_open_q <= 1'b0;
+      end else if (command) begin
+        prog_open_q  <= (nand_dq_o[7:0] == NAND_PROG_MP_NEXT)
+                     || (prog_open_q && nand_dq_o[7:0] == NAND_PROG_1);
+        erase_open_q <= (nand_dq_o[7:0] == NAND_ERASE_1);
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     command && prog_open_q
+                     |-> nand_dq_o[7:0] inside {NAND_PROG_1, NAND_PROG_PAGE_NEXT, NAND_PROG_2})
+    else $error("chan %0d: command %0h to die %0d inside a two-plane program", CHANNEL, nand_dq_o[7:0], lun);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     command && erase_open_q |-> nand_dq_o[7:0] inside {NAND_ERASE_1, NAND_ERASE_2})
+    else $error("chan %0d: command %0h to die %0d inside an erase", CHANNEL, nand_dq_o[7:0], lun);
   end
 
   sm_hs_checker #(
@@ -209,6 +244,7 @@ bind sm_chan sm_chan_checker #(
     .chan_regs_idle       (chan_regs_idle),
     .sched_chan_op_valid  (sched_chan_op_valid),
     .sched_chan_op        (sched_chan_op),
+    .sched_chan_pair      (sched_chan_pair),
     .chan_sched_op_ready  (chan_sched_op_ready),
     .chan_sched_done_valid(chan_sched_done_valid),
     .chan_sched_done      (chan_sched_done),

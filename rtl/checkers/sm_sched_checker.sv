@@ -24,6 +24,7 @@ module sm_sched_checker
 
     input logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
     input sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
+    input sm_op_pair_t [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair,
     input logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
     input logic        [NUM_CHANNELS-1:0]                       chan_sched_done_valid,
     input sm_op_done_t [NUM_CHANNELS-1:0]                       chan_sched_done,
@@ -48,7 +49,9 @@ module sm_sched_checker
     input logic   [     OP_W:0] allocated,
     input logic                 drop_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input sm_op_t               drop_op       // kind, id, die, chunk and page only
+    input sm_op_t               drop_op,      // kind, id, die, chunk and page only
+    input logic                 enq_valid,    // a new op enters its die's queue
+    input sm_op_t               enq_op
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -192,6 +195,132 @@ module sm_sched_checker
     else $error("sched: two ops taken on channel %0d in one cycle", ch);
   end
 
+  // OPS AS ENQUEUED
+  // Kind, die, chunk and page of every op in the table, so that a partner
+  // named by id alone can be checked.
+  logic                   is_pe_q     [NUM_OPS];
+  sm_op_kind_e            kind_q      [NUM_OPS];
+  logic [      DIE_W-1:0] die_q       [NUM_OPS];
+  logic [    CHUNK_W-1:0] chunk_q     [NUM_OPS];
+  logic [     PAGE_W-1:0] page_q      [NUM_OPS];
+
+  always_ff @(posedge clk) begin
+    if (enq_valid) begin
+      is_pe_q[enq_op.id] <= enq_op.kind inside {OPK_PROGRAM, OPK_ERASE};
+      kind_q[enq_op.id]  <= enq_op.kind;
+      die_q[enq_op.id]   <= enq_op.die;
+      chunk_q[enq_op.id] <= enq_op.chunk;
+      page_q[enq_op.id]  <= enq_op.page;
+    end
+  end
+
+  // TWO-PLANE PAIRS
+  // A pair is offered as its plane 0 op, with the plane 1 op of the same
+  // block, kind and word line as partner.
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_pair
+    for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
+      logic [OP_W-1:0] partner;
+      /* verilator lint_off UNUSEDSIGNAL */
+      sm_op_t          op;  // kind, id, die, chunk and page only
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign partner = sched_chan_pair[ch][lun].id;
+      assign op      = sched_chan_op[ch][lun];
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun] && sched_chan_pair[ch][lun].valid
+                       |-> (op.kind inside {OPK_PROGRAM, OPK_ERASE}) && !op.chunk[0]
+                           && kind_q[partner] == op.kind && die_q[partner] == op.die
+                           && chunk_q[partner] == (op.chunk | CHUNK_W'(1))
+                           && (op.kind == OPK_ERASE || page_q[partner] == op.page))
+      else $error("sched: ops %0d and %0d paired across kind, block, plane or word line", op.id, partner);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun] && sched_chan_pair[ch][lun].valid
+                       && op.kind == OPK_PROGRAM
+                       |-> fill_done[partner] && !fill_failed[partner])
+      else $error("sched: program %0d paired without its data", partner);
+    end
+  end
+
+  // Programs and erases of one plane of a die leave in the order they
+  // entered, whether alone, paired or dropped. Each gets a rank per die and
+  // plane at entry, and the next to leave must hold the lowest rank.
+  localparam int DIE_IDS = 1 << DIE_W;
+
+  logic [OP_W:0] rank_q      [NUM_OPS];
+  logic [OP_W:0] entered_q   [DIE_IDS][PLANES];
+  logic [OP_W:0] left_q      [DIE_IDS][PLANES];
+
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < DIE_IDS; d++) begin
+        for (int p = 0; p < PLANES; p++) begin
+          entered_q[d][p] <= '0;
+          left_q[d][p]    <= '0;
+        end
+      end
+    end else begin
+      if (enq_valid && (enq_op.kind inside {OPK_PROGRAM, OPK_ERASE})) begin
+        entered_q[enq_op.die][enq_op.chunk[0]] <= entered_q[enq_op.die][enq_op.chunk[0]] + 1'b1;
+      end
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
+          if (sched_chan_op_valid[ch][lun] && is_pe_q[sched_chan_op[ch][lun].id]) begin
+            left_q[sched_chan_op[ch][lun].die][sched_chan_op[ch][lun].chunk[0]]
+                <= left_q[sched_chan_op[ch][lun].die][sched_chan_op[ch][lun].chunk[0]] + 1'b1;
+            if (sched_chan_pair[ch][lun].valid) begin
+              left_q[sched_chan_op[ch][lun].die][1] <= left_q[sched_chan_op[ch][lun].die][1] + 1'b1;
+            end
+          end
+        end
+      end
+      if (drop_valid && is_pe_q[drop_op.id]) begin
+        left_q[drop_op.die][drop_op.chunk[0]] <= left_q[drop_op.die][drop_op.chunk[0]] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (enq_valid) begin
+      rank_q[enq_op.id] <= entered_q[enq_op.die][enq_op.chunk[0]];
+    end
+  end
+
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] start_in_order;
+  logic                                          drop_in_order;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][OP_W-1:0] start_id;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][OP_W-1:0] partner_id;
+
+  always_comb begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
+        start_id[ch][lun] = sched_chan_op[ch][lun].id;
+        partner_id[ch][lun] = sched_chan_pair[ch][lun].id;
+        start_in_order[ch][lun] =
+            (!is_pe_q[start_id[ch][lun]]
+             || (rank_q[start_id[ch][lun]] == left_q[die_q[start_id[ch][lun]]][chunk_q[start_id[ch][lun]][0]]))
+            && (!sched_chan_pair[ch][lun].valid
+                || (rank_q[partner_id[ch][lun]]
+                    == left_q[die_q[partner_id[ch][lun]]][chunk_q[partner_id[ch][lun]][0]]));
+      end
+    end
+    drop_in_order = !is_pe_q[drop_op.id]
+                 || (rank_q[drop_op.id] == left_q[die_q[drop_op.id]][chunk_q[drop_op.id][0]]);
+  end
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_order
+    for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun] |-> start_in_order[ch][lun])
+      else $error("sched: op %0d or its partner passed an older op of its plane", start_id[ch][lun]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> drop_in_order)
+  else $error("sched: dropped op %0d passed an older op of its plane", drop_op.id);
+
   // OP ACCOUNTING
   assert property (@(posedge clk) disable iff (!rst_n) allocated <= (OP_W + 1)'(NUM_OPS))
   else $error("sched: %0d ops allocated", allocated);
@@ -240,6 +369,8 @@ module sm_sched_checker
 
   logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][CHUNK_IDX_W-1:0] start_index;
   logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0]                  start_beyond;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][CHUNK_IDX_W-1:0] partner_index;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0]                  partner_beyond;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -247,6 +378,9 @@ module sm_sched_checker
         start_index[ch][lun] = {sched_chan_op[ch][lun].die, sched_chan_op[ch][lun].chunk};
         start_beyond[ch][lun] = mark_q[start_index[ch][lun]]
                              && (sched_chan_op[ch][lun].page > mark_page_q[start_index[ch][lun]]);
+        partner_index[ch][lun] = {sched_chan_op[ch][lun].die, sched_chan_op[ch][lun].chunk | CHUNK_W'(1)};
+        partner_beyond[ch][lun] = sched_chan_pair[ch][lun].valid && mark_q[partner_index[ch][lun]]
+                               && (sched_chan_op[ch][lun].page > mark_page_q[partner_index[ch][lun]]);
       end
     end
   end
@@ -264,6 +398,9 @@ module sm_sched_checker
               && ((sched_chan_op[ch][lun].kind == OPK_ERASE)
                   || ((sched_chan_op[ch][lun].kind == OPK_PROGRAM) && !start_beyond[ch][lun]))) begin
             mark_q[start_index[ch][lun]] <= 1'b0;
+            if (sched_chan_pair[ch][lun].valid) begin
+              mark_q[partner_index[ch][lun]] <= 1'b0;
+            end
           end
         end
       end
@@ -294,6 +431,11 @@ module sm_sched_checker
           started_page_q[sched_chan_op[ch][lun].id] <= sched_chan_op[ch][lun].page;
           started_program_q[sched_chan_op[ch][lun].id] <= (sched_chan_op[ch][lun].kind == OPK_PROGRAM);
         end
+        if (sched_chan_op_valid[ch][lun] && sched_chan_pair[ch][lun].valid) begin
+          started_chunk_q[sched_chan_pair[ch][lun].id] <= partner_index[ch][lun];
+          started_page_q[sched_chan_pair[ch][lun].id] <= sched_chan_op[ch][lun].page;
+          started_program_q[sched_chan_pair[ch][lun].id] <= (sched_chan_op[ch][lun].kind == OPK_PROGRAM);
+        end
       end
     end
   end
@@ -302,7 +444,7 @@ module sm_sched_checker
     for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
       assert property (@(posedge clk) disable iff (!rst_n)
                        sched_chan_op_valid[ch][lun] && sched_chan_op[ch][lun].kind == OPK_PROGRAM
-                       |-> !start_beyond[ch][lun])
+                       |-> !start_beyond[ch][lun] && !partner_beyond[ch][lun])
       else $error("sched: program started above a failed word line of its chunk");
     end
   end
@@ -323,6 +465,14 @@ module sm_sched_checker
   cover property (@(posedge clk) disable iff (!rst_n)
                   sched_recover_end_valid && cancel && sched_recover_end.status == OPST_FAIL);
   cover property (@(posedge clk) disable iff (!rst_n) drop_valid && drop_beyond && !cancel);
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_pair_cover
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    sched_chan_op_valid[ch][0] && sched_chan_pair[ch][0].valid
+                    && sched_chan_op[ch][0].kind == OPK_PROGRAM);
+    cover property (@(posedge clk) disable iff (!rst_n)
+                    sched_chan_op_valid[ch][0] && sched_chan_pair[ch][0].valid
+                    && sched_chan_op[ch][0].kind == OPK_ERASE);
+  end
 
 endmodule
 
@@ -345,6 +495,7 @@ bind sm_sched sm_sched_checker u_sched_checker (
     .sched_wbuf_fill_ready    (sched_wbuf_fill_ready),
     .sched_chan_op_valid      (sched_chan_op_valid),
     .sched_chan_op            (sched_chan_op),
+    .sched_chan_pair          (sched_chan_pair),
     .chan_sched_op_ready      (chan_sched_op_ready),
     .chan_sched_done_valid    (chan_sched_done_valid),
     .chan_sched_done          (chan_sched_done),
@@ -365,5 +516,7 @@ bind sm_sched sm_sched_checker u_sched_checker (
     .fill_failed              (u_alloc.fill_failed_q),
     .allocated                (u_alloc.allocated_q),
     .drop_valid               (drop_valid),
-    .drop_op                  (drop_op)
+    .drop_op                  (drop_op),
+    .enq_valid                (e1_valid_q && !e1_retry_q),
+    .enq_op                   (e1_op_q)
 );

@@ -67,6 +67,8 @@ Each feature below has a passing self-checking test in `make test`.
 - PRP lists across list pages and SLVERR or DECERR on lists and data.
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs.
+- Two-plane programs and erases of the two chunks of one block, with the fail
+  flag of each plane in the status, and counters of the pairs started.
 
 ## Build and test
 
@@ -122,7 +124,7 @@ Missed targets:
 
 Not built yet:
 
-- Vector copy, multi-plane grouping, interrupt coalescing, Abort,
+- Vector copy, interrupt coalescing, Abort,
   asynchronous events and the error, SMART and chunk notification log pages.
 - Padding of open chunks at a normal shutdown, so unsafe word lines are made
   safe before CSTS.SHST reports complete.
