@@ -11,9 +11,9 @@ from cocotb.triggers import RisingEdge, Timer
 from . import coverage
 from .axi import AxiSlaveModel
 from .config import (CLOCK_PERIOD_PS, HOST_PAGE, LID_CHUNK_INFO, OPC_CHUNK_RESET, OPC_VECTOR_READ, OPC_VECTOR_WRITE,
-                     REG_CHAN_BUSY, REG_ERASED_LIMIT, REG_POLL_DELAY_ERASE, REG_POLL_DELAY_PROG, REG_POLL_DELAY_READ,
-                     REG_POLL_INTERVAL, REG_RETRY_LEVELS, REG_RETRY_OFFSET, SECTOR_BYTES, VENDOR_RESET_VALUES,
-                     build_from_plusargs, status_name)
+                     REG_CHAN_BUSY, REG_ERASED_LIMIT, REG_PAIRED_ERASES, REG_PAIRED_PROGRAMS, REG_POLL_DELAY_ERASE,
+                     REG_POLL_DELAY_PROG, REG_POLL_DELAY_READ, REG_POLL_INTERVAL, REG_RETRY_LEVELS, REG_RETRY_OFFSET,
+                     SECTOR_BYTES, VENDOR_RESET_VALUES, build_from_plusargs, status_name)
 from .image import MediaImage, sector_pattern
 from .memory import FlatMemory, SparseMemory
 from .model import Model
@@ -419,6 +419,12 @@ class SmEnv(pyuvm.uvm_env):
             expected = channel.busy_cycles & 0xFFFFFFFF
             if value != expected:
                 self.fail(f"CHAN_BUSY {channel.index} reads {value}, the die model counted {expected}")
+        counts = self.nand.paired_counts()
+        names = {REG_PAIRED_PROGRAMS: "PAIRED_PROGRAMS", REG_PAIRED_ERASES: "PAIRED_ERASES"}
+        for (address, name), expected in zip(names.items(), counts):
+            value = await self.regs.read(address)
+            if value != expected & 0xFFFFFFFF:
+                self.fail(f"{name} reads {value}, the die models saw {expected} two-plane operations")
 
     # END OF TEST
     async def quiesce(self):

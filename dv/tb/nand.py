@@ -33,6 +33,18 @@ def codeword_column(sector, codeword):
     return SECTOR_RAW_BYTES * sector + CODEWORD_BYTES * codeword
 
 
+@dataclasses.dataclass
+class Operation:
+    """One program or erase as the die started it, one target per plane."""
+    kind: str
+    cycle: int
+    targets: tuple      # (block, plane, word line or None, passed)
+
+    @property
+    def paired(self):
+        return len(self.targets) == 2
+
+
 def decode_row(row):
     page = row & 0xFF
     plane = (row >> 8) & 1
@@ -60,11 +72,18 @@ class Die:
         self.stuck_kinds = set()
         self.torn_pages = set()
         self.tear_mode = "erased"
+        self.hide_plane_flags = False
+        self.operations = []
+        self.reset_counters()
         self.power_on()
 
     @property
     def name(self):
         return f"die {self.channel}.{self.lun}"
+
+    def reset_counters(self):
+        self.paired_programs = 0
+        self.paired_erases = 0
 
     def power_on(self):
         self.busy_until = 0
@@ -80,6 +99,7 @@ class Die:
         self.program_pages = []
         self.program_data = None
         self.program_row = None
+        self.erase_rows = []
         self.feature_data = []
 
     # MEDIA
@@ -156,17 +176,18 @@ class Die:
                         self.torn_pages.add((block, plane, page))
                 self.events.torn(self, detail, self.tear_mode)
             elif kind == "erase":
-                block, plane, saved, was_erased = detail
-                if self.tear_mode != "complete":
-                    self.pages.update(saved)
-                    if not was_erased:
-                        self.erased_blocks.discard((block, plane))
+                for block, plane, saved, was_erased in detail:
+                    if self.tear_mode != "complete":
+                        self.pages.update(saved)
+                        if not was_erased:
+                            self.erased_blocks.discard((block, plane))
         self.power_on()
 
     # BUS CYCLES
     def command(self, cycle, byte):
         if not self.ready(cycle) and byte != NAND_STATUS_ENHANCED:
             self.fail(f"{self.name}: command 0x{byte:02x} while busy")
+        self._check_inside_pair(byte)
         self.output = None
         if byte == NAND_READ_1:
             self._expect("read", 5)
@@ -185,7 +206,10 @@ class Die:
         elif byte in (NAND_PROGRAM_PAGE_NEXT, NAND_PROGRAM_PLANE_NEXT, NAND_PROGRAM_2):
             self._end_program_page(cycle, byte)
         elif byte == NAND_ERASE_1:
+            first_half = self.state == "erase" and len(self.address) == 3
+            rows = self.erase_rows + [self._row()] if first_half else []
             self._expect("erase", 3)
+            self.erase_rows = rows
         elif byte == NAND_ERASE_2:
             self._require("erase", 3, byte)
             self._start_erase(cycle)
@@ -195,6 +219,15 @@ class Die:
             self._expect("feature", 1)
         else:
             self.fail(f"{self.name}: unknown command 0x{byte:02x}")
+
+    def _check_inside_pair(self, byte):
+        # Between the planes of a two-plane operation only the other plane's
+        # part may follow, so a poll or another command there is an error.
+        if self.state == "program_next" and byte != NAND_PROGRAM_1 and any(
+                end == NAND_PROGRAM_PLANE_NEXT for _, _, end in self.program_pages):
+            self.fail(f"{self.name}: command 0x{byte:02x} inside a two-plane program, expected 80h")
+        if self.state == "erase" and len(self.address) == 3 and byte not in (NAND_ERASE_1, NAND_ERASE_2):
+            self.fail(f"{self.name}: command 0x{byte:02x} after an erase row, expected 60h or D0h")
 
     def _expect(self, state, count, keep_pages=False):
         if not keep_pages and self.state in ("program_data", "program_next"):
@@ -227,6 +260,9 @@ class Die:
                     self.fail(f"{self.name}: feature address 0x{byte:02x}")
                 self.state = "feature_data"
                 self.feature_data = []
+
+    def _row(self):
+        return self.address[0] | (self.address[1] << 8) | (self.address[2] << 16)
 
     def _five(self):
         column = self.address[0] | (self.address[1] << 8)
@@ -309,7 +345,7 @@ class Die:
             return
         if self.column != PAGE_PROGRAM_BYTES:
             self.fail(f"{self.name}: page program of {self.column // 2} data cycles, expected {PROGRAM_WORDS}")
-        self.program_pages.append((self.program_row, self.program_data))
+        self.program_pages.append((self.program_row, self.program_data, byte))
         self.program_data = None
         if byte != NAND_PROGRAM_2:
             self.state = "program_next"
@@ -317,11 +353,34 @@ class Die:
         self.state = "idle"
         self._commit_program(cycle)
 
+    def _program_sequence_error(self, pages):
+        """Why the page sequences of one program break the ONFI order, or None."""
+        rows = [row for row, _, _ in pages]
+        ends = [byte for _, _, byte in pages]
+        planes = {plane for _, plane, _ in rows}
+        first = rows[0][2]
+        if len(planes) == 1:
+            expected_ends = [NAND_PROGRAM_PAGE_NEXT] * (PAGES_PER_WORDLINE - 1) + [NAND_PROGRAM_2]
+            if len(pages) == PAGES_PER_WORDLINE and ends != expected_ends:
+                return f"single-plane program ended its pages with {[hex(byte) for byte in ends]}"
+            return None
+        block = rows[0][0]
+        expected_rows = [(block, plane, first + index) for index in range(PAGES_PER_WORDLINE) for plane in (0, 1)]
+        expected_ends = [NAND_PROGRAM_PLANE_NEXT, NAND_PROGRAM_PAGE_NEXT] * (PAGES_PER_WORDLINE - 1) \
+            + [NAND_PROGRAM_PLANE_NEXT, NAND_PROGRAM_2]
+        if first % PAGES_PER_WORDLINE or rows != expected_rows or ends != expected_ends:
+            seen = [f"{block}/{plane}/{page}:{byte:02x}h" for (block, plane, page), byte in zip(rows, ends)]
+            return f"two-plane program sent block/plane/page:end {seen}"
+        return None
+
     def _commit_program(self, cycle):
         pages = self.program_pages
         self.program_pages = []
+        error = self._program_sequence_error(pages)
+        if error is not None:
+            self.fail(f"{self.name}: {error}")
         by_plane = collections.defaultdict(list)
-        for (block, plane, page), data in pages:
+        for (block, plane, page), data, _ in pages:
             by_plane[plane].append((block, page, data))
         wordlines = []
         for plane, entries in sorted(by_plane.items()):
@@ -346,6 +405,7 @@ class Die:
             wordlines.append((block, plane, wordline, [data for _, _, data in entries]))
         failed_planes = 0
         committed = []
+        targets = []
         for block, plane, wordline, datas in wordlines:
             failed = (block, plane, wordline) in self.program_failures
             if failed:
@@ -355,33 +415,67 @@ class Die:
                     key = (block, plane, PAGES_PER_WORDLINE * wordline + index)
                     self.pages[key] = data
                     committed.append((key, data))
+            targets.append((block, plane, wordline, not failed))
             self.events.program(self, block, plane, wordline, datas, not failed, cycle)
-        self.status_fail = (STATUS_FAIL | failed_planes) if failed_planes else 0
+        self._set_status(failed_planes)
         self._go_busy(cycle, "program", self.timing.program)
         self.in_progress = ("program", committed)
+        self._log_operation("program", cycle, targets)
+
+    def _set_status(self, failed_planes):
+        if not failed_planes:
+            self.status_fail = 0
+        elif self.hide_plane_flags:
+            self.status_fail = STATUS_FAIL
+        else:
+            self.status_fail = STATUS_FAIL | failed_planes
+
+    def _log_operation(self, kind, cycle, targets):
+        operation = Operation(kind, cycle, tuple(targets))
+        self.operations.append(operation)
+        if operation.paired:
+            if kind == "program":
+                self.paired_programs += 1
+            else:
+                self.paired_erases += 1
 
     def _start_erase(self, cycle):
-        row = self.address[0] | (self.address[1] << 8) | (self.address[2] << 16)
-        block, plane, page = self._row_checked(row)
-        if page != 0:
-            self.fail(f"{self.name}: erase row names page {page}, expected 0")
-        if (block, plane) in self.bad_blocks:
-            self.fail(f"{self.name}: erase of factory bad block {block} plane {plane}")
-        failed = (block, plane) in self.erase_failures
-        saved = {}
-        was_erased = (block, plane) in self.erased_blocks
-        if not failed:
-            for page_number in range(PAGES_PER_BLOCK):
-                content = self.page_content(block, plane, page_number)
-                if content is not None:
-                    saved[(block, plane, page_number)] = content
-            self.erase_media(block, plane)
-        self.status_fail = (STATUS_FAIL | (STATUS_PLANE0_FAIL if plane == 0 else STATUS_PLANE1_FAIL)) \
-            if failed else 0
+        rows = [self._row_checked(row) for row in self.erase_rows + [self._row()]]
+        self.erase_rows = []
         self.state = "idle"
+        for block, plane, page in rows:
+            if page != 0:
+                self.fail(f"{self.name}: erase row names page {page}, expected 0")
+        if len(rows) > 2:
+            self.fail(f"{self.name}: erase of {len(rows)} rows")
+        if len(rows) == 2 and (rows[0][1] != 0 or rows[1][1] != 1 or rows[0][0] != rows[1][0]):
+            self.fail(f"{self.name}: two-plane erase of block/plane {rows[0][:2]} then {rows[1][:2]}, "
+                      f"expected plane 0 then plane 1 of one block")
+        failed_planes = 0
+        detail = []
+        targets = []
+        for block, plane, _ in rows:
+            if (block, plane) in self.bad_blocks:
+                self.fail(f"{self.name}: erase of factory bad block {block} plane {plane}")
+            failed = (block, plane) in self.erase_failures
+            saved = {}
+            was_erased = (block, plane) in self.erased_blocks
+            if failed:
+                failed_planes |= STATUS_PLANE0_FAIL if plane == 0 else STATUS_PLANE1_FAIL
+            else:
+                for page_number in range(PAGES_PER_BLOCK):
+                    content = self.page_content(block, plane, page_number)
+                    if content is not None:
+                        saved[(block, plane, page_number)] = content
+                self.erase_media(block, plane)
+            detail.append((block, plane, saved, was_erased))
+            targets.append((block, plane, None, not failed))
+        self._set_status(failed_planes)
         self._go_busy(cycle, "erase", self.timing.erase)
-        self.in_progress = ("erase", (block, plane, saved, was_erased))
-        self.events.erase(self, block, plane, not failed, cycle)
+        self.in_progress = ("erase", detail)
+        for block, plane, _, passed in targets:
+            self.events.erase(self, block, plane, passed, cycle)
+        self._log_operation("erase", cycle, targets)
 
     def read_word(self, cycle):
         """The word for a read cycle and whether it is page data."""
@@ -584,4 +678,11 @@ class NandArray:
     def reset_counters(self):
         for channel in self.channels:
             channel.reset_counters()
+        for die in self.all_dies():
+            die.reset_counters()
         self.driving = 0
+
+    def paired_counts(self):
+        programs = sum(die.paired_programs for die in self.all_dies())
+        erases = sum(die.paired_erases for die in self.all_dies())
+        return programs, erases
