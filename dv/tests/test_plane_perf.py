@@ -1,0 +1,60 @@
+import pyuvm
+
+from tb.config import CLOCK_PERIOD_PS, SECTOR_BYTES, SECTORS_PER_WORDLINE
+from tb.ticker import cycle_now
+from test_plane import PlaneTest, pair_lbas
+
+WL = SECTORS_PER_WORDLINE
+CLOCK_MHZ = 1e6 / CLOCK_PERIOD_PS
+BLOCK = 280
+WORDLINES = 2
+
+
+@pyuvm.test()
+class WriteThroughputPairs(PlaneTest):
+    watchdog_cycles = 4_000_000
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        units = [(channel, lun) for lun in range(build.dies) for channel in range(build.channels)]
+        queues = min(8, build.io_queues)
+        await self.begin(pairs=queues)
+        host = env.host
+
+        # ONE ws_opt WRITE PER WORD LINE OF EVERY UNIT, EACH UNIT ON ONE QUEUE
+        commands = []
+        start = cycle_now()
+        for wordline in range(WORDLINES):
+            for number, (channel, lun) in enumerate(units):
+                qid = 1 + number % queues
+                lbas = pair_lbas(env, channel, lun, BLOCK, 1, first=wordline)
+                commands.append(await self.write(lbas, sqid=qid, ring=False, wait=False))
+        for qid in range(1, queues + 1):
+            await host.ring(qid)
+        await host.wait_all(commands)
+        taken = max(command.complete_cycle for command in commands) - start
+        for command in commands:
+            self.expect_entries(command, [], None)
+
+        # FIGURES
+        programs = sum(len(operation.targets) for channel, lun in units
+                       for operation in self.operations(channel, lun) if operation.kind == "program")
+        paired = sum(len(operation.targets) for channel, lun in units
+                     for operation in self.operations(channel, lun)
+                     if operation.kind == "program" and operation.paired)
+        sectors = WL * 2 * WORDLINES * len(units)
+        rate = sectors * SECTOR_BYTES / taken
+        env.log.info("%d sectors to %d units in %d cycles, %.2f bytes a cycle (%.0f MB/s at %.0f MHz)", sectors,
+                     len(units), taken, rate, rate * CLOCK_MHZ, CLOCK_MHZ)
+        env.log.info("%d of %d word-line programs went as two-plane pairs", paired, programs)
+        if programs != 2 * WORDLINES * len(units):
+            env.fail(f"{programs} word-line programs reached the dies, expected {2 * WORDLINES * len(units)}")
+
+        # ONE SECTOR OF EVERY CHUNK READS BACK
+        lbas = [build.lba(channel, lun, 2 * BLOCK + plane, 2 * WL - 1 - plane) for channel, lun in units
+                for plane in (0, 1)]
+        for position in range(0, len(lbas), 64):
+            command = await env.read(lbas[position:position + 64])
+            self.expect_entries(command, [], None)
+        await self.close([env.index(channel, lun, 2 * BLOCK + plane) for channel, lun in units for plane in (0, 1)])
