@@ -63,10 +63,11 @@ module sm_bch_tb
   sm_bch dut (.*);
 
   // CODEWORD SOURCES
-  logic [CW_BITS-1:0] source_data    [NUM_CHANNELS*SOURCE_SLOTS];  // beat b at [64b+63:64b]
-  logic [ META_W-1:0] source_meta    [NUM_CHANNELS*SOURCE_SLOTS];
-  int                 source_produced[             NUM_CHANNELS];  // written by the testbench
-  int                 source_consumed[             NUM_CHANNELS];
+  logic [NUM_CHANNELS-1:0] source_gap;
+  logic [     CW_BITS-1:0] source_data    [NUM_CHANNELS*SOURCE_SLOTS];  // beat b at [64b+63:64b]
+  logic [      META_W-1:0] source_meta    [NUM_CHANNELS*SOURCE_SLOTS];
+  int                      source_produced[             NUM_CHANNELS];  // written by the testbench
+  int                      source_consumed[             NUM_CHANNELS];
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_source
     logic sending;
@@ -109,10 +110,33 @@ module sm_bch_tb
       end
     end
 
+    assign source_gap[c]         = !sending && (gap != 0);
     assign chan_bch_dec_valid[c] = sending;
     assign chan_bch_dec_data[c]  = source_data[slot][64*beat+:64];
     assign chan_bch_dec_last[c]  = sending && (beat == CW_BEATS64 - 1);
     assign chan_bch_dec_meta[c]  = source_meta[slot];
+  end
+
+  // STALL COUNTERS
+  // Cycles in which a handshake waited, read by the testbench for its cover
+  // points. They count from time zero and are never reset.
+  longint source_stall_cycles = 0;
+  longint gap_cycles = 0;
+  longint dma_stall_cycles[NUM_DECODERS];
+  longint recover_stall_cycles = 0;
+
+  initial begin
+    for (int d = 0; d < NUM_DECODERS; d++) dma_stall_cycles[d] = 0;
+  end
+
+  always @(posedge clk) begin
+    if ((chan_bch_dec_valid & ~bch_chan_dec_ready) != '0)
+      source_stall_cycles <= source_stall_cycles + 1;
+    if (source_gap != '0) gap_cycles <= gap_cycles + 1;
+    if (bch_recover_valid && !recover_bch_ready) recover_stall_cycles <= recover_stall_cycles + 1;
+    for (int d = 0; d < NUM_DECODERS; d++) begin
+      if (bch_dma_valid[d] && !dma_bch_ready[d]) dma_stall_cycles[d] <= dma_stall_cycles[d] + 1;
+    end
   end
 
   // DECODED DATA SINKS

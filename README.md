@@ -142,5 +142,3 @@ Weaknesses found by review and not yet fixed:
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
-- The sm_bch unit testbench is plain cocotb, without pyuvm or functional
-  coverage.
