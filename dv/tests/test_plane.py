@@ -12,6 +12,7 @@ from test_review import ReviewTest, cycles
 WL = SECTORS_PER_WORDLINE
 READ_CHUNK = 300
 READ_WORDLINES = 4
+BLOCKER_CHUNK = 900
 FILL_SETTLE = 3000
 REACH_LIMIT = 200_000
 HELD_CYCLES = 50_000_000  # past any watchdog, and small enough for the simulator's timers
@@ -120,7 +121,7 @@ class PlaneTest(ReviewTest):
     # DIE HOLD
     # A die is held busy by the program of one word line of another chunk,
     # so the ops queued behind it are all ready when it is released.
-    async def hold_die(self, channel, lun, chunk):
+    async def hold_die(self, channel, lun, chunk=BLOCKER_CHUNK):
         env = self.env
         die = env.nand.die(channel, lun)
         start = env.model.chunk(env.index(channel, lun, chunk)).rp
@@ -251,7 +252,7 @@ class PairsFormWhenBothReady(PlaneTest):
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
         # BOTH WORD LINES FILLED WHILE THE DIE IS BUSY
-        blocker = await self.hold_die(channel, lun, 540)
+        blocker = await self.hold_die(channel, lun)
         write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
         await self.wait_fills(write)
         self.release_die()
@@ -260,7 +261,7 @@ class PairsFormWhenBothReady(PlaneTest):
         self.expect_operations(channel, lun, block, [("program", (0, 1), 0)])
 
         # TWO WORD LINES OF EACH PLANE IN TURN
-        blocker = await self.hold_die(channel, lun, 540)
+        blocker = await self.hold_die(channel, lun)
         write = await self.write(pair_lbas(env, channel, lun, block, 2, first=1), wait=False)
         await self.wait_fills(write)
         self.release_die()
@@ -273,7 +274,7 @@ class PairsFormWhenBothReady(PlaneTest):
             self.expect_entries(command, [], None)
 
         # RESETS OF BOTH CHUNKS WHILE THE DIE IS BUSY
-        blocker = await self.hold_die(channel, lun, 540)
+        blocker = await self.hold_die(channel, lun)
         reset = await self.reset([build.lba(channel, lun, chunk, 0) for chunk in (2 * block, 2 * block + 1)],
                                  wait=False)
         await cycles(FILL_SETTLE)
@@ -284,7 +285,7 @@ class PairsFormWhenBothReady(PlaneTest):
         for index in indices:
             if env.model.chunk(index).state != CHUNK_FREE or env.model.chunk(index).wear < 1:
                 env.fail(f"model: {env.model.chunk(index).describe()} after its reset")
-        await self.close(indices + [env.index(channel, lun, 540)])
+        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
 
 
 @pyuvm.test()
@@ -309,7 +310,7 @@ class AloneWhenPartnerNotReady(PlaneTest):
         self.expect_operations(channel, lun, block, [("program", (0,), 0), ("program", (1,), 0)])
 
         # READY WORD LINES THAT ARE NOT NEIGHBOURS IN CHECK ORDER
-        blocker = await self.hold_die(channel, lun, 542)
+        blocker = await self.hold_die(channel, lun)
         first = await self.write(env.lbas(channel, lun, 2 * block, WL, WL), wait=False)
         other = await self.write(env.lbas(channel, lun, 2 * (block + 1) + 1, 0, WL), wait=False)
         last = await self.write(env.lbas(channel, lun, 2 * block + 1, WL, WL), wait=False)
@@ -329,7 +330,7 @@ class AloneWhenPartnerNotReady(PlaneTest):
         self.expect_entries(reset, [], None)
         self.expect_operations(channel, lun, block, singles + [("erase", (1,), None)])
         indices.append(env.index(channel, lun, 2 * (block + 1) + 1))
-        await self.close(indices)
+        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
 
 
 @pyuvm.test()
@@ -337,15 +338,15 @@ class ProgramFailureOnOnePlane(PlaneTest):
     async def body(self):
         env = self.env
         build = env.build
-        channel, lun = 3 % build.channels, build.dies - 1
         await self.begin()
         indices = []
 
-        for failing, block in ((1, 264), (0, 266)):
+        for failing, channel, lun, block in ((1, 3 % build.channels, build.dies - 1, 264),
+                                             (0, 0, build.dies - 1, 266)):
             # WORD LINE 1 FAILS ON ONE PLANE OF THE PAIR
             die = env.nand.die(channel, lun)
             die.program_failures.add((block, failing, 1))
-            blocker = await self.hold_die(channel, lun, 544)
+            blocker = await self.hold_die(channel, lun)
             first = await self.write(pair_lbas(env, channel, lun, block, 2), wait=False)
             second = await self.write(pair_lbas(env, channel, lun, block, 1, first=2), wait=False)
             await self.wait_fills(first, settle=0)
@@ -359,7 +360,7 @@ class ProgramFailureOnOnePlane(PlaneTest):
             self.expect_operations(channel, lun, block, [("program", (0, 1), 0), ("program", (0, 1), 1),
                                                          ("program", (1 - failing,), 2)])
             bad, good = (env.index(channel, lun, 2 * block + plane) for plane in (failing, 1 - failing))
-            indices += [bad, good]
+            indices += [bad, good, env.index(channel, lun, BLOCKER_CHUNK)]
             await self.expect_chunk(bad, CHUNK_OFFLINE, WL)
             await self.expect_chunk(good, CHUNK_OPEN, 3 * WL)
 
@@ -369,6 +370,36 @@ class ProgramFailureOnOnePlane(PlaneTest):
             self.expect_entries(command, [], None)
             die.program_failures.clear()
         await self.close(indices)
+
+
+@pyuvm.test()
+class PairFailWithoutPlaneFlags(PlaneTest):
+    async def body(self):
+        env = self.env
+        build = env.build
+        channel, lun = 3 % build.channels, 0
+        block = 286
+        await self.begin()
+        indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
+
+        # STATUS BIT 0 WITHOUT A PLANE FLAG FAILS BOTH OPS OF THE PAIR
+        die = env.nand.die(channel, lun)
+        die.program_failures.add((block, 0, 0))
+        die.hide_plane_flags = True
+        blocker = await self.hold_die(channel, lun)
+        write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
+        for entry in write.expect.entries[WL:]:
+            entry.allowed = frozenset({ST_WRITE_FAULT})
+        await self.wait_fills(write)
+        self.release_die()
+        await env.host.wait_all([blocker, write])
+        die.hide_plane_flags = False
+        die.program_failures.clear()
+        self.expect_entries(write, list(range(2 * WL)), ST_WRITE_FAULT)
+        self.expect_operations(channel, lun, block, [("program", (0, 1), 0)])
+        for index in indices:
+            await self.expect_chunk(index, CHUNK_OFFLINE, 0)
+        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
 
 
 @pyuvm.test()
@@ -386,7 +417,7 @@ class EraseFailureOnOnePlane(PlaneTest):
 
         # PLANE 1 FAILS ITS ERASE
         env.nand.die(channel, lun).erase_failures.add((block, 1))
-        blocker = await self.hold_die(channel, lun, 546)
+        blocker = await self.hold_die(channel, lun)
         reset = await self.reset([env.build.lba(channel, lun, chunk, 0) for chunk in (2 * block, 2 * block + 1)],
                                  wait=False)
         await cycles(FILL_SETTLE)
@@ -404,7 +435,7 @@ class EraseFailureOnOnePlane(PlaneTest):
         command = await env.read(env.lbas(channel, lun, 2 * block + 1, 0, WL) + env.lbas(channel, lun, 2 * block, 0,
                                                                                           WL))
         self.expect_entries(command, [], None)
-        await self.close(indices + [env.index(channel, lun, 546)])
+        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
 
 
 @pyuvm.test()
@@ -423,7 +454,7 @@ class ReadsOvertakeQueuedPair(PlaneTest):
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
         # A READY PAIR AND READS QUEUED BEHIND THE HELD DIE
-        blocker = await self.hold_die(channel, lun, 548)
+        blocker = await self.hold_die(channel, lun)
         write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
         await self.wait_fills(write)
         sectors = [(number * 4 * 5) % (READ_WORDLINES * WL) for number in range(self.reads)]
@@ -446,7 +477,7 @@ class ReadsOvertakeQueuedPair(PlaneTest):
             env.fail(f"{ahead} reads went to the die ahead of the ready pair, READ_GUARD is {self.guard}")
         if len(confirms) < self.reads:
             env.fail(f"{len(confirms)} page reads reached the die for {self.reads} queued reads")
-        await self.close(indices + [env.index(channel, lun, 548)])
+        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
 
 
 @pyuvm.test()
@@ -454,13 +485,13 @@ class PartnerDataFailed(PlaneTest):
     async def body(self):
         env = self.env
         build = env.build
-        channel, lun = 6 % build.channels, 3 % build.dies
         await self.begin()
         indices = []
 
-        for failing, block in ((1, 272), (0, 274)):
+        for failing, channel, lun, block in ((1, 6 % build.channels, 3 % build.dies, 272),
+                                             (0, 6 % build.channels, 2 % build.dies, 274)):
             # SLVERR ON ONE SECTOR OF ONE PLANE'S WORD LINE
-            blocker = await self.hold_die(channel, lun, 550)
+            blocker = await self.hold_die(channel, lun)
             bad_entry = WL * failing + 5
             write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False, ring=False,
                                      write_data_errors={bad_entry})
@@ -476,14 +507,14 @@ class PartnerDataFailed(PlaneTest):
             self.expect_entries(write, [WL * failing + index for index in range(WL)], ST_DATA_XFER_ERROR)
             self.expect_operations(channel, lun, block, [("program", (1 - failing,), 0)])
             bad, good = (env.index(channel, lun, 2 * block + plane) for plane in (failing, 1 - failing))
-            indices += [bad, good]
+            indices += [bad, good, env.index(channel, lun, BLOCKER_CHUNK)]
             await self.expect_chunk(bad, CHUNK_FREE, 0)
             await self.expect_chunk(good, CHUNK_OPEN, WL)
 
             # THE FAILED CHUNK TAKES ITS WORD LINE AGAIN
             write = await self.write(env.lbas(channel, lun, 2 * block + failing, 0, WL))
             self.expect_entries(write, [], None)
-        await self.close(indices + [env.index(channel, lun, 550)])
+        await self.close(indices)
 
 
 @pyuvm.test()
@@ -502,7 +533,7 @@ class DisableDuringPairProgram(PlaneTest):
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
         # TWO PAIRS READY, READS AND A WRITE OF ANOTHER DIE QUEUED
-        blocker = await self.hold_die(channel, lun, 552)
+        blocker = await self.hold_die(channel, lun)
         write = await self.write(pair_lbas(env, channel, lun, block, 2), wait=False)
         await self.wait_fills(write)
         reads = [await env.read(env.lbas(channel, lun, READ_CHUNK, 4 * number, 4), wait=False)
@@ -539,5 +570,5 @@ class DisableDuringPairProgram(PlaneTest):
             self.expect_entries(command, [], None)
         command = await env.read(pair_lbas(env, channel, lun, block, 2))
         self.expect_entries(command, [], None)
-        indices += [env.index(*other), env.index(channel, lun, 552)]
+        indices += [env.index(*other), env.index(channel, lun, BLOCKER_CHUNK)]
         await self.close(indices)
