@@ -253,6 +253,7 @@ class Die:
         if len(self.address) == self.address_count:
             if self.state == "status":
                 self.state = "status_out"
+                self._check_status_row(cycle)
             elif self.state == "program":
                 self._begin_program_page()
             elif self.state == "feature":
@@ -260,6 +261,16 @@ class Die:
                     self.fail(f"{self.name}: feature address 0x{byte:02x}")
                 self.state = "feature_data"
                 self.feature_data = []
+
+    def _check_status_row(self, cycle):
+        # A pair is polled with its plane 0 row.
+        operation = self.operations[-1] if self.operations else None
+        if operation is None or not operation.paired or self.ready(cycle):
+            return
+        block, plane, _ = self._row_checked(self._row())
+        if (block, plane) != operation.targets[0][:2]:
+            self.fail(f"{self.name}: status poll of block {block} plane {plane} while the pair of block "
+                      f"{operation.targets[0][0]} is busy, expected its plane 0 row")
 
     def _row(self):
         return self.address[0] | (self.address[1] << 8) | (self.address[2] << 16)
