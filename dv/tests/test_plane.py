@@ -108,7 +108,7 @@ class PlaneTest(ReviewTest):
     async def write(self, lbas, **options):
         return await self.io(OPC_VECTOR_WRITE, lbas, self.env.payload(len(lbas)), **options)
 
-    async def reset(self, lbas, **options):
+    async def chunk_reset(self, lbas, **options):
         return await self.io(OPC_CHUNK_RESET, lbas, **options)
 
     async def wait_until(self, condition, limit, message):
@@ -275,16 +275,15 @@ class PairsFormWhenBothReady(PlaneTest):
 
         # RESETS OF BOTH CHUNKS WHILE THE DIE IS BUSY
         blocker = await self.hold_die(channel, lun)
-        reset = await self.reset([build.lba(channel, lun, chunk, 0) for chunk in (2 * block, 2 * block + 1)],
-                                 wait=False)
+        reset = await self.chunk_reset([build.lba(channel, lun, 2 * block + plane, 0) for plane in (0, 1)],
+                                       wait=False)
         await cycles(FILL_SETTLE)
         self.release_die()
         await env.host.wait_all([blocker, reset])
         self.expect_entries(reset, [], None)
         self.expect_operations(channel, lun, block, programs + [("erase", (0, 1), None)])
         for index in indices:
-            if env.model.chunk(index).state != CHUNK_FREE or env.model.chunk(index).wear < 1:
-                env.fail(f"model: {env.model.chunk(index).describe()} after its reset")
+            await self.expect_chunk(index, CHUNK_FREE, 0)
         await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
 
 
@@ -326,7 +325,7 @@ class AloneWhenPartnerNotReady(PlaneTest):
         self.expect_operations(channel, lun, block + 1, [("program", (1,), 0)])
 
         # A RESET OF ONE CHUNK
-        reset = await self.reset([build.lba(channel, lun, 2 * block + 1, 0)])
+        reset = await self.chunk_reset([build.lba(channel, lun, 2 * block + 1, 0)])
         self.expect_entries(reset, [], None)
         self.expect_operations(channel, lun, block, singles + [("erase", (1,), None)])
         indices.append(env.index(channel, lun, 2 * (block + 1) + 1))
@@ -418,8 +417,8 @@ class EraseFailureOnOnePlane(PlaneTest):
         # PLANE 1 FAILS ITS ERASE
         env.nand.die(channel, lun).erase_failures.add((block, 1))
         blocker = await self.hold_die(channel, lun)
-        reset = await self.reset([env.build.lba(channel, lun, chunk, 0) for chunk in (2 * block, 2 * block + 1)],
-                                 wait=False)
+        reset = await self.chunk_reset([build.lba(channel, lun, 2 * block + plane, 0) for plane in (0, 1)],
+                                       wait=False)
         await cycles(FILL_SETTLE)
         self.release_die()
         await env.host.wait_all([blocker, reset])
