@@ -3,7 +3,7 @@ import pyuvm
 from tb.axi import RESP_SLVERR
 from tb.config import (CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, MAX_ENTRIES, NAND_PROGRAM_1, NAND_PROGRAM_PLANE_NEXT,
                        NAND_READ_2, OPC_CHUNK_RESET, OPC_VECTOR_WRITE, REG_POLL_INTERVAL, REG_READ_GUARD,
-                       SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR, ST_INVALID_RESET,
+                       SECTOR_BYTES, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR, ST_INVALID_RESET,
                        ST_LBA_OUT_OF_RANGE, ST_SUCCESS, ST_WRITE_FAULT)
 from tb.nand import DieTiming
 from tb.ticker import cycle_now
@@ -490,20 +490,34 @@ class PartnerDataFailed(PlaneTest):
         for failing, channel, lun, block in ((1, 6 % build.channels, 3 % build.dies, 272),
                                              (0, 6 % build.channels, 2 % build.dies, 274)):
             # SLVERR ON ONE SECTOR OF ONE PLANE'S WORD LINE
+            # A host error stops the rest of its command's data, so the
+            # failing word line is the later one of a command or a command
+            # of its own.
             blocker = await self.hold_die(channel, lun)
-            bad_entry = WL * failing + 5
-            write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False, ring=False,
-                                     write_data_errors={bad_entry})
-            address, _ = write.data.segments[bad_entry]
-            env.host_axi.add_error(address + 1024, address + 2048, RESP_SLVERR)
+            lbas = [env.lbas(channel, lun, 2 * block + plane, 0, WL) for plane in (0, 1)]
+            if failing:
+                writes = [await self.write(lbas[0] + lbas[1], wait=False, ring=False, write_data_errors={WL + 5})]
+                bad_write, bad_entry, good_ranges = writes[0], WL + 5, writes[0].data.ranges()[:WL]
+            else:
+                writes = [await self.write(lbas[0], wait=False, ring=False, write_data_errors={5}),
+                          await self.write(lbas[1], wait=False, ring=False)]
+                bad_write, bad_entry, good_ranges = writes[0], 5, writes[1].data.ranges()
+            address, _ = bad_write.data.segments[bad_entry]
+            error = env.host_axi.add_error(address + 1024, address + 2048, RESP_SLVERR)
             await env.host.ring(1)
-            await self.wait_fills(write)
+            await self.wait_until(lambda: error.hits and self.delivered.delivered(good_ranges) >= WL * SECTOR_BYTES,
+                                  REACH_LIMIT, "the failing sector or the other plane's data was never read")
+            await cycles(FILL_SETTLE)
             self.release_die()
-            await env.host.wait_all([blocker, write])
+            await env.host.wait_all([blocker] + writes)
             env.host_axi.clear_errors()
 
             # THE OTHER PLANE GOES ALONE, THE FAILED WORD LINE NEVER REACHES THE DIE
-            self.expect_entries(write, [WL * failing + index for index in range(WL)], ST_DATA_XFER_ERROR)
+            if failing:
+                self.expect_entries(writes[0], list(range(WL, 2 * WL)), ST_DATA_XFER_ERROR)
+            else:
+                self.expect_entries(writes[0], list(range(WL)), ST_DATA_XFER_ERROR)
+                self.expect_entries(writes[1], [], None)
             self.expect_operations(channel, lun, block, [("program", (1 - failing,), 0)])
             bad, good = (env.index(channel, lun, 2 * block + plane) for plane in (failing, 1 - failing))
             indices += [bad, good, env.index(channel, lun, BLOCKER_CHUNK)]
@@ -511,7 +525,7 @@ class PartnerDataFailed(PlaneTest):
             await self.expect_chunk(good, CHUNK_OPEN, WL)
 
             # THE FAILED CHUNK TAKES ITS WORD LINE AGAIN
-            write = await self.write(env.lbas(channel, lun, 2 * block + failing, 0, WL))
+            write = await self.write(lbas[failing])
             self.expect_entries(write, [], None)
         await self.close(indices)
 
