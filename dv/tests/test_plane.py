@@ -1,10 +1,10 @@
 import pyuvm
 
 from tb.axi import RESP_SLVERR
-from tb.config import (CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, MAX_ENTRIES, NAND_PROGRAM_1, NAND_PROGRAM_PLANE_NEXT,
-                       NAND_READ_2, OPC_CHUNK_RESET, OPC_VECTOR_WRITE, REG_POLL_INTERVAL, REG_READ_GUARD,
-                       SECTOR_BYTES, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR, ST_INVALID_RESET,
-                       ST_LBA_OUT_OF_RANGE, ST_SUCCESS, ST_WRITE_FAULT)
+from tb.config import (CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, MAX_ENTRIES, NAND_PROGRAM_1, NAND_PROGRAM_2,
+                       NAND_PROGRAM_PLANE_NEXT, NAND_READ_2, OPC_CHUNK_RESET, OPC_VECTOR_WRITE, REG_POLL_INTERVAL,
+                       REG_READ_GUARD, SECTOR_BYTES, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR,
+                       ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_SUCCESS, ST_WRITE_FAULT)
 from tb.nand import DieTiming
 from tb.ticker import cycle_now
 from test_review import ReviewTest, cycles
@@ -557,21 +557,31 @@ class DisableDuringPairProgram(PlaneTest):
         await blocker.done.wait()
         self.expect_entries(blocker, [], None)
 
-        # CLEAR CC.EN INSIDE THE FIRST PAIR'S TRANSFER
+        # READS OF THE DIE FETCHED DURING THE PAIR, THEN CC.EN CLEARED INSIDE ITS TRANSFER
+        await self.wait_until(lambda: self.commands_to(channel, lun, NAND_PROGRAM_1, released), REACH_LIMIT,
+                              "the pair never started on the die")
+        late = [await env.read(env.lbas(channel, lun, READ_CHUNK, 4 * number + 2, 2), wait=False)
+                for number in range(3)]
+        await self.wait_until(lambda: {(1, command.slot) for command in late} <= self.fetched(), REACH_LIMIT,
+                              "the reads sent during the pair were never fetched")
         await self.wait_until(lambda: self.commands_to(channel, lun, NAND_PROGRAM_PLANE_NEXT, released),
-                              REACH_LIMIT, "the pair never started on the die")
-        for command in [write, elsewhere] + reads:
+                              REACH_LIMIT, "the pair never reached its first 11h")
+        if self.commands_to(channel, lun, NAND_PROGRAM_2, released):
+            env.fail("test setup: the pair ended before CC.EN could be cleared")
+        for command in [write, elsewhere] + reads + late:
             env.model.allow_abort(command.expect)
         bound = self.timing.program + 6 * 8753 + 4 * self.timing.program + 40_000
         await self.clear_enable(bound)
-        self.settle_fetched([write, elsewhere] + reads)
+        self.settle_fetched([write, elsewhere] + reads + late)
 
-        # THE FIRST PAIR FINISHED, THE SECOND NEVER STARTED
+        # THE FIRST PAIR FINISHED, THE SECOND NEVER STARTED, THE LATE READS ABORTED
         self.expect_operations(channel, lun, block, [("program", (0, 1), 0)])
         self.expect_entries(write, list(range(2 * WL, 4 * WL)), ST_ABORT_SQ_DELETED)
         for command in reads:
             if command.completion.status not in (ST_SUCCESS, ST_ABORT_SQ_DELETED):
                 env.fail(f"{command}: status 0x{command.completion.status:03x} after CC.EN was cleared")
+        for command in late:
+            self.expect_entries(command, [0, 1], ST_ABORT_SQ_DELETED)
 
         # BOTH WRITE POINTERS COVER WORD LINE 0 AFTER THE NEXT ENABLE
         await self.enable_again()
