@@ -146,7 +146,8 @@ class PlaneTest(ReviewTest):
         length = command.data.length
         await self.wait_until(lambda: self.delivered.delivered(ranges) >= length, REACH_LIMIT,
                               f"{command}: the controller did not read all of its data")
-        await cycles(settle)
+        if settle:
+            await cycles(settle)
 
     def hold_sector(self, command, index):
         """Keep the last 256 bytes of one entry's data from arriving."""
