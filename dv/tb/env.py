@@ -189,6 +189,8 @@ class SmEnv(pyuvm.uvm_env):
                 getattr(tb, name).value = 0
         if power_cut:
             self.nand.power_cut(cycle_now())
+        else:
+            self.nand.drop_sequences()
         self.host.forget_interrupts()
         await RisingEdge(tb.clk)
         for _ in range(cycles):

@@ -160,6 +160,15 @@ class Die:
             self.busy_until = cycle + max(1, duration)
         self.busy_kind = kind
 
+    def drop_sequence(self):
+        """Forget a command sequence that a controller reset cut short."""
+        if self.state not in ("idle", "data_out", "status_out"):
+            self.state = "idle"
+            self.address = []
+            self.program_pages = []
+            self.program_data = None
+            self.erase_rows = []
+
     # POWER CUT
     def power_cut(self, cycle):
         if self.in_progress is not None and cycle < self.busy_until:
@@ -692,6 +701,10 @@ class NandArray:
         for die in self.all_dies():
             die.reset_counters()
         self.driving = 0
+
+    def drop_sequences(self):
+        for die in self.all_dies():
+            die.drop_sequence()
 
     def paired_counts(self):
         programs = sum(die.paired_programs for die in self.all_dies())
