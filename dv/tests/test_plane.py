@@ -596,3 +596,39 @@ class DisableDuringPairProgram(PlaneTest):
         self.expect_entries(command, [], None)
         indices += [env.index(*other), env.index(channel, lun, BLOCKER_CHUNK)]
         await self.close(indices)
+
+
+@pyuvm.test()
+class ResetInsidePair(PlaneTest):
+    async def body(self):
+        env = self.env
+        build = env.build
+        channel, lun = 0, 1 % build.dies
+        block = 288
+        await self.begin()
+        indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
+
+        # rst_n AFTER PLANE 0's FIRST PAGE OF THE PAIR
+        blocker = await self.hold_die(channel, lun)
+        write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
+        await self.wait_fills(write)
+        released = self.release_die()
+        await blocker.done.wait()
+        self.expect_entries(blocker, [], None)
+        await self.wait_until(lambda: self.commands_to(channel, lun, NAND_PROGRAM_PLANE_NEXT, released),
+                              REACH_LIMIT, "the pair never reached its first 11h")
+        await env.regs.master.wait()
+        await env.reset(clear_port=False)
+        await env.bring_up(pairs=1)
+
+        # THE DIE DROPPED THE UNFINISHED PAIR, SO BOTH CHUNKS ARE FREE
+        self.expect_operations(channel, lun, block, [])
+        for index in indices:
+            await self.expect_chunk(index, CHUNK_FREE, 0)
+        await env.check_chunks(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
+        for plane in (0, 1):
+            command = await self.write(env.lbas(channel, lun, 2 * block + plane, 0, WL))
+            self.expect_entries(command, [], None)
+        command = await env.read(pair_lbas(env, channel, lun, block, 1))
+        self.expect_entries(command, [], None)
+        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
