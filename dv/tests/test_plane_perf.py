@@ -7,7 +7,7 @@ from test_plane import PlaneTest, pair_lbas
 WL = SECTORS_PER_WORDLINE
 CLOCK_MHZ = 1e6 / CLOCK_PERIOD_PS
 BLOCK = 280
-WORDLINES = 2
+LEAD_CHUNK = 2 * BLOCK + 2
 
 
 @pyuvm.test()
@@ -22,14 +22,17 @@ class WriteThroughputPairs(PlaneTest):
         await self.begin(pairs=queues)
         host = env.host
 
-        # ONE ws_opt WRITE PER WORD LINE OF EVERY UNIT, EACH UNIT ON ONE QUEUE
+        # EVERY UNIT: ONE WORD LINE OF ANOTHER CHUNK, THEN ws_opt OVER BOTH PLANES
+        # Each unit stays on one queue, so its ops reach its die in
+        # submission order.
         commands = []
         start = cycle_now()
-        for wordline in range(WORDLINES):
-            for number, (channel, lun) in enumerate(units):
-                qid = 1 + number % queues
-                lbas = pair_lbas(env, channel, lun, BLOCK, 1, first=wordline)
-                commands.append(await self.write(lbas, sqid=qid, ring=False, wait=False))
+        for number, (channel, lun) in enumerate(units):
+            qid = 1 + number % queues
+            commands.append(await self.write(env.lbas(channel, lun, LEAD_CHUNK, 0, WL), sqid=qid, ring=False,
+                                             wait=False))
+            commands.append(await self.write(pair_lbas(env, channel, lun, BLOCK, 1), sqid=qid, ring=False,
+                                             wait=False))
         for qid in range(1, queues + 1):
             await host.ring(qid)
         await host.wait_all(commands)
@@ -38,23 +41,23 @@ class WriteThroughputPairs(PlaneTest):
             self.expect_entries(command, [], None)
 
         # FIGURES
-        programs = sum(len(operation.targets) for channel, lun in units
-                       for operation in self.operations(channel, lun) if operation.kind == "program")
-        paired = sum(len(operation.targets) for channel, lun in units
-                     for operation in self.operations(channel, lun)
-                     if operation.kind == "program" and operation.paired)
-        sectors = WL * 2 * WORDLINES * len(units)
+        programs = [operation for channel, lun in units for operation in self.operations(channel, lun)
+                    if operation.kind == "program"]
+        wordlines = sum(len(operation.targets) for operation in programs)
+        paired = sum(len(operation.targets) for operation in programs if operation.paired)
+        sectors = 3 * WL * len(units)
         rate = sectors * SECTOR_BYTES / taken
         env.log.info("%d sectors to %d units in %d cycles, %.2f bytes a cycle (%.0f MB/s at %.0f MHz)", sectors,
                      len(units), taken, rate, rate * CLOCK_MHZ, CLOCK_MHZ)
-        env.log.info("%d of %d word-line programs went as two-plane pairs", paired, programs)
-        if programs != 2 * WORDLINES * len(units):
-            env.fail(f"{programs} word-line programs reached the dies, expected {2 * WORDLINES * len(units)}")
+        env.log.info("%d of %d word-line programs went as two-plane pairs", paired, wordlines)
+        if wordlines != 3 * len(units):
+            env.fail(f"{wordlines} word-line programs reached the dies, expected {3 * len(units)}")
 
         # ONE SECTOR OF EVERY CHUNK READS BACK
-        lbas = [build.lba(channel, lun, 2 * BLOCK + plane, 2 * WL - 1 - plane) for channel, lun in units
-                for plane in (0, 1)]
+        lbas = [build.lba(channel, lun, chunk, WL - 1 - chunk % 3) for channel, lun in units
+                for chunk in (2 * BLOCK, 2 * BLOCK + 1, LEAD_CHUNK)]
         for position in range(0, len(lbas), 64):
             command = await env.read(lbas[position:position + 64])
             self.expect_entries(command, [], None)
-        await self.close([env.index(channel, lun, 2 * BLOCK + plane) for channel, lun in units for plane in (0, 1)])
+        await self.close([env.index(channel, lun, chunk) for channel, lun in units
+                          for chunk in (2 * BLOCK, 2 * BLOCK + 1, LEAD_CHUNK)])
