@@ -219,3 +219,35 @@ before the RTL was written.
      - A lookup that missed on a slot with count zero freed the slot again.
      - Only a drop that takes a count to zero frees the slot.
      - ``model/count_pipeline.m``, the ``sm_wbuf_ref`` proof
+
+Multi-plane review
+------------------
+
+The pairing rule and the two-plane cycles were reviewed in the same way
+before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - P1
+     - high
+     - A reset queued behind a program of the same chunk went to the die,
+       alone or paired with the other plane's erase, before the program's
+       failure was marked, and erased a block that had just failed.
+     - An erase is ready only after the die's previous program has
+       reported, and two erases pair only when neither chunk holds a failed
+       word line.
+     - none yet
+   * - P2
+     - low
+     - ``rst_n`` between the two halves of a pair left the die with one
+       plane's part, and its outcome was not specified.
+     - A die drops an unfinished two-plane sequence on any other command,
+       so the word line stays erased on both planes.
+     - ``top_plane::ResetInsidePair``

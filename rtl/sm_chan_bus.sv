@@ -207,7 +207,9 @@ module sm_chan_bus
   end
 
   // The plane 1 part of a pair addresses the other plane of the op's block.
-  assign setup_row = ROW_W'({pick_op.chunk[CHUNK_W-1:1], pick_op.chunk[0] | pick_req.plane, setup_page});
+  assign setup_row = ROW_W'({
+    pick_op.chunk[CHUNK_W-1:1], pick_op.chunk[0] | pick_req.plane, setup_page
+  });
   assign setup_cw  = (pick_req.kind == SEQ_XFER) && (pick_op.kind inside {OPK_READ, OPK_SCAN_DECODE});
 
   always_comb begin
@@ -414,8 +416,8 @@ module sm_chan_bus
       end else begin
         cmd3_q <= (pick_req.page == 2'd2) ? NAND_PROG_2 : NAND_PROG_PAGE_NEXT;
       end
-      sink_q     <= setup_sink;
-      feature_q  <= pick_req.feature;
+      sink_q    <= setup_sink;
+      feature_q <= pick_req.feature;
       if (pick_req.kind == SEQ_SETF) begin
         addr_q <= {32'h0, NAND_FEAT_READ_OFS};
       end else if (setup_addr_count == 3'd3) begin

@@ -7,10 +7,10 @@ module sm_chan_pgbuf
     input logic rst_n,
 
     // PROGRAM STREAM OWNERSHIP
-    input  logic   [DIES_PER_CHANNEL-1:0] stream_req,
-    input  sm_op_t [DIES_PER_CHANNEL-1:0] die_op,
-    input  sm_op_pair_t [DIES_PER_CHANNEL-1:0] die_pair,
-    output logic   [DIES_PER_CHANNEL-1:0] stream_grant,
+    input logic [DIES_PER_CHANNEL-1:0] stream_req,
+    input sm_op_t [DIES_PER_CHANNEL-1:0] die_op,
+    input sm_op_pair_t [DIES_PER_CHANNEL-1:0] die_pair,
+    output logic [DIES_PER_CHANNEL-1:0] stream_grant,
 
     // ENCODER
     output logic               enc_valid,
@@ -85,7 +85,7 @@ module sm_chan_pgbuf
     end
   end
 
-  assign enc_valid = owner_valid_q && (state_q[alloc_q] == BUF_EMPTY);
+  assign enc_valid  = owner_valid_q && (state_q[alloc_q] == BUF_EMPTY);
   assign enc_req.cw = req_count_q[1:0];
   assign owner_last = owner_pair_q ? REQ_W'(2 * CW_PER_WL - 1) : REQ_W'(CW_PER_WL - 1);
 
@@ -99,7 +99,7 @@ module sm_chan_pgbuf
     end
   end
 
-  assign enc_take      = enc_valid && enc_ready;
+  assign enc_take = enc_valid && enc_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -108,6 +108,7 @@ module sm_sched_die
   logic                      enq_new;
   logic                      enq_insert;
   logic                      pe_ready;
+  logic                      pe_due;
   logic                      scan_head;
   logic                      choose_pe;
   logic   [3:0]              guard_limit;
@@ -194,18 +195,23 @@ module sm_sched_die
   // chunk can start. The mark check of a
   // new head or after a new mark takes a cycle, to keep the compare off the
   // offer and drop paths.
-  assign program_ready = pf_fill_done_q && !pf_fill_failed_q && program_ok_q && (prog_valid_q == '0);
+  assign program_ready = pf_fill_done_q && !pf_fill_failed_q && program_ok_q;
 
+  // A head that waits only for the previous program's report is due. Reads
+  // taken while it is due count against the guard, because the die goes
+  // idle a few cycles before that report reaches the queue.
   always_comb begin
-    pe_ready = 1'b0;
+    pe_due = 1'b0;
     if (pf_valid_q[QP] && !cancel) begin
       case (pf_op_q[QP].kind)
-        OPK_PROGRAM: pe_ready = program_ready;
-        OPK_ERASE:   pe_ready = armed_q && barrier_ok_q && (prog_valid_q == '0);
-        default:     pe_ready = 1'b1;
+        OPK_PROGRAM: pe_due = program_ready;
+        OPK_ERASE:   pe_due = armed_q && barrier_ok_q;
+        default:     pe_due = 1'b1;
       endcase
     end
   end
+
+  assign pe_ready = pe_due && (prog_valid_q == '0);
 
   assign guard_limit = (read_guard == '0) ? 4'd1 : read_guard;
   assign choose_pe = pe_ready && (!pf_valid_q[QR] || (guard_q >= guard_limit));
@@ -603,7 +609,7 @@ module sm_sched_die
     end else if (take) begin
       if (choose_pe) begin
         guard_q <= '0;
-      end else if (pe_ready && (guard_q != 4'hF)) begin
+      end else if (pe_due && (guard_q != 4'hF)) begin
         guard_q <= guard_q + 1'b1;
       end
     end

@@ -94,7 +94,13 @@ module sm_chan_checker
     assert property (@(posedge clk) disable iff (!rst_n)
                      command && prog_open_q
                      |-> nand_dq_o[7:0] inside {NAND_PROG_1, NAND_PROG_PAGE_NEXT, NAND_PROG_2})
-    else $error("chan %0d: command %0h to die %0d inside a two-plane program", CHANNEL, nand_dq_o[7:0], lun);
+    else
+      $error(
+          "chan %0d: command %0h to die %0d inside a two-plane program",
+          CHANNEL,
+          nand_dq_o[7:0],
+          lun
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n)
                      command && erase_open_q |-> nand_dq_o[7:0] inside {NAND_ERASE_1, NAND_ERASE_2})

@@ -198,11 +198,11 @@ module sm_sched_checker
   // OPS AS ENQUEUED
   // Kind, die, chunk and page of every op in the table, so that a partner
   // named by id alone can be checked.
-  logic                   is_pe_q     [NUM_OPS];
-  sm_op_kind_e            kind_q      [NUM_OPS];
-  logic [      DIE_W-1:0] die_q       [NUM_OPS];
-  logic [    CHUNK_W-1:0] chunk_q     [NUM_OPS];
-  logic [     PAGE_W-1:0] page_q      [NUM_OPS];
+  logic                      is_pe_q[NUM_OPS];
+  sm_op_kind_e               kind_q [NUM_OPS];
+  logic        [  DIE_W-1:0] die_q  [NUM_OPS];
+  logic        [CHUNK_W-1:0] chunk_q[NUM_OPS];
+  logic        [ PAGE_W-1:0] page_q [NUM_OPS];
 
   always_ff @(posedge clk) begin
     if (enq_valid) begin
@@ -219,9 +219,9 @@ module sm_sched_checker
   // block, kind and word line as partner.
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_pair
     for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
-      logic [OP_W-1:0] partner;
+      logic   [OP_W-1:0] partner;
       /* verilator lint_off UNUSEDSIGNAL */
-      sm_op_t          op;  // kind, id, die, chunk and page only
+      sm_op_t            op;  // kind, id, die, chunk and page only
       /* verilator lint_on UNUSEDSIGNAL */
 
       assign partner = sched_chan_pair[ch][lun].id;
@@ -233,7 +233,10 @@ module sm_sched_checker
                            && kind_q[partner] == op.kind && die_q[partner] == op.die
                            && chunk_q[partner] == (op.chunk | CHUNK_W'(1))
                            && (op.kind == OPK_ERASE || page_q[partner] == op.page))
-      else $error("sched: ops %0d and %0d paired across kind, block, plane or word line", op.id, partner);
+      else
+        $error(
+            "sched: ops %0d and %0d paired across kind, block, plane or word line", op.id, partner
+        );
 
       assert property (@(posedge clk) disable iff (!rst_n)
                        sched_chan_op_valid[ch][lun] && sched_chan_pair[ch][lun].valid
@@ -248,9 +251,9 @@ module sm_sched_checker
   // plane at entry, and the next to leave must hold the lowest rank.
   localparam int DIE_IDS = 1 << DIE_W;
 
-  logic [OP_W:0] rank_q      [NUM_OPS];
-  logic [OP_W:0] entered_q   [DIE_IDS][PLANES];
-  logic [OP_W:0] left_q      [DIE_IDS][PLANES];
+  logic [OP_W:0] rank_q   [NUM_OPS];
+  logic [OP_W:0] entered_q[DIE_IDS] [PLANES];
+  logic [OP_W:0] left_q   [DIE_IDS] [PLANES];
 
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -288,8 +291,8 @@ module sm_sched_checker
     end
   end
 
-  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] start_in_order;
-  logic                                          drop_in_order;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0]           start_in_order;
+  logic                                                    drop_in_order;
   logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][OP_W-1:0] start_id;
   logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][OP_W-1:0] partner_id;
 
@@ -314,7 +317,8 @@ module sm_sched_checker
     for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
       assert property (@(posedge clk) disable iff (!rst_n)
                        sched_chan_op_valid[ch][lun] |-> start_in_order[ch][lun])
-      else $error("sched: op %0d or its partner passed an older op of its plane", start_id[ch][lun]);
+      else
+        $error("sched: op %0d or its partner passed an older op of its plane", start_id[ch][lun]);
     end
   end
 
@@ -378,7 +382,9 @@ module sm_sched_checker
         start_index[ch][lun] = {sched_chan_op[ch][lun].die, sched_chan_op[ch][lun].chunk};
         start_beyond[ch][lun] = mark_q[start_index[ch][lun]]
                              && (sched_chan_op[ch][lun].page > mark_page_q[start_index[ch][lun]]);
-        partner_index[ch][lun] = {sched_chan_op[ch][lun].die, sched_chan_op[ch][lun].chunk | CHUNK_W'(1)};
+        partner_index[ch][lun] = {
+          sched_chan_op[ch][lun].die, sched_chan_op[ch][lun].chunk | CHUNK_W'(1)
+        };
         partner_beyond[ch][lun] = sched_chan_pair[ch][lun].valid && mark_q[partner_index[ch][lun]]
                                && (sched_chan_op[ch][lun].page > mark_page_q[partner_index[ch][lun]]);
       end
