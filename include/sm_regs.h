@@ -69,6 +69,8 @@
 #define SM_REG_DRAIN_LIMIT       0x4028u
 #define SM_REG_RETRY_OFFSET(k)   (0x4040u + 4u * (unsigned)(k))
 #define SM_REG_CHAN_BUSY(c)      (0x4100u + 4u * (unsigned)(c))
+#define SM_REG_PAIRED_PROGRAMS   0x4180u
+#define SM_REG_PAIRED_ERASES     0x4184u
 
 /* Opcodes */
 #define SM_ADM_DELETE_SQ         0x00u
