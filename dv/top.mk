@@ -5,7 +5,8 @@ TOP_HARNESS := dv/tb/sm_tb.sv
 TOP_PATH    := dv dv/tests
 
 TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_perf top_queues top_host \
-                      top_powercut top_review
+                      top_powercut top_review \
+                      top_fail top_fail_drops top_fail_die top_fail_load top_record
 TOP_DEFAULT_SUITES += top_plane top_plane_perf
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
@@ -20,6 +21,11 @@ top_queues_MODULES   := test_queues
 top_host_MODULES     := test_host
 top_powercut_MODULES := test_powercut
 top_review_MODULES   := test_review
+top_fail_MODULES     := test_fail_paths
+top_fail_drops_MODULES := test_fail_drops
+top_fail_die_MODULES := test_fail_die
+top_fail_load_MODULES := test_fail_load
+top_record_MODULES   := test_record
 top_plane_MODULES    := test_plane
 top_plane_perf_MODULES := test_plane_perf
 top_min_MODULES      := test_builds

@@ -61,6 +61,7 @@ module sm_chan_pgbuf
   logic             owner_pair_q;
   logic [ OP_W-1:0] owner_partner_q;
   logic [REQ_W-1:0] owner_last;
+  sm_enc_source_e   owner_source_q;
   logic [REQ_W-1:0] req_count_q;
   logic             alloc_q;
   logic             claim;
@@ -85,10 +86,12 @@ module sm_chan_pgbuf
     end
   end
 
-  assign enc_valid  = owner_valid_q && (state_q[alloc_q] == BUF_EMPTY);
-  assign enc_req.cw = req_count_q[1:0];
-  assign owner_last = owner_pair_q ? REQ_W'(2 * CW_PER_WL - 1) : REQ_W'(CW_PER_WL - 1);
+  assign enc_valid      = owner_valid_q && (state_q[alloc_q] == BUF_EMPTY);
+  assign enc_req.cw     = req_count_q[1:0];
+  assign enc_req.source = owner_source_q;
+  assign owner_last     = owner_pair_q ? REQ_W'(2 * CW_PER_WL - 1) : REQ_W'(CW_PER_WL - 1);
 
+  // Media programs are never paired, so the source holds for both ops.
   always_comb begin
     if (owner_pair_q) begin
       enc_req.op    = req_count_q[4] ? owner_partner_q : owner_op_q;
@@ -128,6 +131,13 @@ module sm_chan_pgbuf
     if (claim) begin
       owner_op_q      <= die_op[claim_lun].id;
       owner_partner_q <= die_pair[claim_lun].id;
+      if (die_op[claim_lun].dest != DEST_MEDIA) begin
+        owner_source_q <= ENC_SRC_BUFFER;
+      end else if (die_op[claim_lun].chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK)) begin
+        owner_source_q <= ENC_SRC_RECORD;
+      end else begin
+        owner_source_q <= ENC_SRC_ZERO;
+      end
     end
   end
 

@@ -33,11 +33,16 @@ module sm_sched_die
     input logic [OP_W-1:0] done_id,
     input logic            done_failed,
 
+    // MARK FREE
+    input logic               mark_free_valid,  // the chunk has drained
+    input logic [CHUNK_W-1:0] mark_free_chunk,
+
     // HEAD REFILL AND DROP
     input logic hold,  // a retry for this die is being accepted or inserted
     output logic [1:0] refill_req,
     output logic [1:0][OP_W-1:0] refill_addr,
     output logic [1:0] drop_req,
+    output sm_drop_cause_e drop_cause,  // of a program dropped from the program queue
     output sm_op_t [1:0] pf_op,
     input logic [1:0] refill_issue,
     input logic [1:0] drop_issue,
@@ -110,6 +115,7 @@ module sm_sched_die
   logic                      pe_ready;
   logic                      pe_due;
   logic                      scan_head;
+  logic                      media_head;  // record or padding op, never cancelled
   logic                      choose_pe;
   logic   [3:0]              guard_limit;
   logic                      arm;
@@ -128,6 +134,7 @@ module sm_sched_die
     logic               valid;
     logic [CHUNK_W-1:0] chunk;
     logic [PAGE_W-1:0]  page;   // first page of the failed word line
+    sm_drop_cause_e     cause;
   } fail_mark_t;
 
   fail_mark_t [     MARKS-1:0] mark_q;
@@ -144,12 +151,17 @@ module sm_sched_die
   logic       [    PAGE_W-1:0] drop_page_q;
   logic                        program_ok_q;  // head program checked, below every mark
   logic                        beyond_q;  // head program checked, above a mark of its chunk
+  sm_drop_cause_e              beyond_cause_q;
 
   logic                        head_program;
   logic                        head_erase;
   logic       [     MARKS-1:0] mark_same;
   logic       [     MARKS-1:0] mark_clear;
   logic                        beyond_fail;
+  sm_drop_cause_e              beyond_cause;
+  logic                        erase_block;
+  logic                        erase_ok_q;  // head erase checked, no program failure marked on its chunk
+  logic                        erase_drop_q;  // head erase checked, its chunk failed a program
   logic                        program_ready;
   logic       [           1:0] prog_match;
   logic       [     MARKS-1:0] mark_same2;
@@ -159,8 +171,10 @@ module sm_sched_die
   logic                        mark_found;
   logic       [MARK_IDX_W-1:0] mark_index;
   logic       [    PAGE_W-1:0] mark_write_page;
+  sm_drop_cause_e              mark_set_cause;
+  sm_drop_cause_e              mark_write_cause;
 
-  assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE};
+  assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD};
   assign enq_queue = enq_read ? 1'(QR) : 1'(QP);
   assign enq_new = enq_valid && !enq_retry;
   assign enq_insert = enq_valid && enq_retry;
@@ -170,19 +184,29 @@ module sm_sched_die
 
   // FAILED WORD LINE MARKS AT THE HEAD
   // A program above a marked word line of its chunk is dropped. A program at
-  // or below it (written again after RP came back) or an erase of the chunk
-  // clears the mark.
+  // or below it (written again after the chunk drained), an erase of the
+  // chunk leaving for the die, or the chunk's drain end clears the mark. An
+  // erase of a chunk marked by a program failure is dropped, because the
+  // chunk is offline and must not be erased.
   assign head_program = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_PROGRAM);
   assign head_erase = pf_valid_q[QP] && (pf_op_q[QP].kind == OPK_ERASE);
+  assign media_head = pf_valid_q[QP] && (pf_op_q[QP].dest == DEST_MEDIA);
 
   always_comb begin
-    beyond_fail = 1'b0;
+    beyond_fail  = 1'b0;
+    beyond_cause = DROP_NONE;
+    erase_block  = 1'b0;
     for (int m = 0; m < MARKS; m++) begin
       mark_same[m] = mark_q[m].valid && (mark_q[m].chunk == pf_op_q[QP].chunk);
-      mark_clear[m] = mark_same[m]
-                   && (head_erase || (head_program && (pf_op_q[QP].page <= mark_q[m].page)));
+      mark_clear[m] = (mark_same[m] && ((head_erase && take && choose_pe)
+                                        || (head_program && (pf_op_q[QP].page <= mark_q[m].page))))
+                   || (mark_free_valid && mark_q[m].valid && (mark_q[m].chunk == mark_free_chunk));
+      if (head_erase && mark_same[m] && (mark_q[m].cause == DROP_PROGRAM_FAIL)) begin
+        erase_block = 1'b1;
+      end
       if (head_program && mark_same[m] && (pf_op_q[QP].page > mark_q[m].page)) begin
-        beyond_fail = 1'b1;
+        beyond_fail  = 1'b1;
+        beyond_cause = mark_q[m].cause;
       end
     end
   end
@@ -202,10 +226,10 @@ module sm_sched_die
   // idle a few cycles before that report reaches the queue.
   always_comb begin
     pe_due = 1'b0;
-    if (pf_valid_q[QP] && !cancel) begin
+    if (pf_valid_q[QP] && (!cancel || media_head)) begin
       case (pf_op_q[QP].kind)
         OPK_PROGRAM: pe_due = program_ready;
-        OPK_ERASE:   pe_due = armed_q && barrier_ok_q;
+        OPK_ERASE:   pe_due = armed_q && barrier_ok_q && erase_ok_q;
         default:     pe_due = 1'b1;
       endcase
     end
@@ -217,8 +241,10 @@ module sm_sched_die
   assign choose_pe = pe_ready && (!pf_valid_q[QR] || (guard_q >= guard_limit));
   // Scan probes keep running through a cancel, because the drain waits for
   // the rebuild to finish. Everything else at a head is dropped instead.
-  assign scan_head   = pf_valid_q[QR] && (pf_op_q[QR].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE});
-  assign offer_valid = (choose_pe || pf_valid_q[QR]) && (!cancel || scan_head) && !block;
+  assign scan_head   = pf_valid_q[QR]
+                    && (pf_op_q[QR].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD});
+  assign offer_valid = (choose_pe || pf_valid_q[QR]) && (!cancel || scan_head || (choose_pe && media_head)) && !block;
+
   // A pair is offered as its plane 0 op, with the plane 1 op as partner.
   always_comb begin
     offer_op         = choose_pe ? pf_op_q[QP] : pf_op_q[QR];
@@ -226,9 +252,9 @@ module sm_sched_die
     offer_pair.valid = choose_pe && pair_match_q;
     offer_pair.id    = pf2_op_q.id;
     if (choose_pe && pair_match_q && pf_op_q[QP].chunk[0]) begin
-      offer_op         = pf2_op_q;
-      offer_partner    = pf_op_q[QP];
-      offer_pair.id    = pf_op_q[QP].id;
+      offer_op      = pf2_op_q;
+      offer_partner = pf_op_q[QP];
+      offer_pair.id = pf_op_q[QP].id;
     end
   end
 
@@ -244,12 +270,33 @@ module sm_sched_die
     end
     drop_req[QR] = pf_valid_q[QR] && cancel && !scan_head && !block;
     // A program leaves only after its fill notice, so its end never reaches
-    // recover while fills of its word line are still on their way. No drop
-    // is taken while a mark is waiting to be set.
+    // recover while fills of its word line are still on their way. It is
+    // dropped only once the die's previous program has reported and its mark
+    // check is fresh, so its cause is that of the lowest failed word line
+    // below it, whatever the order of host data and program status.
     if (head_program) begin
-      drop_req[QP] = pf_fill_done_q && (cancel || pf_fill_failed_q || beyond_q) && !mark_set;
+      drop_req[QP] = pf_fill_done_q && ((cancel && !media_head) || pf_fill_failed_q || beyond_q)
+                  && (program_ok_q || beyond_q) && !mark_set && (prog_valid_q == '0);
+    end else if (head_erase) begin
+      drop_req[QP] = ((cancel && !media_head) || erase_drop_q) && !mark_set && (prog_valid_q == '0);
     end else begin
-      drop_req[QP] = pf_valid_q[QP] && cancel && !mark_set;
+      drop_req[QP] = pf_valid_q[QP] && cancel && !media_head && !mark_set;
+    end
+  end
+
+  // DROP CAUSE
+  // A mark of the chunk names the cause of its first failure. A program
+  // whose own fill failed is a transfer error, and one dropped only for the
+  // cancel has no cause.
+  always_comb begin
+    if (head_erase && erase_drop_q) begin
+      drop_cause = DROP_PROGRAM_FAIL;
+    end else if (head_program && beyond_q) begin
+      drop_cause = beyond_cause_q;
+    end else if (head_program && pf_fill_failed_q) begin
+      drop_cause = DROP_TRANSFER;
+    end else begin
+      drop_cause = DROP_NONE;
     end
   end
 
@@ -424,6 +471,7 @@ module sm_sched_die
   // PAIR MATCH
   // Slot 1 pairs with the head when it is the same kind on the other plane of
   // the same block, at the same word line for a program, and ready by itself.
+  // Record and padding programs keep their own data source, so they go alone.
   // A second erase also needs every read of the die freed, since reads may
   // have entered between the two erases. The match is registered and cleared
   // for a cycle after the head changes or a mark is set, so it is never stale.
@@ -435,6 +483,7 @@ module sm_sched_die
       mark_same2[m] = mark_q[m].valid && (mark_q[m].chunk == pf2_op_q.chunk);
     end
     pair_same = (pf_op_q[QP].kind == pf2_op_q.kind)
+             && (pf_op_q[QP].dest != DEST_MEDIA) && (pf2_op_q.dest != DEST_MEDIA)
              && (pf_op_q[QP].chunk[CHUNK_W-1:1] == pf2_op_q.chunk[CHUNK_W-1:1])
              && (pf_op_q[QP].chunk[0] != pf2_op_q.chunk[0])
              && ((pf2_op_q.kind == OPK_ERASE)
@@ -552,6 +601,7 @@ module sm_sched_die
   // program failure is marked at a time.
   assign mark_set = (prog_failed_q != '0) || drop_mark_q;
   assign mark_set_page = (prog_failed_q != '0) ? prog_page_q : drop_page_q;
+  assign mark_set_cause = (prog_failed_q != '0) ? DROP_PROGRAM_FAIL : DROP_TRANSFER;
 
   always_comb begin
     mark_set_chunk = drop_chunk_q;
@@ -572,9 +622,11 @@ module sm_sched_die
         mark_index = MARK_IDX_W'(m);
       end
     end
-    mark_write_page = mark_set_page;
+    mark_write_page  = mark_set_page;
+    mark_write_cause = mark_set_cause;
     if (mark_found && (mark_q[mark_index].page < mark_set_page)) begin
-      mark_write_page = mark_q[mark_index].page;
+      mark_write_page  = mark_q[mark_index].page;
+      mark_write_cause = mark_q[mark_index].cause;
     end
   end
 
@@ -582,19 +634,30 @@ module sm_sched_die
     if (!rst_n) begin
       mark_q       <= '0;
       mark_next_q  <= '0;
-      program_ok_q <= 1'b0;
-      beyond_q     <= 1'b0;
+      program_ok_q   <= 1'b0;
+      beyond_q       <= 1'b0;
+      beyond_cause_q <= DROP_NONE;
+      erase_ok_q     <= 1'b0;
+      erase_drop_q   <= 1'b0;
     end else begin
       // cleared for a cycle when slot 1 moves up, as for a new head
-      program_ok_q <= head_program && !beyond_fail && !mark_set && !leave[QP];
-      beyond_q     <= head_program && beyond_fail && !mark_set && !leave[QP];
+      erase_ok_q     <= head_erase && !erase_block && !mark_set && !leave[QP];
+      erase_drop_q   <= head_erase && erase_block && !mark_set && !leave[QP];
+      program_ok_q   <= head_program && !beyond_fail && !mark_set && !leave[QP];
+      beyond_q       <= head_program && beyond_fail && !mark_set && !leave[QP];
+      beyond_cause_q <= beyond_cause;
       for (int m = 0; m < MARKS; m++) begin
         if (mark_clear[m]) begin
           mark_q[m].valid <= 1'b0;
         end
       end
       if (mark_set) begin
-        mark_q[mark_index] <= '{valid: 1'b1, chunk: mark_set_chunk, page: mark_write_page};
+        mark_q[mark_index] <= '{
+            valid: 1'b1,
+            chunk: mark_set_chunk,
+            page: mark_write_page,
+            cause: mark_write_cause
+        };
         if (!mark_found) begin
           mark_next_q <= (mark_next_q == MARK_IDX_W'(MARKS - 1)) ? '0 : mark_next_q + 1'b1;
         end

@@ -61,9 +61,19 @@ Each feature below has a passing self-checking test in `make test`.
   chunk before and after.
 - Rebuild of the chunk table from the media after `rst_n`, with factory bad
   blocks and unreadable word lines.
+- The offline record in block 511 of every die, so chunks taken offline by a
+  program failure, an erase failure or a busy timeout stay offline after
+  `rst_n`, and the padding of every open chunk at a normal shutdown, so that
+  every acknowledged sector is safe on the media when CSTS.SHST reports
+  complete.
 - BCH with t = 40 per 1 KiB codeword, the read-retry ladder, and erased
   sectors below WP reported as unrecovered.
-- Program failure, erase failure and program timeout handling.
+- Program failure and erase failure, with the later word lines of a failed
+  chunk dropped and reported by the cause of the lowest failed word line,
+  and the chunk drained before it takes new writes.
+- Busy timeouts of reads, programs, erases and the retry's read-offset
+  restore: the die goes offline with its open chunks, its queued work fails
+  at once, and buffered sectors stay readable.
 - PRP lists across list pages and SLVERR or DECERR on lists and data.
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs.
@@ -97,23 +107,14 @@ Each feature below has a passing self-checking test in `make test`.
 | clock, whole top, slow corner | 575 MHz | met with 23 ps to spare by the layout estimate; with ideal clocks, unbuffered high fan-out nets reach -1,339 ps, which layout must repair and has not been run | `make synth` |
 | clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
-| Murphi models | no error, under 5 minutes each | no error; 50 s, 175 s and 1 s | `make model` |
+| Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
 | mutants | every row killed | 6 rows: 5 killed, 1 waived as equivalent | `make mutants` |
 | CI time, lint, test, elab and mutants | 10 minutes | 31.5 minutes on 8 cores while other jobs loaded the machine | `make ci` |
 
 ## Known issues
 
-Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
-
-- `top_queues::EnableClearUnderTraffic`: when CC.EN is cleared under write
-  traffic, sm_sched reports a dropped program as ended before its fills have
-  ended, so the command completes and its tag is freed while a fill is still
-  queued. The sm_vector checker stops the simulation.
-- `top_queues::EnableClearWithFullQueue` and
-  `top_queues::ShutdownNormalAndAbrupt`: not run, because the simulation of
-  their suite stops in the test before them.
-- `top_review::ReadsPassWritesWaitingForSlots`: the same fault, at the CC.EN
-  clear that ends the test.
+No test is listed as failing in `dv/known_failures.txt`, which `make test`
+reads.
 
 Missed targets:
 
@@ -126,10 +127,6 @@ Not built yet:
 
 - Vector copy, interrupt coalescing, Abort,
   asynchronous events and the error, SMART and chunk notification log pages.
-- Padding of open chunks at a normal shutdown, so unsafe word lines are made
-  safe before CSTS.SHST reports complete.
-- The record of chunks taken offline at run time, so that they stay offline
-  after `rst_n`.
 - The coverage target (line and branch coverage from Verilator), layout
   (`make pnr`) and equivalence of the routed netlists. The RAM wrappers are
   behavioural; synthesis replaces those over 4,096 bits by macro models of
@@ -139,8 +136,11 @@ Not built yet:
 
 Weaknesses found by review and not yet fixed:
 
-- A read retry that times out during the restore of the read offset, before
-  any codeword has been decoded, can leave its command's unit count wrong.
+- No test yet cuts a record program with `rst_n`, fails a padding program,
+  fills a record block so that the record moves to the other block, or fails
+  a record program or erase. These paths of the offline record are checked
+  only by their bound assertions.
+
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
