@@ -1,6 +1,7 @@
 import pyuvm
 
 from tb.config import CLOCK_PERIOD_PS, SECTOR_BYTES, SECTORS_PER_WORDLINE
+from tb.nand import DieTiming
 from tb.ticker import cycle_now
 from test_plane import PlaneTest, pair_lbas
 
@@ -13,6 +14,9 @@ LEAD_CHUNK = 2 * BLOCK + 2
 @pyuvm.test()
 class WriteThroughputPairs(PlaneTest):
     watchdog_cycles = 4_000_000
+    # A program time long against the word-line transfer, as on TLC parts,
+    # lets a pair's data land while the lead word line is on the die.
+    timing = DieTiming(read=80, program=40_000, erase=500, feature=8)
 
     async def body(self):
         env = self.env
