@@ -341,34 +341,48 @@ class ProgramFailureOnOnePlane(PlaneTest):
         await self.begin()
         indices = []
 
-        for failing, channel, lun, block in ((1, 3 % build.channels, build.dies - 1, 264),
-                                             (0, 0, build.dies - 1, 266)):
-            # WORD LINE 1 FAILS ON ONE PLANE OF THE PAIR
-            die = env.nand.die(channel, lun)
-            die.program_failures.add((block, failing, 1))
-            blocker = await self.hold_die(channel, lun)
-            first = await self.write(pair_lbas(env, channel, lun, block, 2), wait=False)
-            second = await self.write(pair_lbas(env, channel, lun, block, 1, first=2), wait=False)
-            await self.wait_fills(first, settle=0)
-            await self.wait_fills(second)
-            self.release_die()
-            await env.host.wait_all([blocker, first, second])
-            self.expect_entries(first, [2 * WL + WL * failing + index for index in range(WL)], ST_WRITE_FAULT)
-            self.expect_entries(second, [WL * failing + index for index in range(WL)], ST_WRITE_FAULT)
+        # PLANE 1 FAILS WORD LINE 1, PLANE 0 GOES ON ALONE
+        channel, lun, block = 3 % build.channels, build.dies - 1, 264
+        die = env.nand.die(channel, lun)
+        die.program_failures.add((block, 1, 1))
+        blocker = await self.hold_die(channel, lun)
+        pair = await self.write(pair_lbas(env, channel, lun, block, 2), wait=False)
+        alone = await self.write(env.lbas(channel, lun, 2 * block, 2 * WL, WL), wait=False)
+        await self.wait_fills(pair, settle=0)
+        await self.wait_fills(alone)
+        self.release_die()
+        await env.host.wait_all([blocker, pair, alone])
+        die.program_failures.clear()
+        self.expect_entries(pair, list(range(3 * WL, 4 * WL)), ST_WRITE_FAULT)
+        self.expect_entries(alone, [], None)
+        self.expect_operations(channel, lun, block, [("program", (0, 1), 0), ("program", (0, 1), 1),
+                                                     ("program", (0,), 2)])
+        good, bad = (env.index(channel, lun, 2 * block + plane) for plane in (0, 1))
+        indices += [good, bad, env.index(channel, lun, BLOCKER_CHUNK)]
+        await self.expect_chunk(good, CHUNK_OPEN, 3 * WL)
+        await self.expect_chunk(bad, CHUNK_OFFLINE, WL)
+        command = await env.read(env.lbas(channel, lun, 2 * block, 0, 3 * WL) + env.lbas(channel, lun, 2 * block + 1,
+                                                                                          0, WL))
+        self.expect_entries(command, [], None)
 
-            # THE OTHER PLANE GOES ON ALONE AFTER THE FAILED PAIR
-            self.expect_operations(channel, lun, block, [("program", (0, 1), 0), ("program", (0, 1), 1),
-                                                         ("program", (1 - failing,), 2)])
-            bad, good = (env.index(channel, lun, 2 * block + plane) for plane in (failing, 1 - failing))
-            indices += [bad, good, env.index(channel, lun, BLOCKER_CHUNK)]
-            await self.expect_chunk(bad, CHUNK_OFFLINE, WL)
-            await self.expect_chunk(good, CHUNK_OPEN, 3 * WL)
-
-            # DATA BELOW EACH WRITE POINTER READS BACK
-            command = await env.read(env.lbas(channel, lun, 2 * block + 1 - failing, 0, 3 * WL)
-                                     + env.lbas(channel, lun, 2 * block + failing, 0, WL))
-            self.expect_entries(command, [], None)
-            die.program_failures.clear()
+        # PLANE 0 FAILS WORD LINE 0, ITS WORD LINE 1 IS DROPPED AND PLANE 1 GOES ALONE
+        channel, lun, block = 0, build.dies - 1, 266
+        die = env.nand.die(channel, lun)
+        die.program_failures.add((block, 0, 0))
+        blocker = await self.hold_die(channel, lun)
+        pair = await self.write(pair_lbas(env, channel, lun, block, 2), wait=False)
+        await self.wait_fills(pair)
+        self.release_die()
+        await env.host.wait_all([blocker, pair])
+        die.program_failures.clear()
+        self.expect_entries(pair, list(range(WL)) + list(range(2 * WL, 3 * WL)), ST_WRITE_FAULT)
+        self.expect_operations(channel, lun, block, [("program", (0, 1), 0), ("program", (1,), 1)])
+        bad, good = (env.index(channel, lun, 2 * block + plane) for plane in (0, 1))
+        indices += [good, bad, env.index(channel, lun, BLOCKER_CHUNK)]
+        await self.expect_chunk(good, CHUNK_OPEN, 2 * WL)
+        await self.expect_chunk(bad, CHUNK_OFFLINE, 0)
+        command = await env.read(env.lbas(channel, lun, 2 * block + 1, 0, 2 * WL))
+        self.expect_entries(command, [], None)
         await self.close(indices)
 
 
