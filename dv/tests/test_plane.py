@@ -206,17 +206,18 @@ class PlaneTest(ReviewTest):
         for die in env.nand.all_dies():
             unit = die.channel * build.dies + die.lun
             checked = order.get(unit, [])
-            position = {key: number for number, key in enumerate(checked)}
             last = -1
             for operation in self.operations(die.channel, die.lun):
                 keys = [(operation.kind, unit * 1024 + 2 * block + plane, wordline)
                         for block, plane, wordline, _ in operation.targets]
-                missing = [key for key in keys if key not in position]
-                if missing:
+                if any(key not in checked for key in keys):
                     env.fail(f"{die.name}: {self.describe(operation)} at cycle {operation.cycle} was never checked "
                              f"by a command of this test")
-                places = sorted(position[key] for key in keys)
-                if places[0] <= last:
+                # A chunk written again after its reset checks the same key
+                # twice, so each op takes the first place after the last one.
+                places = sorted(next((number for number in range(last + 1, len(checked)) if checked[number] == key),
+                                     -1) for key in keys)
+                if places[0] < 0:
                     env.fail(f"{die.name}: {self.describe(operation)} at cycle {operation.cycle} left after a "
                              f"younger op of the die")
                 if operation.paired:
