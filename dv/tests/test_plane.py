@@ -468,8 +468,18 @@ class ReadsOvertakeQueuedPair(PlaneTest):
         await self.begin(vendor=vendor)
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
-        # A READY PAIR AND READS QUEUED BEHIND THE HELD DIE
-        blocker = await self.hold_die(channel, lun)
+        # A READY PAIR AND READS QUEUED BEHIND A READ THAT HOLDS THE DIE
+        # A read holds the die here, because a program would keep the pair
+        # from being ready until its status is in, and reads could go first
+        # in that gap.
+        die = env.nand.die(channel, lun)
+        count = len(env.scoreboard.page_reads.get((channel, lun, READ_CHUNK // 2, 0, 2), ()))
+        die.stuck_kinds.add("read")
+        blocker = await env.read([build.lba(channel, lun, READ_CHUNK, 8)], wait=False)
+        await self.wait_until(lambda: len(env.scoreboard.page_reads.get((channel, lun, READ_CHUNK // 2, 0, 2), ()))
+                              > count, REACH_LIMIT, "the read that holds the die never reached it")
+        die.stuck_kinds.discard("read")
+        self.held_die = die
         write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
         await self.wait_fills(write)
         sectors = [(number * 4 * 5) % (READ_WORDLINES * WL) for number in range(self.reads)]
@@ -477,6 +487,7 @@ class ReadsOvertakeQueuedPair(PlaneTest):
         await cycles(FILL_SETTLE)
         released = self.release_die()
         await env.host.wait_all([blocker, write] + reads)
+        self.expect_entries(blocker, [], None)
         self.expect_entries(write, [], None)
         for command in reads:
             self.expect_entries(command, [], None)
@@ -492,7 +503,7 @@ class ReadsOvertakeQueuedPair(PlaneTest):
             env.fail(f"{ahead} reads went to the die ahead of the ready pair, READ_GUARD is {self.guard}")
         if len(confirms) < self.reads:
             env.fail(f"{len(confirms)} page reads reached the die for {self.reads} queued reads")
-        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
+        await self.close(indices)
 
 
 @pyuvm.test()
