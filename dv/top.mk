@@ -6,7 +6,7 @@ TOP_PATH    := dv dv/tests
 
 TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_perf top_queues top_host \
                       top_powercut top_review
-TOP_DEFAULT_SUITES += top_plane top_plane_perf
+TOP_DEFAULT_SUITES += top_plane top_plane_fail top_plane_perf
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -21,6 +21,7 @@ top_host_MODULES     := test_host
 top_powercut_MODULES := test_powercut
 top_review_MODULES   := test_review
 top_plane_MODULES    := test_plane
+top_plane_fail_MODULES := test_plane_fail
 top_plane_perf_MODULES := test_plane_perf
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
