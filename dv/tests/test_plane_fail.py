@@ -1,7 +1,8 @@
 import pyuvm
 
 from tb.config import (CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, NAND_PROGRAM_1, NAND_PROGRAM_2, NAND_PROGRAM_PLANE_NEXT,
-                       REG_POLL_INTERVAL, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_SUCCESS, ST_WRITE_FAULT)
+                       REG_POLL_INTERVAL, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_INVALID_RESET, ST_SUCCESS,
+                       ST_WRITE_FAULT)
 from tb.nand import DieTiming
 from test_plane import BLOCKER_CHUNK, FILL_SETTLE, READ_CHUNK, REACH_LIMIT, PlaneTest, pair_lbas
 from test_review import cycles
@@ -193,3 +194,38 @@ class DisableDuringPairProgram(PlaneTest):
         self.expect_entries(command, [], None)
         indices += [env.index(*other), env.index(channel, lun, BLOCKER_CHUNK)]
         await self.close(indices)
+
+
+@pyuvm.test()
+class ResetsBehindFailedPair(PlaneTest):
+    async def body(self):
+        env = self.env
+        build = env.build
+        channel, lun = 1 % build.channels, 2 % build.dies
+        block = 290
+        await self.begin()
+        indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
+
+        # PLANE 0 FAILS ITS PROGRAM WHILE RESETS OF BOTH CHUNKS WAIT BEHIND THE PAIR
+        die = env.nand.die(channel, lun)
+        die.program_failures.add((block, 0, 0))
+        blocker = await self.hold_die(channel, lun)
+        pair = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
+        reset = await self.chunk_reset([build.lba(channel, lun, index % 1024, 0) for index in indices], wait=False)
+        reset.expect.entries[0].allowed = frozenset({ST_INVALID_RESET})
+        await self.wait_fills(pair)
+        self.release_die()
+        await env.host.wait_all([blocker, pair, reset])
+        die.program_failures.clear()
+
+        # THE FAILED CHUNK'S ERASE NEVER REACHES THE DIE, THE OTHER GOES ALONE
+        self.expect_entries(pair, list(range(WL)), ST_WRITE_FAULT)
+        self.expect_entries(reset, [0], ST_INVALID_RESET)
+        self.expect_operations(channel, lun, block, [("program", (0, 1), 0), ("erase", (1,), None)])
+        await self.expect_chunk(indices[0], CHUNK_OFFLINE, 0)
+        await self.expect_chunk(indices[1], CHUNK_FREE, 0)
+
+        # A LATER RESET OF THE OFFLINE CHUNK FAILS AND RELEASES ITS WINDOW
+        command = await self.chunk_reset([build.lba(channel, lun, indices[0] % 1024, 0)])
+        self.expect_entries(command, [0], ST_INVALID_RESET)
+        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
