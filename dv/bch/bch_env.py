@@ -501,13 +501,15 @@ class BchScoreboard(pyuvm.uvm_component):
     """Checks decoder data and verdicts and encoder codewords against galois."""
 
     def build_phase(self):
+        self.channels = harness().channels
+        self.failures = []
         self.clear()
 
     def clear(self):
+        """Forget the traffic of a reset, but keep the problems seen so far."""
         self.cases = {}
         self.outcomes = {}
-        self.failures = []
-        self.encode_expected = [deque() for _ in range(64)]
+        self.encode_expected = [deque() for _ in range(self.channels)]
         self.encode_done = 0
 
     def problem(self, message):
