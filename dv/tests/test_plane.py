@@ -1,3 +1,4 @@
+import cocotb
 import pyuvm
 
 from tb.axi import RESP_SLVERR
@@ -96,6 +97,7 @@ class PlaneTest(ReviewTest):
         self.submitted = []
         self.delivered = DeliveredReads(env)
         self.held = HeldReads(env)
+        self.logged_dies = []
 
     async def io(self, opcode, lbas, datas=None, **options):
         assert len(lbas) <= MAX_ENTRIES, f"test setup: {len(lbas)} entries in one command"
@@ -136,7 +138,19 @@ class PlaneTest(ReviewTest):
         released = cycle_now()
         self.held_die.busy_until = released
         self.env.log.info("%s released at cycle %d", self.held_die.name, released)
+        if self.held_die not in self.logged_dies:
+            self.logged_dies.append(self.held_die)
+            cocotb.start_soon(self.log_operations(self.held_die))
         return released
+
+    async def log_operations(self, die):
+        """Log the die's programs and erases as they start, for the reader of a failed run."""
+        logged = self.marks[(die.channel, die.lun)]
+        while True:
+            for operation in die.operations[logged:]:
+                self.env.log.info("%s: %s at cycle %d", die.name, self.describe(operation), operation.cycle)
+            logged = len(die.operations)
+            await cycles(500)
 
     async def wait_fills(self, command, settle=FILL_SETTLE):
         """Wait until the host has returned every byte of a write's data."""
