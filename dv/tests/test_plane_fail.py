@@ -229,3 +229,51 @@ class ResetsBehindFailedPair(PlaneTest):
         command = await self.chunk_reset([build.lba(channel, lun, indices[0] % 1024, 0)])
         self.expect_entries(command, [0], ST_INVALID_RESET)
         await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
+
+
+@pyuvm.test()
+class RandomPairTraffic(PlaneTest):
+    steps = 32
+    depth = 6
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        rng = env.rng
+        await self.begin()
+        units = [(channel % build.channels, 3 % build.dies) for channel in range(4)]
+        blocks = (292, 293)
+        targets = [(channel, lun, block) for channel, lun in units for block in blocks]
+
+        # WRITES OF ONE OR BOTH PLANES, READS AND RESETS OF BOTH CHUNKS, ONE QUEUE
+        # The host resets only chunks with no write in flight and waits for
+        # the reset before it writes them again.
+        pending = []
+        for _ in range(self.steps):
+            channel, lun, block = rng.choice(targets)
+            chunks = [env.model.chunk(env.index(channel, lun, 2 * block + plane)) for plane in (0, 1)]
+            action = rng.random()
+            if any(chunk.reset_pending for chunk in chunks):
+                action = 0.6
+            if action < 0.5:
+                if chunks[0].rp == chunks[1].rp and rng.random() < 0.7:
+                    planes = (0, 1)
+                else:
+                    planes = (rng.randrange(2),)
+                lbas = []
+                for plane in planes:
+                    lbas += env.lbas(channel, lun, 2 * block + plane, chunks[plane].rp, WL)
+                pending.append(await self.write(lbas, wait=False))
+            elif action < 0.85:
+                plane = rng.randrange(2)
+                limit = max(1, chunks[plane].rp)
+                lbas = [build.lba(channel, lun, 2 * block + plane, rng.randrange(limit)) for _ in range(4)]
+                pending.append(await env.read(lbas, wait=False))
+            elif not any(chunk.busy_commands for chunk in chunks):
+                lbas = [build.lba(channel, lun, 2 * block + plane, 0) for plane in (0, 1)]
+                pending.append(await self.chunk_reset(lbas, wait=False))
+            if len(pending) > self.depth:
+                await pending.pop(0).done.wait()
+        await env.host.wait_all(pending)
+        await self.close([env.index(channel, lun, 2 * block + plane) for channel, lun, block in targets
+                          for plane in (0, 1)])
