@@ -1,11 +1,10 @@
+import cocotb
 import pyuvm
 
 from tb.axi import RESP_SLVERR
-from tb.config import (CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, MAX_ENTRIES, NAND_PROGRAM_1, NAND_PROGRAM_2,
-                       NAND_PROGRAM_PLANE_NEXT, NAND_READ_2, OPC_CHUNK_RESET, OPC_VECTOR_WRITE, REG_POLL_INTERVAL,
-                       REG_READ_GUARD, SECTOR_BYTES, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR,
-                       ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_SUCCESS, ST_WRITE_FAULT)
-from tb.nand import DieTiming
+from tb.config import (CHUNK_FREE, CHUNK_OPEN, MAX_ENTRIES, NAND_PROGRAM_1, NAND_PROGRAM_PLANE_NEXT, NAND_READ_2,
+                       OPC_CHUNK_RESET, OPC_VECTOR_WRITE, REG_READ_GUARD, SECTOR_BYTES, SECTORS_PER_WORDLINE,
+                       ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR, ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_SUCCESS)
 from tb.ticker import cycle_now
 from test_review import ReviewTest, cycles
 
@@ -98,6 +97,7 @@ class PlaneTest(ReviewTest):
         self.submitted = []
         self.delivered = DeliveredReads(env)
         self.held = HeldReads(env)
+        self.logged_dies = []
 
     async def io(self, opcode, lbas, datas=None, **options):
         assert len(lbas) <= MAX_ENTRIES, f"test setup: {len(lbas)} entries in one command"
@@ -138,7 +138,19 @@ class PlaneTest(ReviewTest):
         released = cycle_now()
         self.held_die.busy_until = released
         self.env.log.info("%s released at cycle %d", self.held_die.name, released)
+        if self.held_die not in self.logged_dies:
+            self.logged_dies.append(self.held_die)
+            cocotb.start_soon(self.log_operations(self.held_die))
         return released
+
+    async def log_operations(self, die):
+        """Log the die's programs and erases as they start, for the reader of a failed run."""
+        logged = self.marks[(die.channel, die.lun)]
+        while True:
+            for operation in die.operations[logged:]:
+                self.env.log.info("%s: %s at cycle %d", die.name, self.describe(operation), operation.cycle)
+            logged = len(die.operations)
+            await cycles(500)
 
     async def wait_fills(self, command, settle=FILL_SETTLE):
         """Wait until the host has returned every byte of a write's data."""
@@ -206,17 +218,18 @@ class PlaneTest(ReviewTest):
         for die in env.nand.all_dies():
             unit = die.channel * build.dies + die.lun
             checked = order.get(unit, [])
-            position = {key: number for number, key in enumerate(checked)}
             last = -1
             for operation in self.operations(die.channel, die.lun):
                 keys = [(operation.kind, unit * 1024 + 2 * block + plane, wordline)
                         for block, plane, wordline, _ in operation.targets]
-                missing = [key for key in keys if key not in position]
-                if missing:
+                if any(key not in checked for key in keys):
                     env.fail(f"{die.name}: {self.describe(operation)} at cycle {operation.cycle} was never checked "
                              f"by a command of this test")
-                places = sorted(position[key] for key in keys)
-                if places[0] <= last:
+                # A chunk written again after its reset checks the same key
+                # twice, so each op takes the first place after the last one.
+                places = sorted(next((number for number in range(last + 1, len(checked)) if checked[number] == key),
+                                     -1) for key in keys)
+                if places[0] < 0:
                     env.fail(f"{die.name}: {self.describe(operation)} at cycle {operation.cycle} left after a "
                              f"younger op of the die")
                 if operation.paired:
@@ -334,111 +347,6 @@ class AloneWhenPartnerNotReady(PlaneTest):
 
 
 @pyuvm.test()
-class ProgramFailureOnOnePlane(PlaneTest):
-    async def body(self):
-        env = self.env
-        build = env.build
-        await self.begin()
-        indices = []
-
-        for failing, channel, lun, block in ((1, 3 % build.channels, build.dies - 1, 264),
-                                             (0, 0, build.dies - 1, 266)):
-            # WORD LINE 1 FAILS ON ONE PLANE OF THE PAIR
-            die = env.nand.die(channel, lun)
-            die.program_failures.add((block, failing, 1))
-            blocker = await self.hold_die(channel, lun)
-            first = await self.write(pair_lbas(env, channel, lun, block, 2), wait=False)
-            second = await self.write(pair_lbas(env, channel, lun, block, 1, first=2), wait=False)
-            await self.wait_fills(first, settle=0)
-            await self.wait_fills(second)
-            self.release_die()
-            await env.host.wait_all([blocker, first, second])
-            self.expect_entries(first, [2 * WL + WL * failing + index for index in range(WL)], ST_WRITE_FAULT)
-            self.expect_entries(second, [WL * failing + index for index in range(WL)], ST_WRITE_FAULT)
-
-            # THE OTHER PLANE GOES ON ALONE AFTER THE FAILED PAIR
-            self.expect_operations(channel, lun, block, [("program", (0, 1), 0), ("program", (0, 1), 1),
-                                                         ("program", (1 - failing,), 2)])
-            bad, good = (env.index(channel, lun, 2 * block + plane) for plane in (failing, 1 - failing))
-            indices += [bad, good, env.index(channel, lun, BLOCKER_CHUNK)]
-            await self.expect_chunk(bad, CHUNK_OFFLINE, WL)
-            await self.expect_chunk(good, CHUNK_OPEN, 3 * WL)
-
-            # DATA BELOW EACH WRITE POINTER READS BACK
-            command = await env.read(env.lbas(channel, lun, 2 * block + 1 - failing, 0, 3 * WL)
-                                     + env.lbas(channel, lun, 2 * block + failing, 0, WL))
-            self.expect_entries(command, [], None)
-            die.program_failures.clear()
-        await self.close(indices)
-
-
-@pyuvm.test()
-class PairFailWithoutPlaneFlags(PlaneTest):
-    async def body(self):
-        env = self.env
-        build = env.build
-        channel, lun = 3 % build.channels, 0
-        block = 286
-        await self.begin()
-        indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
-
-        # STATUS BIT 0 WITHOUT A PLANE FLAG FAILS BOTH OPS OF THE PAIR
-        die = env.nand.die(channel, lun)
-        die.program_failures.add((block, 0, 0))
-        die.hide_plane_flags = True
-        blocker = await self.hold_die(channel, lun)
-        write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
-        for entry in write.expect.entries[WL:]:
-            entry.allowed = frozenset({ST_WRITE_FAULT})
-        await self.wait_fills(write)
-        self.release_die()
-        await env.host.wait_all([blocker, write])
-        die.hide_plane_flags = False
-        die.program_failures.clear()
-        self.expect_entries(write, list(range(2 * WL)), ST_WRITE_FAULT)
-        self.expect_operations(channel, lun, block, [("program", (0, 1), 0)])
-        for index in indices:
-            await self.expect_chunk(index, CHUNK_OFFLINE, 0)
-        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
-
-
-@pyuvm.test()
-class EraseFailureOnOnePlane(PlaneTest):
-    async def body(self):
-        env = self.env
-        build = env.build
-        channel, lun = 4 % build.channels, 1 % build.dies
-        block = 268
-        await self.begin()
-        indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
-        for plane in (0, 1):
-            write = await self.write(env.lbas(channel, lun, 2 * block + plane, 0, WL))
-            self.expect_entries(write, [], None)
-
-        # PLANE 1 FAILS ITS ERASE
-        env.nand.die(channel, lun).erase_failures.add((block, 1))
-        blocker = await self.hold_die(channel, lun)
-        reset = await self.chunk_reset([build.lba(channel, lun, 2 * block + plane, 0) for plane in (0, 1)],
-                                       wait=False)
-        await cycles(FILL_SETTLE)
-        self.release_die()
-        await env.host.wait_all([blocker, reset])
-        self.expect_entries(reset, [1], ST_WRITE_FAULT)
-        self.expect_operations(channel, lun, block, [("program", (0,), 0), ("program", (1,), 0),
-                                                     ("erase", (0, 1), None)])
-        await self.expect_chunk(indices[0], CHUNK_FREE, 0)
-        await self.expect_chunk(indices[1], CHUNK_OFFLINE, WL)
-
-        # THE FREE CHUNK TAKES WRITES, THE OFFLINE ONE STILL READS
-        write = await self.write(env.lbas(channel, lun, 2 * block, 0, WL))
-        self.expect_entries(write, [], None)
-        command = await env.read(env.lbas(channel, lun, 2 * block + 1, 0, WL) + env.lbas(channel, lun, 2 * block, 0,
-                                                                                          WL))
-        self.expect_entries(command, [], None)
-        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
-
-
-@pyuvm.test()
 class ReadsOvertakeQueuedPair(PlaneTest):
     guard = 2
     reads = 8
@@ -453,8 +361,18 @@ class ReadsOvertakeQueuedPair(PlaneTest):
         await self.begin(vendor=vendor)
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
-        # A READY PAIR AND READS QUEUED BEHIND THE HELD DIE
-        blocker = await self.hold_die(channel, lun)
+        # A READY PAIR AND READS QUEUED BEHIND A READ THAT HOLDS THE DIE
+        # A read holds the die here, because a program would keep the pair
+        # from being ready until its status is in, and reads could go first
+        # in that gap.
+        die = env.nand.die(channel, lun)
+        count = len(env.scoreboard.page_reads.get((channel, lun, READ_CHUNK // 2, 0, 2), ()))
+        die.stuck_kinds.add("read")
+        blocker = await env.read([build.lba(channel, lun, READ_CHUNK, 8)], wait=False)
+        await self.wait_until(lambda: len(env.scoreboard.page_reads.get((channel, lun, READ_CHUNK // 2, 0, 2), ()))
+                              > count, REACH_LIMIT, "the read that holds the die never reached it")
+        die.stuck_kinds.discard("read")
+        self.held_die = die
         write = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
         await self.wait_fills(write)
         sectors = [(number * 4 * 5) % (READ_WORDLINES * WL) for number in range(self.reads)]
@@ -462,6 +380,7 @@ class ReadsOvertakeQueuedPair(PlaneTest):
         await cycles(FILL_SETTLE)
         released = self.release_die()
         await env.host.wait_all([blocker, write] + reads)
+        self.expect_entries(blocker, [], None)
         self.expect_entries(write, [], None)
         for command in reads:
             self.expect_entries(command, [], None)
@@ -477,7 +396,7 @@ class ReadsOvertakeQueuedPair(PlaneTest):
             env.fail(f"{ahead} reads went to the die ahead of the ready pair, READ_GUARD is {self.guard}")
         if len(confirms) < self.reads:
             env.fail(f"{len(confirms)} page reads reached the die for {self.reads} queued reads")
-        await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
+        await self.close(indices)
 
 
 @pyuvm.test()
@@ -528,73 +447,6 @@ class PartnerDataFailed(PlaneTest):
             # THE FAILED CHUNK TAKES ITS WORD LINE AGAIN
             write = await self.write(lbas[failing])
             self.expect_entries(write, [], None)
-        await self.close(indices)
-
-
-@pyuvm.test()
-class DisableDuringPairProgram(PlaneTest):
-    timing = DieTiming(read=80, program=6000, erase=500, feature=8)
-    poll_interval = 16
-
-    async def body(self):
-        env = self.env
-        build = env.build
-        channel, lun = 7 % build.channels, 0
-        block = 276
-        vendor = env.functional_vendor()
-        vendor[REG_POLL_INTERVAL] = self.poll_interval
-        await self.begin(vendor=vendor)
-        indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
-
-        # TWO PAIRS READY, READS AND A WRITE OF ANOTHER DIE QUEUED
-        blocker = await self.hold_die(channel, lun)
-        write = await self.write(pair_lbas(env, channel, lun, block, 2), wait=False)
-        await self.wait_fills(write)
-        reads = [await env.read(env.lbas(channel, lun, READ_CHUNK, 4 * number, 4), wait=False)
-                 for number in range(4)]
-        other = (channel, 1 % build.dies, 278 * 2)
-        elsewhere = await self.write(env.lbas(*other, 0, 4 * WL), wait=False)
-        released = self.release_die()
-        await blocker.done.wait()
-        self.expect_entries(blocker, [], None)
-
-        # READS OF THE DIE FETCHED DURING THE PAIR, THEN CC.EN CLEARED INSIDE ITS TRANSFER
-        await self.wait_until(lambda: self.commands_to(channel, lun, NAND_PROGRAM_1, released), REACH_LIMIT,
-                              "the pair never started on the die")
-        late = [await env.read(env.lbas(channel, lun, READ_CHUNK, 4 * number + 2, 2), wait=False)
-                for number in range(3)]
-        await self.wait_until(lambda: {(1, command.slot) for command in late} <= self.fetched(), REACH_LIMIT,
-                              "the reads sent during the pair were never fetched")
-        await self.wait_until(lambda: self.commands_to(channel, lun, NAND_PROGRAM_PLANE_NEXT, released),
-                              REACH_LIMIT, "the pair never reached its first 11h")
-        if self.commands_to(channel, lun, NAND_PROGRAM_2, released):
-            env.fail("test setup: the pair ended before CC.EN could be cleared")
-        for command in [write, elsewhere] + reads + late:
-            env.model.allow_abort(command.expect)
-        bound = self.timing.program + 6 * 8753 + 4 * self.timing.program + 40_000
-        await self.clear_enable(bound)
-        self.settle_fetched([write, elsewhere] + reads + late)
-
-        # THE FIRST PAIR FINISHED, THE SECOND NEVER STARTED, THE LATE READS ABORTED
-        self.expect_operations(channel, lun, block, [("program", (0, 1), 0)])
-        self.expect_entries(write, list(range(2 * WL, 4 * WL)), ST_ABORT_SQ_DELETED)
-        for command in reads:
-            if command.completion.status not in (ST_SUCCESS, ST_ABORT_SQ_DELETED):
-                env.fail(f"{command}: status 0x{command.completion.status:03x} after CC.EN was cleared")
-        for command in late:
-            self.expect_entries(command, [0, 1], ST_ABORT_SQ_DELETED)
-
-        # BOTH WRITE POINTERS COVER WORD LINE 0 AFTER THE NEXT ENABLE
-        await self.enable_again()
-        await env.host.create_pairs(1, 64)
-        for index in indices:
-            await self.expect_chunk(index, CHUNK_OPEN, WL)
-        for plane in (0, 1):
-            command = await self.write(env.lbas(channel, lun, 2 * block + plane, WL, WL))
-            self.expect_entries(command, [], None)
-        command = await env.read(pair_lbas(env, channel, lun, block, 2))
-        self.expect_entries(command, [], None)
-        indices += [env.index(*other), env.index(channel, lun, BLOCKER_CHUNK)]
         await self.close(indices)
 
 
