@@ -423,7 +423,7 @@ module sm_chan_bus
       end else begin
         cmd3_q <= (pick_req.page == 2'd2) ? NAND_PROG_2 : NAND_PROG_PAGE_NEXT;
       end
-      sink_q    <= setup_sink;
+      sink_q <= setup_sink;
       feature_q <= pick_req.feature;
       padding_q <= (pick_op.dest == DEST_MEDIA) && (pick_op.chunk[CHUNK_W-1:1] != (CHUNK_W - 1)'(RECORD_BLOCK));
       if (pick_req.kind == SEQ_SETF) begin

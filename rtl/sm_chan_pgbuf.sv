@@ -55,18 +55,18 @@ module sm_chan_pgbuf
   // STREAM OWNER
   // One program op at a time has its 48 codewords requested, in bus order.
   // A pair has 96, its two ops taking turns every 16 codewords (one page).
-  logic             owner_valid_q;
-  logic [LUN_W-1:0] owner_lun_q;
-  logic [ OP_W-1:0] owner_op_q;
-  logic             owner_pair_q;
-  logic [ OP_W-1:0] owner_partner_q;
-  logic [REQ_W-1:0] owner_last;
-  sm_enc_source_e   owner_source_q;
-  logic [REQ_W-1:0] req_count_q;
-  logic             alloc_q;
-  logic             claim;
-  logic [LUN_W-1:0] claim_lun;
-  logic             enc_take;
+  logic                       owner_valid_q;
+  logic           [LUN_W-1:0] owner_lun_q;
+  logic           [ OP_W-1:0] owner_op_q;
+  logic                       owner_pair_q;
+  logic           [ OP_W-1:0] owner_partner_q;
+  logic           [REQ_W-1:0] owner_last;
+  sm_enc_source_e             owner_source_q;
+  logic           [REQ_W-1:0] req_count_q;
+  logic                       alloc_q;
+  logic                       claim;
+  logic           [LUN_W-1:0] claim_lun;
+  logic                       enc_take;
 
   always_comb begin
     claim     = 1'b0;
