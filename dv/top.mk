@@ -8,6 +8,7 @@ TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_pe
                       top_powercut top_review \
                       top_fail top_fail_drops top_fail_die top_fail_load top_record
 TOP_DEFAULT_SUITES += top_plane top_plane_fail top_plane_perf
+TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -29,6 +30,10 @@ top_record_MODULES   := test_record
 top_plane_MODULES    := test_plane
 top_plane_fail_MODULES := test_plane_fail
 top_plane_perf_MODULES := test_plane_perf
+top_copy_MODULES     := test_copy
+top_copy_load_MODULES := test_copy_load
+top_copy_credit_MODULES := test_copy_credit
+top_copy_paths_MODULES := test_copy_paths
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
 

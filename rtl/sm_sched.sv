@@ -119,6 +119,8 @@ module sm_sched
   logic   [          1:0]                     lookup_done;
   logic   [          1:0]                     lookup_failed;
   logic                                       alloc_idle;
+  logic   [          1:0]                     lookup_copy;  // the failed fill was a copy source's
+  logic                                       fill_copy;
 
   // CONTROL INPUTS
   // Registered here, so the offer path starts from local flops.
@@ -328,6 +330,8 @@ module sm_sched
       .lookup_id               (lookup_id),
       .lookup_done             (lookup_done),
       .lookup_failed           (lookup_failed),
+      .lookup_copy             (lookup_copy),
+      .fill_copy               (fill_copy),
       .idle                    (alloc_idle)
   );
 
@@ -403,6 +407,7 @@ module sm_sched
         .enq_op            (e1_op_q),
         .enq_fill_done     (lookup_done[0] || (e1_op_q.dest == DEST_MEDIA)),
         .enq_fill_failed   (lookup_failed[0] && (e1_op_q.dest != DEST_MEDIA)),
+        .enq_fill_copy     (lookup_copy[0] && (e1_op_q.dest != DEST_MEDIA)),
         .next_wr_valid     (die_next_wr_valid[d]),
         .next_wr_addr      (die_next_wr_addr[d]),
         .next_wr_data      (die_next_wr_data[d]),
@@ -412,6 +417,7 @@ module sm_sched
         .fill_valid        (fill_valid),
         .fill_id           (fill_id),
         .fill_failed       (fill_failed),
+        .fill_copy         (fill_copy),
         .done_valid        (done_seen_q[CHANNEL]),
         .done_id           (done_seen_id_q[CHANNEL]),
         .done_failed       (done_seen_failed_q[CHANNEL]),
@@ -431,6 +437,7 @@ module sm_sched
         .refill_next       (next_rd_data),
         .refill_fill_done  (lookup_done[1] || (table_rd_data.dest == DEST_MEDIA)),
         .refill_fill_failed(lookup_failed[1] && (table_rd_data.dest != DEST_MEDIA)),
+        .refill_fill_copy  (lookup_copy[1] && (table_rd_data.dest != DEST_MEDIA)),
         .read_pending      (read_pending[d]),
         .block             (block[d]),
         .offer_valid       (offer_valid[d]),

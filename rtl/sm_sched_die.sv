@@ -14,6 +14,7 @@ module sm_sched_die
     input  sm_op_t            enq_op,
     input  logic              enq_fill_done,
     input  logic              enq_fill_failed,
+    input  logic              enq_fill_copy,    // the failed fill was a copy source's
     output logic              next_wr_valid,
     output logic   [OP_W-1:0] next_wr_addr,
     output logic   [OP_W-1:0] next_wr_data,
@@ -27,6 +28,7 @@ module sm_sched_die
     input logic            fill_valid,
     input logic [OP_W-1:0] fill_id,
     input logic            fill_failed,
+    input logic            fill_copy,
 
     // CHANNEL DONES
     input logic            done_valid,  // a done of this die's channel came in last cycle
@@ -52,6 +54,7 @@ module sm_sched_die
     input logic [OP_W-1:0] refill_next,
     input logic refill_fill_done,
     input logic refill_fill_failed,
+    input logic refill_fill_copy,
     output logic read_pending,  // read queue head refill in flight
 
     // OFFER TO THE CHANNEL
@@ -72,6 +75,7 @@ module sm_sched_die
     sm_op_t op;
     logic   fill_done;
     logic   fill_failed;
+    logic   fill_copy;
   } slot_t;
 
   slot_t [1:0] qp_cur;
@@ -90,6 +94,7 @@ module sm_sched_die
   sm_op_t [1:0]              pf_op_q;
   logic                      pf_fill_done_q;
   logic                      pf_fill_failed_q;
+  logic                      pf_fill_copy_q;  // the failed fill was a copy source's
 
   // SECOND PROGRAM/ERASE OP
   // The op behind the program/erase head is also prefetched, so that it can
@@ -98,6 +103,7 @@ module sm_sched_die
   sm_op_t                    pf2_op_q;
   logic                      pf2_fill_done_q;
   logic                      pf2_fill_failed_q;
+  logic                      pf2_fill_copy_q;
   logic                      pair_match_q;  // pf2 is the head's ready partner, a cycle late
   logic                      reads_clear_q;  // no read of the die outstanding, a cycle late
 
@@ -149,6 +155,7 @@ module sm_sched_die
   logic                        drop_mark_q;  // a program dropped for its fill, its mark not yet set
   logic       [   CHUNK_W-1:0] drop_chunk_q;
   logic       [    PAGE_W-1:0] drop_page_q;
+  logic                        drop_copy_q;
   logic                        program_ok_q;  // head program checked, below every mark
   logic                        beyond_q;  // head program checked, above a mark of its chunk
   sm_drop_cause_e              beyond_cause_q;
@@ -294,7 +301,7 @@ module sm_sched_die
     end else if (head_program && beyond_q) begin
       drop_cause = beyond_cause_q;
     end else if (head_program && pf_fill_failed_q) begin
-      drop_cause = DROP_TRANSFER;
+      drop_cause = pf_fill_copy_q ? DROP_COPY_SOURCE : DROP_TRANSFER;
     end else begin
       drop_cause = DROP_NONE;
     end
@@ -413,19 +420,40 @@ module sm_sched_die
   assign qp_load = (refill_done && (refill_queue == 1'(QP))) || (enq_new && (enq_queue == 1'(QP)) && direct[QP]);
 
   always_comb begin
-    qp_cur[0] = '{op: pf_op_q[QP], fill_done: pf_fill_done_q, fill_failed: pf_fill_failed_q};
-    qp_cur[1] = '{op: pf2_op_q, fill_done: pf2_fill_done_q, fill_failed: pf2_fill_failed_q};
+    qp_cur[0] = '{
+        op: pf_op_q[QP],
+        fill_done: pf_fill_done_q,
+        fill_failed: pf_fill_failed_q,
+        fill_copy: pf_fill_copy_q
+    };
+    qp_cur[1] = '{
+        op: pf2_op_q,
+        fill_done: pf2_fill_done_q,
+        fill_failed: pf2_fill_failed_q,
+        fill_copy: pf2_fill_copy_q
+    };
     for (int i = 0; i < 2; i++) begin
       if (fill_valid && (qp_cur[i].op.id == fill_id)) begin
         qp_cur[i].fill_done   = 1'b1;
         qp_cur[i].fill_failed = fill_failed;
+        qp_cur[i].fill_copy   = fill_copy;
       end
     end
 
     if (refill_done && (refill_queue == 1'(QP))) begin
-      qp_load_slot = '{op: refill_op, fill_done: refill_fill_done, fill_failed: refill_fill_failed};
+      qp_load_slot = '{
+          op: refill_op,
+          fill_done: refill_fill_done,
+          fill_failed: refill_fill_failed,
+          fill_copy: refill_fill_copy
+      };
     end else begin
-      qp_load_slot = '{op: enq_op, fill_done: enq_fill_done, fill_failed: enq_fill_failed};
+      qp_load_slot = '{
+          op: enq_op,
+          fill_done: enq_fill_done,
+          fill_failed: enq_fill_failed,
+          fill_copy: enq_fill_copy
+      };
     end
 
     qp_next          = qp_cur;
@@ -457,14 +485,18 @@ module sm_sched_die
       pf2_valid_q       <= 1'b0;
       pf_fill_done_q    <= 1'b0;
       pf_fill_failed_q  <= 1'b0;
+      pf_fill_copy_q    <= 1'b0;
       pf2_fill_done_q   <= 1'b0;
       pf2_fill_failed_q <= 1'b0;
+      pf2_fill_copy_q   <= 1'b0;
     end else begin
       pf2_valid_q       <= qp_valid_next[1];
       pf_fill_done_q    <= qp_next[0].fill_done;
       pf_fill_failed_q  <= qp_next[0].fill_failed;
+      pf_fill_copy_q    <= qp_next[0].fill_copy;
       pf2_fill_done_q   <= qp_next[1].fill_done;
       pf2_fill_failed_q <= qp_next[1].fill_failed;
+      pf2_fill_copy_q   <= qp_next[1].fill_copy;
     end
   end
 
@@ -590,6 +622,7 @@ module sm_sched_die
     if (drop_issue[QP] && head_program && pf_fill_failed_q) begin
       drop_chunk_q <= pf_op_q[QP].chunk;
       drop_page_q  <= pf_op_q[QP].page;
+      drop_copy_q  <= pf_fill_copy_q;
     end
   end
 
@@ -601,7 +634,8 @@ module sm_sched_die
   // program failure is marked at a time.
   assign mark_set = (prog_failed_q != '0) || drop_mark_q;
   assign mark_set_page = (prog_failed_q != '0) ? prog_page_q : drop_page_q;
-  assign mark_set_cause = (prog_failed_q != '0) ? DROP_PROGRAM_FAIL : DROP_TRANSFER;
+  assign mark_set_cause = (prog_failed_q != '0) ? DROP_PROGRAM_FAIL
+                        : (drop_copy_q ? DROP_COPY_SOURCE : DROP_TRANSFER);
 
   always_comb begin
     mark_set_chunk = drop_chunk_q;
