@@ -237,7 +237,7 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        erase of a chunk whose mark has the program failure cause never
        reaches the die and ends with Invalid Reset, and such erases are
        never paired.
-     - not yet covered
+     - ``top_plane_fail::ResetsBehindFailedPair`` (the paired case)
    * - S10
      - medium-high
      - A die still busy after ``rst_n`` had its chunks rebuilt closed
@@ -287,7 +287,7 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        specified.
      - A die drops an unfinished two-plane sequence on any other
        command, so the word line stays erased on both planes.
-     - not yet covered
+     - ``top_plane::ResetInsidePair``
    * - S16
      - low
      - The cause of a dropped word line depended on whether host data or

@@ -7,6 +7,7 @@ TOP_PATH    := dv dv/tests
 TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_perf top_queues top_host \
                       top_powercut top_review \
                       top_fail top_fail_drops top_fail_die top_fail_load top_record
+TOP_DEFAULT_SUITES += top_plane top_plane_fail top_plane_perf
 TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
 TOP_DEFAULT_SUITES += top_kills
 TOP_BUILD_SUITES   := top_min top_max
@@ -27,6 +28,9 @@ top_fail_drops_MODULES := test_fail_drops
 top_fail_die_MODULES := test_fail_die
 top_fail_load_MODULES := test_fail_load
 top_record_MODULES   := test_record
+top_plane_MODULES    := test_plane
+top_plane_fail_MODULES := test_plane_fail
+top_plane_perf_MODULES := test_plane_perf
 top_copy_MODULES     := test_copy
 top_copy_load_MODULES := test_copy_load
 top_copy_credit_MODULES := test_copy_credit

@@ -329,6 +329,9 @@ module sm_top
   // SCHED AND CHANNELS
   logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid;
   sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op;
+  sm_op_pair_t [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair;
+  logic        [                31:0]                   sched_regs_pair_programs;
+  logic        [                31:0]                   sched_regs_pair_erases;
   logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready;
   logic        [NUM_CHANNELS-1:0]                       chan_sched_done_valid;
   sm_op_done_t [NUM_CHANNELS-1:0]                       chan_sched_done;
@@ -416,7 +419,9 @@ module sm_top
     .chan_regs_idle        (chan_regs_idle),
     .chunk_regs_scan_done  (chunk_regs_scan_done),
     .chunk_regs_media_idle (chunk_regs_media_idle && route_regs_idle),
-    .chan_regs_busy_count  (chan_regs_busy_count)
+    .chan_regs_busy_count  (chan_regs_busy_count),
+    .sched_regs_pair_programs(sched_regs_pair_programs),
+    .sched_regs_pair_erases  (sched_regs_pair_erases)
   );
 
   // QUEUES
@@ -837,6 +842,7 @@ module sm_top
     .sched_wbuf_fill_ready     (sched_wbuf_fill_ready),
     .sched_chan_op_valid       (sched_chan_op_valid),
     .sched_chan_op             (sched_chan_op),
+    .sched_chan_pair           (sched_chan_pair),
     .chan_sched_op_ready       (chan_sched_op_ready),
     .chan_sched_done_valid     (chan_sched_done_valid),
     .chan_sched_done           (chan_sched_done),
@@ -852,7 +858,9 @@ module sm_top
     .sched_recover_free_ready  (sched_route_free_ready),
     .recover_sched_retry_valid (recover_sched_retry_valid),
     .recover_sched_retry       (recover_sched_retry),
-    .sched_recover_retry_ready (sched_recover_retry_ready)
+    .sched_recover_retry_ready (sched_recover_retry_ready),
+    .sched_regs_pair_programs  (sched_regs_pair_programs),
+    .sched_regs_pair_erases    (sched_regs_pair_erases)
   );
 
   // MEDIA OP ROUTING
@@ -896,6 +904,7 @@ module sm_top
       .chan_regs_busy_count  (chan_regs_busy_count[ch]),
       .sched_chan_op_valid   (sched_chan_op_valid[ch]),
       .sched_chan_op         (sched_chan_op[ch]),
+      .sched_chan_pair       (sched_chan_pair[ch]),
       .chan_sched_op_ready   (chan_sched_op_ready[ch]),
       .chan_sched_done_valid (chan_sched_done_valid[ch]),
       .chan_sched_done       (chan_sched_done[ch]),
