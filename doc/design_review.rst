@@ -241,7 +241,8 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        erase of a chunk whose mark has the program failure cause never
        reaches the die and ends with Invalid Reset, and such erases are
        never paired.
-     - ``top_fail_drops::ResetBehindProgramFailure`` (a known failure: a
+     - ``top_plane_fail::ResetsBehindFailedPair`` (the paired case),
+       ``top_fail_drops::ResetBehindProgramFailure`` (a known failure: a
        scheduler assertion stops it)
    * - S10
      - medium-high
@@ -292,7 +293,7 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        specified.
      - A die drops an unfinished two-plane sequence on any other
        command, so the word line stays erased on both planes.
-     - not yet covered
+     - ``top_plane::ResetInsidePair``
    * - S16
      - low
      - The cause of a dropped word line depended on whether host data or
@@ -351,7 +352,7 @@ Protocol models
 ---------------
 
 The Murphi models of ``model/`` found three faults in the amended plan
-before the RTL was written, and a fourth in the reservation pointer rule of
+while the RTL was being written, and a fourth in the reservation pointer rule of
 the failure paths.
 
 .. list-table::

@@ -8,6 +8,7 @@ TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_pe
                       top_powercut top_review \
                       top_fail top_fail_drops top_fail_die top_fail_load top_fail_reset top_record \
                       top_record_faults
+TOP_DEFAULT_SUITES += top_plane top_plane_fail top_plane_perf
 TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
 TOP_DEFAULT_SUITES += top_kills
 TOP_BUILD_SUITES   := top_min top_max
@@ -30,6 +31,9 @@ top_fail_load_MODULES := test_fail_load
 top_fail_reset_MODULES := test_fail_reset
 top_record_MODULES   := test_record
 top_record_faults_MODULES := test_record_faults
+top_plane_MODULES    := test_plane
+top_plane_fail_MODULES := test_plane_fail
+top_plane_perf_MODULES := test_plane_perf
 top_copy_MODULES     := test_copy
 top_copy_load_MODULES := test_copy_load
 top_copy_credit_MODULES := test_copy_credit

@@ -80,6 +80,8 @@ Each feature below has a passing self-checking test in `make test`.
 - PRP lists across list pages and SLVERR or DECERR on lists and data.
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs.
+- Two-plane programs and erases of the two chunks of one block, with the fail
+  flag of each plane in the status, and counters of the pairs started.
 
 ## Build and test
 
@@ -105,6 +107,7 @@ Each feature below has a passing self-checking test in `make test`.
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
 | doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 44 cycles | `make test-top_perf` |
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
+| word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 7.16 bytes a cycle | `make test-top_plane_perf` |
 | clock, whole top, slow corner | 575 MHz | met with 23 ps to spare by the layout estimate; with ideal clocks, unbuffered high fan-out nets reach -1,339 ps, which layout must repair and has not been run | `make synth` |
 | clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 6.9%, on another die of the failing die's channel, from the offline record write; at most 0.2% on other channels | `make test-top_fail_load` |
@@ -141,7 +144,7 @@ Missed targets:
 
 Not built yet:
 
-- Multi-plane grouping, interrupt coalescing, Abort,
+- Interrupt coalescing, Abort,
   asynchronous events and the error, SMART and chunk notification log pages.
 - The coverage target (line and branch coverage from Verilator), layout
   (`make pnr`) and equivalence of the routed netlists. The RAM wrappers are
@@ -159,5 +162,3 @@ Weaknesses found by review and not yet fixed:
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
-- The sm_bch unit testbench is plain cocotb, without pyuvm or functional
-  coverage.
