@@ -778,8 +778,10 @@ At the first enable after ``rst_n`` every chunk of every die is probed.
 A word line that does not decode counts as programmed, so its sectors read
 back flagged and no data behind it is hidden, and the chunk can still be
 reset. A die that times out during the rebuild goes offline (see `Failures`_),
-its remaining probes end at once, and every one of its chunks is reported
-offline, because its state is unknown. The rebuild still ends. Wear indexes restart at zero, because they are not kept on the media.
+its remaining probes end at once, and every chunk of it whose probes had not
+finished is reported offline with WP = 768, because its state is unknown.
+Every read of such a chunk fails with Unrecovered Read Error. The rebuild
+still ends. Wear indexes restart at zero, because they are not kept on the media.
 
 Known gaps
 ----------

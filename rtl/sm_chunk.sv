@@ -715,9 +715,11 @@ module sm_chunk
             endcase
             e_new.wear = 16'(scratch_new);
             // Chunks of a die that timed out during the rebuild are
-            // unknown, so they are reported offline.
+            // unknown. They are reported offline and full, so every read of
+            // them reports the media error rather than Unwritten.
             if (e_final && e_die_off_q) begin
               e_new.state = CHUNK_OFFLINE;
+              e_new.wp    = WP_FULL;
             end
             if (e_final) begin
               e_new.pending       = '0;
