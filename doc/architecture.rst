@@ -220,7 +220,8 @@ chunk table keeps one offline flag per unit. On the message it sets the
 flag and walks the unit's open set in the window pool, which records the
 chunk of each of the four windows a unit can hold. Each chunk of the set
 passes the table pipeline once and goes offline when it is open, or free
-with a window. No RAM is searched. The flag then decides checks: writes fail
+with a window. A chunk with a reset pending is left to its erase, which
+fails at the die and takes it offline. No RAM is searched. The flag then decides checks: writes fail
 with Offline Chunk and resets with Invalid Reset. A row read as open on an
 offline unit is reported offline, which covers open chunks rebuilt after
 ``rst_n`` that hold no window. Reads are checked as usual, so buffer hits
