@@ -195,7 +195,7 @@ module sm_chan_die
           end
         end
         ST_XFER: begin
-          if (op_q.kind == OPK_SCAN_PAGE || (op_q.kind == OPK_SCAN_MARKER && second_q)) begin
+          if ((op_q.kind inside {OPK_SCAN_PAGE, OPK_SCAN_PAD}) || (op_q.kind == OPK_SCAN_MARKER && second_q)) begin
             finish            = 1'b1;
             finish_programmed = (mark_zeros >= 5'd8);
           end else if ((op_q.kind == OPK_READ || op_q.kind == OPK_SCAN_DECODE) && !retry_read) begin
@@ -257,7 +257,8 @@ module sm_chan_die
         // A die that stayed busy past its limit stays out of service until
         // rst_n. Every later op ends at once as timed out, without a bus
         // cycle, so the die's queue drains and a scan still gets an answer.
-        if (offline_q) begin
+        // Record ops still go to it, after a poll finds it ready.
+        if (offline_q && (op_q.dest != DEST_MEDIA)) begin
           state_q <= ST_FINISH;
         end else if (need_ready_q) begin
           state_q      <= ST_WAIT;
