@@ -233,6 +233,7 @@ module sm_sched_checker
   localparam int MARK_IDS = 1 << CHUNK_IDX_W;
 
   logic                   mark_q           [MARK_IDS];
+  logic                   mark_fail_q      [MARK_IDS];  // set by a program that failed on the die
   logic [     PAGE_W-1:0] mark_page_q      [MARK_IDS];
   logic [CHUNK_IDX_W-1:0] started_chunk_q  [ NUM_OPS];
   logic [     PAGE_W-1:0] started_page_q   [ NUM_OPS];
@@ -242,6 +243,11 @@ module sm_sched_checker
 
   assign drop_index  = {drop_op.die, drop_op.chunk};
   assign drop_beyond = mark_q[drop_index] && (drop_op.page > mark_page_q[drop_index]);
+
+  // An erase of a chunk that failed a program must not reach the die.
+  logic drop_erase_blocked;
+
+  assign drop_erase_blocked = mark_q[drop_index] && mark_fail_q[drop_index];
 
   logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][CHUNK_IDX_W-1:0] start_index;
   logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0]                  start_beyond;
@@ -260,7 +266,8 @@ module sm_sched_checker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < MARK_IDS; i++) begin
-        mark_q[i] <= 1'b0;
+        mark_q[i]      <= 1'b0;
+        mark_fail_q[i] <= 1'b0;
       end
     end else begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -273,11 +280,13 @@ module sm_sched_checker
         end
       end
 
-      if (drop_valid && ((drop_op.kind == OPK_ERASE) || ((drop_op.kind == OPK_PROGRAM) && !drop_beyond))) begin
+      if (drop_valid && (((drop_op.kind == OPK_ERASE) && !drop_erase_blocked)
+                         || ((drop_op.kind == OPK_PROGRAM) && !drop_beyond))) begin
         mark_q[drop_index] <= 1'b0;
       end
       if (drop_valid && (drop_op.kind == OPK_PROGRAM) && !drop_beyond && fill_failed[drop_op.id]) begin
         mark_q[drop_index]      <= 1'b1;
+        mark_fail_q[drop_index] <= 1'b0;
         mark_page_q[drop_index] <= drop_op.page;
       end
 
@@ -285,6 +294,7 @@ module sm_sched_checker
         if (chan_sched_done_valid[ch] && sched_chan_done_ready[ch]
             && (chan_sched_done[ch].status == OPST_FAIL) && started_program_q[chan_sched_done[ch].id]) begin
           mark_q[started_chunk_q[chan_sched_done[ch].id]] <= 1'b1;
+          mark_fail_q[started_chunk_q[chan_sched_done[ch].id]] <= 1'b1;
           mark_page_q[started_chunk_q[chan_sched_done[ch].id]] <= started_page_q[chan_sched_done[ch].id];
         end
       end
@@ -309,15 +319,22 @@ module sm_sched_checker
                        sched_chan_op_valid[ch][lun] && sched_chan_op[ch][lun].kind == OPK_PROGRAM
                        |-> !start_beyond[ch][lun])
       else $error("sched: program started above a failed word line of its chunk");
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       sched_chan_op_valid[ch][lun] && sched_chan_op[ch][lun].kind == OPK_ERASE
+                       |-> !(mark_q[start_index[ch][lun]] && mark_fail_q[start_index[ch][lun]]))
+      else $error("sched: erase started on a chunk that failed a program");
     end
   end
 
   // Outside a cancel a program is dropped only for its own failed fill or
-  // above a failed word line of its chunk, and a scan probe never is.
+  // above a failed word line of its chunk, an erase only when its chunk
+  // failed a program, and a scan probe never is.
   assert property (@(posedge clk) disable iff (!rst_n)
                    drop_valid
                    |-> (cancel && !(drop_op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD}))
-                       || (drop_op.kind == OPK_PROGRAM && (fill_failed[drop_op.id] || drop_beyond)))
+                       || (drop_op.kind == OPK_PROGRAM && (fill_failed[drop_op.id] || drop_beyond))
+                       || (drop_op.kind == OPK_ERASE && drop_erase_blocked))
   else $error("sched: op %0d dropped without a cause", drop_op.id);
 
   // COVER
