@@ -29,8 +29,8 @@ First review
      - WP moves only when a word line's program passes. Reads at or above WP
        report Unwritten.
      - ``top_media::ProgramFailure`` (the failure and later reads of the
-       failed word line); reads in flight during the failure are not
-       covered yet
+       failed word line), ``top_fail::ProgramFailureReadsInFlight`` (reads
+       checked before and during the failure)
    * - R2
      - high
      - A failure path dropped a slot's residency while host data was still
@@ -40,8 +40,9 @@ First review
        acknowledged or its cancelled transfer has drained. Failure paths drop
        only residency.
      - ``wbuf::random_interleavings`` (fills, cancels and drops on few
-       slots); the top-level case of a failure during a later fill is not
-       covered yet
+       slots), ``top_fail_drops::ProgramFailureLateDrops`` and
+       ``top_fail_drops::TransferErrorLateDrops`` (a failure while a later
+       write's data is held back)
    * - R3
      - high
      - A copy whose source stayed uncorrectable left its destination word
@@ -83,7 +84,8 @@ First review
      - Admission holds op credits and slots before the check. Die queues are
        linked lists in one table, and the check never stalls on a per-chunk
        or per-die condition.
-     - none yet (the program-failure throughput test is not built)
+     - ``top_fail_load::ProgramFailureUnderLoad``, and the ``top_fail_die``
+       tests (other dies keep working while one is stuck busy)
    * - R8
      - medium
      - Berlekamp-Massey ran 2t = 80 iterations, 160 cycles, below the decoder
@@ -229,14 +231,14 @@ the same way once they were specified.
      - A record program cut by ``rst_n`` left an undecodable last word line,
        and the rebuild lost every earlier record of the die.
      - The rebuild decodes the word line below an undecodable last one.
-     - none yet
+     - ``top_record_faults::RecordProgramCutByReset``
    * - P5
      - medium
      - The padding walk released the window before the padding passed, so a
        failed padding program left unsafe sectors to be read from NAND.
      - The window is released when the chunk's last padding word line
        passes, and kept when one fails.
-     - none yet
+     - ``top_record_faults::PaddingProgramFailure``
    * - P6
      - low
      - With one usable record block, a ``rst_n`` between its erase in place
@@ -288,7 +290,8 @@ the failure paths.
      - After a drop the chunk drains: writes fail with Write Next Unit until
        every word line reserved before the drop has ended, and RP then
        equals WP.
-     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``
+     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``,
+       ``top_fail_drops::TransferErrorDropsOnFiveChunks``
 
 Failure paths
 -------------
@@ -321,20 +324,20 @@ reviewed in the same way once specified.
      - An erase waits for the die's previous program to report, and an
        erase of a chunk that failed a program is not sent. The reset fails
        with Invalid Reset.
-     - none yet
+     - ``top_fail_drops::ResetBehindProgramFailure``
    * - P3
      - medium-high
      - A die still busy after ``rst_n`` left its chunks closed and full after
        the rebuild.
      - The poll after ``rst_n`` is timed, the die goes offline and its
        chunks are rebuilt as offline.
-     - none yet
+     - ``top_fail_reset::ResetWithStuckDieAndStaleOffset``
    * - P4
      - medium
      - A die could keep a retry read offset across ``rst_n``, so the rebuild
        read it at the wrong level.
      - The first op after ``rst_n`` sets the read offset of its die to 0.
-     - none yet
+     - ``top_fail_reset::ResetWithStuckDieAndStaleOffset``
    * - P5
      - low
      - The cause of a dropped word line depended on whether host data or a
@@ -342,8 +345,8 @@ reviewed in the same way once specified.
      - A program is dropped only after the die's previous program has
        reported, so it takes the cause of the lowest failed word line below
        it.
-     - ``top_fail_drops::ProgramFailureLateDrops`` (program failure cause
-       only)
+     - ``top_fail_drops::ProgramFailureLateDrops``,
+       ``top_fail_drops::DropCauseOfLowestFailure``
 
 A case where the drain or the offline flag seemed to start between the
 entries of one word line is not a fault, because a write run is checked as

@@ -83,6 +83,7 @@ class Model(CopyModel):
         self.stuck_units = set()     # a die op is stuck, the timeout is still to come
         self.offline_units = set()
         self.recorded = {}           # unit: chunks taken offline at run time, for the offline record
+        self.scan_lost = set()       # units that timed out in the last scan
         self.padding_expected = set()
 
     # CHUNKS
@@ -92,6 +93,10 @@ class Model(CopyModel):
             chunk = Chunk(index)
             if record.is_record_chunk(index % 1024):
                 chunk.state = CHUNK_OFFLINE
+            elif self.unit_of(index) in self.scan_lost:
+                # Its state is unknown, so every sector reads as lost.
+                chunk.state = CHUNK_OFFLINE
+                chunk.wp = chunk.rp = SECTORS_PER_CHUNK
             self.chunks[index] = chunk
         return chunk
 
@@ -151,8 +156,24 @@ class Model(CopyModel):
             for wordline in range(first, min(first + 2, WORDLINES_PER_BLOCK - 1) + 1):
                 self.padding_expected.add((chunk.index, wordline))
             self.set_state(chunk, CHUNK_CLOSED)
+            chunk.rp = chunk.wp
+
+    def padding_ended(self, index, wordline, passed):
+        """A padding word line passed or failed on the die."""
+        chunk = self.chunk(index)
+        first = chunk.wp // SECTORS_PER_WORDLINE
+        last = min(first + 2, WORDLINES_PER_BLOCK - 1)
+        if not passed:
+            # The chunk goes offline as on a host program failure, and its
+            # window keeps the unsafe sectors readable.
+            self.set_state(chunk, CHUNK_OFFLINE)
+            self.padding_expected -= {(index, number) for number in range(wordline, last + 1)}
+        elif wordline == last:
+            if chunk.state == CHUNK_OPEN:
+                self.set_state(chunk, CHUNK_CLOSED)
             chunk.window = False
             chunk.rp = chunk.wp
+            chunk.nand_floor = chunk.wp
 
     def stored_data(self, chunk, sector):
         data = chunk.data.get(sector)
@@ -346,8 +367,11 @@ class Model(CopyModel):
                 if entry.wordline is None:
                     continue
                 if entry.index in host_errors:
-                    entry.allowed = frozenset({ST_DATA_XFER_ERROR})
-                    self._doom(self.chunk(entry.chunk), entry.wordline, ST_DATA_XFER_ERROR)
+                    chunk = self.chunk(entry.chunk)
+                    # A program failure below it gives the word line its cause.
+                    lower = chunk.doom_status == ST_WRITE_FAULT and chunk.doom <= entry.wordline
+                    entry.allowed = frozenset({ST_DATA_XFER_ERROR, ST_WRITE_FAULT} if lower else {ST_DATA_XFER_ERROR})
+                    self._doom(chunk, entry.wordline, ST_DATA_XFER_ERROR)
                 else:
                     entry.allowed = entry.allowed | {ST_DATA_XFER_ERROR}
         expectation.host_errors = host_errors
@@ -391,7 +415,12 @@ class Model(CopyModel):
             chunk.reset_pending = True
             chunk.busy_commands += 1
             die, block, plane = self.die_of(chunk.index)
-            if (block, plane) in die.erase_failures or "erase" in die.stuck_kinds or self.die_lost(chunk):
+            if chunk.doom_status == ST_WRITE_FAULT:
+                # A program of the chunk will fail first, so the erase never
+                # reaches the die and the window stays.
+                entry.allowed = frozenset({ST_INVALID_RESET})
+                entry.behind_failure = True
+            elif (block, plane) in die.erase_failures or "erase" in die.stuck_kinds or self.die_lost(chunk):
                 entry.allowed = frozenset({ST_WRITE_FAULT})
             else:
                 entry.allowed = frozenset({ST_SUCCESS})
@@ -496,6 +525,10 @@ class Model(CopyModel):
             if entry.chunk is None or entry.allowed == frozenset({ST_LBA_OUT_OF_RANGE}):
                 continue
             chunk = self.chunk(entry.chunk)
+            if getattr(entry, "behind_failure", False):
+                chunk.reset_pending = False
+                chunk.busy_commands -= 1
+                continue
             if entry.allowed - {ST_ABORT_SQ_DELETED} == frozenset({ST_INVALID_RESET}):
                 if chunk.state == CHUNK_OFFLINE or self.unit_of(chunk.index) in self.offline_units:
                     chunk.window = False
@@ -536,12 +569,17 @@ class Model(CopyModel):
             chunk.doom = chunk.doom_status = None
             chunk.drop_seen = False
 
-    def power_on_scan(self):
-        """Chunk table that the scan must rebuild from the media, per chunk."""
+    def power_on_scan(self, timed_out=()):
+        """Chunk table that the scan must rebuild from the media, per chunk.
+
+        A unit in timed_out stays busy through the scan, so it is offline
+        with every chunk reported offline at WP 768.
+        """
         previous = self.chunks
         self.chunks = {}
         self.stuck_units.clear()
-        self.offline_units.clear()
+        self.offline_units = set(timed_out)
+        self.scan_lost = set(timed_out)
         indices = set(previous)
         for channel in range(self.build.channels):
             for lun in range(self.build.dies):
@@ -564,6 +602,8 @@ class Model(CopyModel):
         for index in sorted(indices):
             old = previous.get(index)
             chunk = self.chunk(index)
+            if self.unit_of(index) in self.scan_lost:
+                continue
             if index % 1024 in recorded[self.unit_of(index)]:
                 # The record makes the chunk offline without probes.
                 chunk.state = CHUNK_OFFLINE
@@ -635,7 +675,10 @@ class Model(CopyModel):
     # EXPECTED LOG DESCRIPTOR
     def descriptor(self, index):
         group, pu, number = self.build.chunk_address(index)
-        chunk = self.chunks.get(index) or Chunk(index, CHUNK_OFFLINE if record.is_record_chunk(number) else CHUNK_FREE)
+        if index in self.chunks or self.unit_of(index) in self.scan_lost:
+            chunk = self.chunk(index)
+        else:
+            chunk = Chunk(index, CHUNK_OFFLINE if record.is_record_chunk(number) else CHUNK_FREE)
         start = self.build.lba(group, pu, number, 0)
         return {"state": chunk.state, "type": 0x01, "wear": chunk.wear & 0xFF, "slba": start,
                 "sectors": SECTORS_PER_CHUNK, "wp": start + chunk.wp}

@@ -107,6 +107,7 @@ Each feature below has a passing self-checking test in `make test`.
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | clock, whole top, slow corner | 575 MHz | met with 23 ps to spare by the layout estimate; with ideal clocks, unbuffered high fan-out nets reach -1,339 ps, which layout must repair and has not been run | `make synth` |
 | clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
+| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 7.2%, on another die of the failing die's channel, from the offline record write; at most 0.2% on other channels | `make test-top_fail_load` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
 | mutants | every row killed | 6 rows: 5 killed, 1 waived as equivalent | `make mutants` |
@@ -114,11 +115,18 @@ Each feature below has a passing self-checking test in `make test`.
 
 ## Known issues
 
-No test is listed as failing in `dv/known_failures.txt`, which `make test`
-reads.
+Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
+
+- `top_fail_load::ProgramFailureUnderLoad`: the missed target below.
+- `top_fail_drops::ResetBehindProgramFailure`: a reset queued behind a
+  failing program of its chunk stops the simulation on the scheduler
+  checker ("op dropped without a cause") when its erase is dropped.
 
 Missed targets:
 
+- Program failure under full load: the offline record write after the
+  failure costs the other dies of the same channel up to 7.2% of their
+  throughput (`top_fail_load::ProgramFailureUnderLoad`, limit 5%).
 - Timing is met only by synthesis's layout estimate. Layout (`make pnr`) has not been run, and nets of high fan-out (the chunk table's write row among them) show up to -1,339 ps with ideal clocks.
 - CI takes longer than the 10 minutes aimed at, because every top-level
   suite rebuilds the chunk table once at enable (about 150,000 cycles in the
@@ -139,11 +147,9 @@ Weaknesses found by review and not yet fixed:
 
 - Each copy source in NAND is read alone, so a copy takes one die read a
   source sector where a host read of the same sectors takes one a page.
-- No test yet cuts a record program with `rst_n`, fails a padding program,
-  fills a record block so that the record moves to the other block, or fails
-  a record program or erase. These paths of the offline record are checked
-  only by their bound assertions.
-
+- No test yet fills a record block so that the record moves to the other
+  block, or fails a record erase. These paths of the offline record are
+  checked only by their bound assertions.
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
