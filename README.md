@@ -118,9 +118,6 @@ Each feature below has a passing self-checking test in `make test`.
 Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
 
 - `top_fail_load::ProgramFailureUnderLoad`: the missed target below.
-- `top_fail_drops::ResetBehindProgramFailure`: a reset queued behind a
-  failing program of its chunk stops the simulation on the scheduler
-  checker ("op dropped without a cause") when its erase is dropped.
 
 Missed targets:
 
