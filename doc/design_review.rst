@@ -241,9 +241,8 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        erase of a chunk whose mark has the program failure cause never
        reaches the die and ends with Invalid Reset, and such erases are
        never paired.
-     - ``top_plane_fail::ResetsBehindFailedPair`` (the paired case),
-       ``top_fail_drops::ResetBehindProgramFailure`` (a known failure: a
-       scheduler assertion stops it)
+     - ``top_fail_drops::ResetBehindProgramFailure``,
+       ``top_plane_fail::ResetsBehindFailedPair`` (the paired case)
    * - S10
      - medium-high
      - A die still busy after ``rst_n`` had its chunks rebuilt closed
@@ -392,4 +391,5 @@ the failure paths.
      - After a drop the chunk drains: writes fail with Write Next Unit until
        every word line reserved before the drop has ended, and RP then
        equals WP.
-     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``
+     - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``,
+       ``top_fail_drops::TransferErrorDropsOnFiveChunks``
