@@ -5,6 +5,7 @@ from tb.axi import RESP_SLVERR
 from tb.config import (CHUNK_FREE, CHUNK_OPEN, MAX_ENTRIES, NAND_PROGRAM_1, NAND_PROGRAM_PLANE_NEXT, NAND_READ_2,
                        OPC_CHUNK_RESET, OPC_VECTOR_WRITE, REG_READ_GUARD, SECTOR_BYTES, SECTORS_PER_WORDLINE,
                        ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR, ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_SUCCESS)
+from tb.record import RECORD_BLOCK
 from tb.ticker import cycle_now
 from test_review import ReviewTest, cycles
 
@@ -194,7 +195,10 @@ class PlaneTest(ReviewTest):
 
     # PAIRING RULE
     def check_order(self):
-        """Every die took its programs and erases in check order, and paired only neighbours."""
+        """Every die took its programs and erases in check order, and paired only neighbours.
+
+        The offline record's own programs are left out, since no command checks them.
+        """
         env = self.env
         build = env.build
         order = {}
@@ -220,6 +224,8 @@ class PlaneTest(ReviewTest):
             checked = order.get(unit, [])
             last = -1
             for operation in self.operations(die.channel, die.lun):
+                if all(target[0] == RECORD_BLOCK for target in operation.targets):
+                    continue
                 keys = [(operation.kind, unit * 1024 + 2 * block + plane, wordline)
                         for block, plane, wordline, _ in operation.targets]
                 if any(key not in checked for key in keys):
