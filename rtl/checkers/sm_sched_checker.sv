@@ -461,11 +461,13 @@ module sm_sched_checker
   end
 
   // Outside a cancel a program is dropped only for its own failed fill or
-  // above a failed word line of its chunk, and a scan probe never is.
+  // above a failed word line of its chunk, an erase only when its chunk has
+  // a failed word line, and a scan probe never is.
   assert property (@(posedge clk) disable iff (!rst_n)
                    drop_valid
                    |-> (cancel && !(drop_op.kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD}))
-                       || (drop_op.kind == OPK_PROGRAM && (fill_failed[drop_op.id] || drop_beyond)))
+                       || (drop_op.kind == OPK_PROGRAM && (fill_failed[drop_op.id] || drop_beyond))
+                       || (drop_op.kind == OPK_ERASE && mark_q[drop_index]))
   else $error("sched: op %0d dropped without a cause", drop_op.id);
 
   // COVER
