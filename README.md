@@ -87,12 +87,12 @@ Each feature below has a passing self-checking test in `make test`.
 
 | Command | What it does |
 | --- | --- |
-| `make ci` | the test command that `.ci/run` calls: `lint`, `test`, `elab` and `mutants` |
+| `make ci` | the test command that `.ci/run` calls: `lint`, `test`, `elab`, `mutants` and `formal` |
 | `make lint` | Verilator `-Wall` and slang on the default, min and max builds |
 | `make test` | the sm_bch and sm_wbuf unit testbenches and the top-level suites |
 | `make elab` | synthesis reads the whole design and refuses latches, loops and bad drivers |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv` |
-| `make formal` | the proofs in `formal/` (outside CI) |
+| `make formal` | the proofs in `formal/` |
 | `make model` | the Murphi models in `model/` (outside CI) |
 | `make synth`, `make synth-unit UNIT=sm_xxx` | synthesis at the slow corner (outside CI) |
 
@@ -108,8 +108,8 @@ Each feature below has a passing self-checking test in `make test`.
 | doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 44 cycles | `make test-top_perf` |
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle | `make test-top_plane_perf` |
-| clock, whole top, slow corner | 575 MHz | met with 23 ps to spare by the layout estimate; with ideal clocks, unbuffered high fan-out nets reach -1,339 ps, which layout must repair and has not been run | `make synth` |
-| clock, each unit alone, slow corner | 575 MHz | met by every unit | `make synth-units` |
+| clock, whole top, slow corner | 575 MHz | missed by 39 ps by the layout estimate, in the drop report of sm_sched; with ideal clocks, unbuffered high fan-out nets from the chunk table's write row reach -880 ps, which layout must repair and has not been run | `make synth` |
+| clock, each unit alone, slow corner | 575 MHz | not run over every unit since the failure path, copy and multi-plane work; sm_chan alone meets it with 0 ps to spare, sm_sched with 9 ps and sm_chunk with 8 ps | `make synth-unit` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 6.9%, on another die of the failing die's channel, from the offline record write; at most 0.2% on other channels | `make test-top_fail_load` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
@@ -125,37 +125,54 @@ Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
 Missed targets:
 
 - Program failure under full load: the offline record write after the
-  failure costs the other dies of the same channel up to 6.9% of their
-  throughput (`top_fail_load::ProgramFailureUnderLoad`, limit 5%).
-- Timing is met only by synthesis's layout estimate. Layout (`make pnr`) has not been run, and nets of high fan-out (the chunk table's write row among them) show up to -1,339 ps with ideal clocks.
-- CI takes longer than the 10 minutes aimed at, because every top-level
-  suite rebuilds the chunk table once at enable (about 150,000 cycles in the
-  default build).
-- Mutant row 24 survives its test since the failure path work was merged,
-  and needs a new test or a proof.
-- Mutant rows 15 and 22 survive every test, so `make mutants` fails. Each
-  changes only the cycles in which its unit stalls, and both waivers are
-  taken (see `dv/mutants/README.rst`). The mutant runs add about 95 minutes
-  of simulation to CI, and row 21 alone runs for 20 minutes until its test's
-  watchdog ends it.
+  failure costs the other dies of the same channel 6.9% to 7.2% of their
+  throughput, against a limit of 5% (`make test-top_fail_load`). Dies on
+  other channels lose at most 0.2%.
+- Clock: the whole top misses 575 MHz by 39 ps by synthesis's layout
+  estimate (`make synth`), in the path from the program queue heads of
+  sm_sched to its drop report. This is the second attempt at the whole-top
+  clock, after the SQE burst and doorbell paths of sm_queue were pipelined.
+  Nets of high fan-out from the chunk table's write row reach -880 ps with
+  ideal clocks. They are not yet registered or replicated per RAM bank, and
+  layout (`make pnr`) has not been run.
+- CI time: MEASURED_CI against the 30 minutes aimed at (`make ci`). Every
+  top-level suite rebuilds the chunk table once at enable, and
+  `top_copy_credit::CopyOpCredits` alone simulates about 2.6 million cycles.
+- Mutants: MEASURED_MUTANTS. Rows 15 and 22 change only the cycles in which
+  their unit stalls, and row 24 survives its test since the failure path
+  work was merged and has not been analysed. They are listed as known
+  survivors in `dv/mutants/README.rst`, and both waivers are taken.
 
 Not built yet:
 
-- Interrupt coalescing, Abort,
-  asynchronous events and the error, SMART and chunk notification log pages.
+- Interrupt coalescing, Abort, asynchronous events with their features, and
+  the error, SMART and chunk notification log pages.
 - The coverage target (line and branch coverage from Verilator), layout
   (`make pnr`) and equivalence of the routed netlists. The RAM wrappers are
-  behavioural; synthesis replaces those over 4,096 bits by macro models of
+  behavioural. Synthesis replaces those over 4,096 bits by macro models of
   their size, and the mapping to the platform's fakeram macros for layout is
   not written.
+- `rtl/sm_chunk.sv` (about 1,200 lines) and `rtl/sm_recover_op.sv` (about 830
+  lines) are not yet split into modules of their own unit.
 
 Weaknesses found by review and not yet fixed:
 
+- A window released by the reset of an offline chunk can be attached to
+  another chunk while programs of the offline chunk are still draining. A
+  late program pass would then reach the new window.
+- The mark-free message from sm_chunk to sm_sched relies on a bound of three
+  cycles against the time a new program failure takes, not on a handshake.
 - Each copy source in NAND is read alone, so a copy takes one die read a
   source sector where a host read of the same sectors takes one a page.
 - No test yet fills a record block so that the record moves to the other
   block, or fails a record erase. These paths of the offline record are
   checked only by their bound assertions.
+- No test yet times out a two-plane pair, so the die offline path of a pair
+  is checked only by its bound assertions.
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
+- Synthesis warns that reads of queue context arrays in sm_queue and sm_regs
+  can pass the array's end in builds whose queue count is not a power of
+  two. The IDs on those paths come from created queues, but the arrays are
+  not sized to a power of two and the index is not clamped.
