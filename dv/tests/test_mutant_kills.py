@@ -4,8 +4,8 @@ import cocotb
 import pyuvm
 from cocotb.triggers import RisingEdge
 
-from tb.config import (CHUNK_OFFLINE, REG_AQA, REG_ASQ, REG_RETRY_OFFSET, SECTORS_PER_WORDLINE, ST_SUCCESS,
-                       ST_UNWRITTEN, ST_WRITE_FAULT, VENDOR_FIELD_MASKS, VENDOR_RESET_VALUES)
+from tb.config import (CHUNK_OFFLINE, REG_AQA, REG_ASQ, REG_READ_GUARD, REG_RETRY_OFFSET, SECTORS_PER_WORDLINE,
+                       ST_SUCCESS, ST_UNWRITTEN, ST_WRITE_FAULT, VENDOR_FIELD_MASKS, VENDOR_RESET_VALUES)
 from tb.env import SmTest
 
 WL = SECTORS_PER_WORDLINE
@@ -292,4 +292,52 @@ class HostBackpressure(KillTest):
             self.expect_bitmap(command, 1)
         env.host_axi.set_backpressure()
         await env.check_chunks([env.index(*target) for target in targets])
+        await env.finish(reusable=False)
+
+
+@pyuvm.test()
+class ProgramBehindQueuedReads(KillTest):
+    """A ready program that queued reads of its die go ahead of is still programmed."""
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        channel, lun = 6 % build.channels, 1 % build.dies
+        source = (channel, lun, 180)
+        target = (channel, lun, 184)
+        block, plane = target[2] // 2, target[2] % 2
+        await env.start(pairs=2)
+        await env.write_vendor({REG_READ_GUARD: 8})
+
+        # WORD LINES TO READ FROM NAND
+        writes = [await env.write(env.lbas(*source, wordline * WL, WL), env.payload(WL, "source"), wait=False)
+                  for wordline in range(4)]
+        await env.host.wait_all(writes)
+        for command in writes:
+            env.expect_status(command, ST_SUCCESS)
+
+        # READS QUEUED AHEAD OF A WRITE TO THE SAME DIE
+        # The write's data is in the buffer long before the reads have
+        # finished, so its program waits ready at the head while reads go.
+        programs = len(env.scoreboard.programs)
+        reads = [await env.read(env.lbas(*source, 0, WL), wait=False) for _ in range(8)]
+        write = await env.write(env.lbas(*target, 0, WL), env.payload(WL, "target"), sqid=2, wait=False)
+        await env.host.wait_all(reads + [write])
+        for command in reads:
+            self.expect_bitmap(command, 0)
+        env.expect_status(write, ST_SUCCESS)
+        self.expect_bitmap(write, 0)
+
+        # THE WORD LINE REACHED THE DIE AND PASSED
+        seen = [(wordline, passed) for program_channel, program_lun, program_block, program_plane, wordline, passed, _
+                in env.scoreboard.programs[programs:]
+                if (program_channel, program_lun, program_block, program_plane) == (channel, lun, block, plane)]
+        if seen != [(0, True)]:
+            env.fail(f"programs of the written chunk were {seen}, expected word line 0 passing")
+
+        # READ BACK
+        command = await env.read(env.lbas(*target, 0, WL))
+        self.expect_bitmap(command, 0)
+        await env.check_chunks([env.index(*source), env.index(*target)])
+        await env.write_vendor({REG_READ_GUARD: 4})
         await env.finish(reusable=False)
