@@ -139,9 +139,11 @@ Missed targets:
   top-level suite rebuilds the chunk table once at enable, and
   `top_copy_credit::CopyOpCredits` alone simulates about 2.6 million cycles.
 - Mutants: MEASURED_MUTANTS. Rows 15 and 22 change only the cycles in which
-  their unit stalls, and row 24 survives its test since the failure path
-  work was merged and has not been analysed. They are listed as known
-  survivors in `dv/mutants/README.rst`, and both waivers are taken.
+  their unit stalls. They are listed as known survivors in
+  `dv/mutants/README.rst`, and both waivers are taken. Row 24 no longer
+  applies, because its line changed in the merge of the plane pairs, so the
+  mutant target fails on it until the row follows its line or leaves the
+  table. Its fault on the current line is killed.
 
 Not built yet:
 
