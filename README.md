@@ -105,7 +105,7 @@ Each feature below has a passing self-checking test in `make test`.
 | decoder throughput, per decoder | 7 bytes a cycle | 7.42 bytes a cycle | `make test-bch` |
 | 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
-| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 44 cycles | `make test-top_perf` |
+| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 45 cycles | `make test-top_perf` |
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle | `make test-top_plane_perf` |
 | clock, whole top, slow corner | 575 MHz | missed by 39 ps by the layout estimate, in the drop report of sm_sched; with ideal clocks, unbuffered high fan-out nets from the chunk table's write row reach -880 ps, which layout must repair and has not been run | `make synth` |
@@ -138,12 +138,12 @@ Missed targets:
 - CI time: MEASURED_CI against the 30 minutes aimed at (`make ci`). Every
   top-level suite rebuilds the chunk table once at enable, and
   `top_copy_credit::CopyOpCredits` alone simulates about 2.6 million cycles.
-- Mutants: MEASURED_MUTANTS. Rows 15 and 22 change only the cycles in which
-  their unit stalls. They are listed as known survivors in
-  `dv/mutants/README.rst`, and both waivers are taken. Row 24 no longer
-  applies, because its line changed in the merge of the plane pairs, so the
-  mutant target fails on it until the row follows its line or leaves the
-  table. Its fault on the current line is killed.
+- Mutants: the table holds 29 rows, one short of the 30 asked for, since
+  rows 29 and 31 do not build and the line of row 24 changed in the merge of
+  the plane pairs. No later row has been drawn yet. Rows 15 and 22 survive:
+  each changes only the cycles in which its unit stalls. They are listed as
+  known survivors in `dv/mutants/README.rst`, and both waivers are taken
+  (rows 5 and 26). MEASURED_MUTANTS
 
 Not built yet:
 
