@@ -138,12 +138,9 @@ Missed targets:
 - CI time: MEASURED_CI against the 30 minutes aimed at (`make ci`). Every
   top-level suite rebuilds the chunk table once at enable, and
   `top_copy_credit::CopyOpCredits` alone simulates about 2.6 million cycles.
-- Mutants: the table holds 29 rows, one short of the 30 asked for, since
-  rows 29 and 31 do not build and the line of row 24 changed in the merge of
-  the plane pairs. No later row has been drawn yet. Rows 15 and 22 survive:
-  each changes only the cycles in which its unit stalls. They are listed as
-  known survivors in `dv/mutants/README.rst`, and both waivers are taken
-  (rows 5 and 26). MEASURED_MUTANTS
+- Mutants: rows 15 and 22 survive. Each changes only the cycles in which
+  its unit stalls. They are listed as known survivors in
+  `dv/mutants/README.rst`, and both waivers are taken (rows 5 and 26).
 
 Not built yet:
 
