@@ -113,8 +113,8 @@ Each feature below has a passing self-checking test in `make test`.
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 6.9%, on another die of the failing die's channel, from the offline record write; at most 0.2% on other channels | `make test-top_fail_load` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
-| mutants | every row killed, proved or waived | 30 rows: 24 killed, 1 proved equivalent, 2 waived, 3 survive | `make mutants` |
-| CI time, lint, test, elab and mutants | 10 minutes | 31.5 minutes on 8 cores while other jobs loaded the machine | `make ci` |
+| mutants | every row killed, proved or waived | 30 rows: 25 killed, 1 proved equivalent, 2 waived, 2 known survivors | `make mutants` |
+| CI time, lint, test, elab, mutants and formal | 30 minutes | 50 minutes on 8 cores, `.ci/run` with its package installs | `make ci` |
 
 ## Known issues
 
@@ -135,7 +135,7 @@ Missed targets:
   Nets of high fan-out from the chunk table's write row reach -880 ps with
   ideal clocks. They are not yet registered or replicated per RAM bank, and
   layout (`make pnr`) has not been run.
-- CI time: MEASURED_CI against the 30 minutes aimed at (`make ci`). Every
+- CI time: 50 minutes against the 30 aimed at (`make ci`). Every
   top-level suite rebuilds the chunk table once at enable, and
   `top_copy_credit::CopyOpCredits` alone simulates about 2.6 million cycles.
 - Mutants: rows 15 and 22 survive. Each changes only the cycles in which
