@@ -19,8 +19,8 @@ module sm_admin
     input  logic                        queue_admin_qop_done_valid,
     input  logic         [STATUS_W-1:0] queue_admin_qop_status,
     output sm_arb_cfg_t                 admin_queue_arb,
-    input  logic                        queue_admin_db_error_valid,
-    input  sm_doorbell_t                queue_admin_db_error,
+    output sm_coal_cfg_t                admin_queue_coal,
+    output logic      [NUM_VECTORS-1:0] admin_queue_coal_off,
 
     output logic                             admin_dma_req_valid,
     output sm_admin_xfer_t                   admin_dma_req,
@@ -36,8 +36,48 @@ module sm_admin
     output logic           [CHUNK_IDX_W-1:0] admin_chunk_rd_idx,
     input  logic                             chunk_admin_rd_ready,
     input  logic                             chunk_admin_rd_valid,
-    input  sm_chunk_info_t                   chunk_admin_rd
+    input  sm_chunk_info_t                   chunk_admin_rd,
+
+    // ABORT
+    output logic          admin_vector_abort_valid,
+    output sm_abort_req_t admin_vector_abort,
+    input  logic          vector_admin_abort_ready,
+    input  logic          vector_admin_abort_done_valid,
+    input  logic          vector_admin_abort_found,
+
+    // LOG PAGES AND EVENTS
+    output logic                             admin_log_page_valid,
+    output sm_log_page_req_t                 admin_log_page,
+    input  logic                             log_admin_page_ready,
+    input  logic                             log_admin_beat_valid,
+    input  logic           [HOST_DATA_W-1:0] log_admin_beat,
+    output logic                             admin_log_beat_ready,
+    output logic                             admin_log_read_done_valid,  // page read with RAE clear
+    output logic           [            7:0] admin_log_read_done_lid,
+    input  logic                             log_admin_error_event_valid,
+    input  logic           [            7:0] log_admin_error_event_info,
+    input  logic                             log_admin_smart_event_valid,
+    input  logic           [            7:0] log_admin_smart_event_info,
+    input  logic                             log_admin_note_event_valid
 );
+
+  // STUB: Abort, asynchronous events, the new log pages and features are not written yet
+  assign admin_queue_coal          = '0;
+  assign admin_queue_coal_off      = '0;
+  assign admin_vector_abort_valid  = 1'b0;
+  assign admin_vector_abort        = '0;
+  assign admin_log_page_valid      = 1'b0;
+  assign admin_log_page            = '0;
+  assign admin_log_beat_ready      = 1'b1;
+  assign admin_log_read_done_valid = 1'b0;
+  assign admin_log_read_done_lid   = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic stub_unused;
+  assign stub_unused = ^{vector_admin_abort_ready, vector_admin_abort_done_valid, vector_admin_abort_found,
+                         log_admin_page_ready, log_admin_beat_valid, log_admin_beat,
+                         log_admin_error_event_valid, log_admin_error_event_info,
+                         log_admin_smart_event_valid, log_admin_smart_event_info, log_admin_note_event_valid};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam logic [15:0] LAST_QID = 16'(NUM_IO_QUEUES);
   localparam logic [15:0] MAX_QSIZE = 16'd1023;  // zero based
@@ -333,22 +373,6 @@ module sm_admin
 
   assign admin_queue_arb = arb_q;
 
-  // Invalid doorbell writes wait here for the asynchronous event request.
-  logic         db_error_pending_q;
-  sm_doorbell_t db_error_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      db_error_pending_q <= 1'b0;
-      db_error_q         <= '0;
-    end else if (regs_all_ctrl.queues_clear) begin
-      db_error_pending_q <= 1'b0;
-    end else if (queue_admin_db_error_valid && !db_error_pending_q) begin
-      db_error_pending_q <= 1'b1;
-      db_error_q         <= queue_admin_db_error;
-    end
-  end
-
   // QUEUE OPERATIONS
   assign admin_queue_qop_valid = (state_q == AD_QOP);
   assign admin_queue_qop       = qop_q;
@@ -538,7 +562,7 @@ module sm_admin
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{row_room, db_error_pending_q, db_error_q, row.reset_pending, row.wear[15:8], row.wp[SECTOR_W],
+  assign unused = ^{row_room, row.reset_pending, row.wear[15:8], row.wp[SECTOR_W],
                     queue_admin_cmd.sqid, queue_admin_cmd.sqe, regs_all_ctrl, cdw11_q[7:3],
                     cdw10_q[30:11], log_dwords[31:11]};
   /* verilator lint_on UNUSEDSIGNAL */

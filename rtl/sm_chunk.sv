@@ -56,7 +56,16 @@ module sm_chunk
     output logic                                 chunk_sched_media_end_ready,
     output logic        [   CHUNKS_PER_PU-1:0]   chunk_bch_record_image,
     output logic        [                 7:0]   chunk_bch_record_generation,
-    output logic                                 chunk_regs_media_idle
+    output logic                                 chunk_regs_media_idle,
+
+    // CHUNK NOTIFICATION LOG
+    output logic           [     63:0] chunk_log_note_seq,       // newest entry, 0 for none
+    input  logic                       log_chunk_note_rd_valid,
+    input  logic           [NOTE_IDX_W-1:0] log_chunk_note_rd_idx,
+    output logic                       chunk_log_note_rd_ready,
+    output logic                       chunk_log_note_rd_valid,
+    output sm_chunk_note_t             chunk_log_note_rd,
+    output logic                       chunk_log_die_offline     // a die has gone offline since rst_n
 );
 
   // GEOMETRY
@@ -1174,5 +1183,16 @@ module sm_chunk
   assign end_record = (sched_chunk_media_end.op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
   assign chunk_sched_media_end_ready = end_record ? record_end_ready : pad_end_ready;
   assign chunk_regs_media_idle = record_idle && pad_idle;
+
+  // STUB: the chunk notification ring is not written yet
+  assign chunk_log_note_seq      = '0;
+  assign chunk_log_note_rd_ready = 1'b1;
+  assign chunk_log_note_rd_valid = 1'b0;
+  assign chunk_log_note_rd       = '0;
+  assign chunk_log_die_offline   = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic stub_note_unused;
+  assign stub_note_unused = ^{log_chunk_note_rd_valid, log_chunk_note_rd_idx};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -178,6 +178,7 @@ package sm_pkg;
     logic scan_start;     // one-cycle pulse: rebuild the chunk table from the media
     logic pad_start;      // one-cycle pulse: pad every open chunk
     logic queues_clear;   // one-cycle pulse: delete every I/O queue, forget admin queue state
+    logic unsafe_disable; // one-cycle pulse: CC.EN cleared without a completed shutdown
   } sm_ctrl_t;
 
   typedef struct packed {
@@ -600,5 +601,82 @@ package sm_pkg;
     logic [63:0] prp2;
     logic [12:0] nbytes;
   } sm_admin_xfer_t;
+
+  // LOG PAGES AND ASYNCHRONOUS EVENTS
+  localparam logic [7:0] LID_ERROR          = 8'h01;
+  localparam logic [7:0] LID_SMART          = 8'h02;
+  localparam logic [7:0] LID_CHUNK_INFO     = 8'hCA;
+  localparam logic [7:0] LID_CHUNK_NOTE     = 8'hD0;
+  localparam int         ERROR_LOG_ENTRIES  = 16;
+  localparam int         NOTE_DEPTH         = 64;                // chunk notification ring
+  localparam int         NOTE_IDX_W         = $clog2(NOTE_DEPTH);
+  localparam int         COAL_TICK_CYCLES   = 57500;             // 100 us at 575 MHz
+
+  // error information sources (sm_queue to sm_admin_log)
+  typedef enum logic [0:0] {
+    ERR_CQE_STATUS,                   // a completion posted with a status other than success
+    ERR_CQE_DROPPED                   // a completion dropped at the drain limit
+  } sm_cqe_error_kind_e;
+
+  typedef struct packed {
+    sm_cqe_error_kind_e  kind;
+    logic [QID_W-1:0]    sqid;
+    logic [15:0]         cid;
+    logic [STATUS_W-1:0] status;
+  } sm_cqe_error_t;
+
+  typedef struct packed {
+    logic         missing;            // queue does not exist (invalid doorbell register)
+    sm_doorbell_t doorbell;           // otherwise the value was out of range
+  } sm_db_error_t;
+
+  // per-command statistics at completion (sm_recover to sm_admin_log)
+  typedef enum logic [1:0] {
+    IO_READ,
+    IO_WRITE,
+    IO_COPY,
+    IO_OTHER
+  } sm_io_kind_e;
+
+  typedef struct packed {
+    sm_io_kind_e      kind;
+    logic [ENTRY_W:0] entries;        // 1 to 64
+    logic             media_error;    // an entry ended with Write Fault or Unrecovered Read Error
+  } sm_io_stat_t;
+
+  // chunk notification ring entry (sm_chunk to sm_admin_log)
+  typedef enum logic [2:0] {
+    NOTE_EMPTY,
+    NOTE_PROGRAM_FAIL,
+    NOTE_ERASE_FAIL,
+    NOTE_DIE_TIMEOUT,
+    NOTE_REBUILD
+  } sm_note_cause_e;
+
+  typedef struct packed {
+    logic [63:0]            seq;      // 0 for a slot never written
+    logic [CHUNK_IDX_W-1:0] chunk;
+    sm_chunk_state_e        state;
+    sm_note_cause_e         cause;
+  } sm_chunk_note_t;
+
+  // log page stream (sm_admin to sm_admin_log)
+  typedef struct packed {
+    logic [7:0] lid;                  // LID_ERROR, LID_SMART or LID_CHUNK_NOTE
+    logic [8:0] first_beat;           // page offset in 16-byte beats
+    logic [8:0] beats;                // beats wanted, 1 to 257
+  } sm_log_page_req_t;
+
+  // Abort (sm_admin to sm_vector)
+  typedef struct packed {
+    logic [QID_W-1:0] sqid;
+    logic [15:0]      cid;
+  } sm_abort_req_t;
+
+  // interrupt coalescing (sm_admin to sm_queue)
+  typedef struct packed {
+    logic [7:0] time_100us;           // aggregation time
+    logic [7:0] threshold;            // aggregation threshold, zero based
+  } sm_coal_cfg_t;
 
 endpackage

@@ -66,9 +66,27 @@ module sm_queue
     output logic                        queue_admin_qop_done_valid,
     output logic         [STATUS_W-1:0] queue_admin_qop_status,
     input  sm_arb_cfg_t                 admin_queue_arb,
-    output logic                        queue_admin_db_error_valid,
-    output sm_doorbell_t                queue_admin_db_error
+    input  sm_coal_cfg_t                admin_queue_coal,
+    input  logic      [NUM_VECTORS-1:0] admin_queue_coal_off,   // coalescing disabled per vector
+
+    // ERROR INFORMATION
+    output logic                        queue_log_db_error_valid,
+    output sm_db_error_t                queue_log_db_error,
+    output logic                        queue_log_cqe_error_valid,
+    output sm_cqe_error_t               queue_log_cqe_error
 );
+
+  // STUB: interrupt coalescing and completion error events are not written yet
+  logic         db_error_valid;
+  sm_doorbell_t db_error;
+  assign queue_log_db_error_valid  = db_error_valid;
+  assign queue_log_db_error        = '{missing: 1'b0, doorbell: db_error};
+  assign queue_log_cqe_error_valid = 1'b0;
+  assign queue_log_cqe_error       = '0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic stub_unused;
+  assign stub_unused = ^{admin_queue_coal, admin_queue_coal_off};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int BASE_W = 52;  // queue base address bits [63:12]
   localparam int INFLIGHT_W = TAG_W + 1;
@@ -398,8 +416,8 @@ module sm_queue
       .apply_index               (apply_index),
       .apply_value               (apply_value),
       .apply_delta               (apply_delta),
-      .queue_admin_db_error_valid(queue_admin_db_error_valid),
-      .queue_admin_db_error      (queue_admin_db_error)
+      .queue_admin_db_error_valid(db_error_valid),
+      .queue_admin_db_error      (db_error)
   );
 
   // QUEUE OPERATIONS

@@ -62,7 +62,11 @@ module sm_recover
     input  logic            [ OP_W-1:0] wbuf_recover_op_done,
     output logic                        recover_queue_cqe_valid,
     output sm_cqe_req_t                 recover_queue_cqe,
-    input  logic                        queue_recover_cqe_ready
+    input  logic                        queue_recover_cqe_ready,
+
+    // COMPLETION STATISTICS
+    output logic        recover_log_stat_valid,
+    output sm_io_stat_t recover_log_stat
 );
 
   localparam int DELTA_W = 7;
@@ -172,5 +176,9 @@ module sm_recover
                         && !sched_recover_start_valid && !sched_recover_end_valid;
     end
   end
+
+  // STUB: completion statistics are not written yet
+  assign recover_log_stat_valid = 1'b0;
+  assign recover_log_stat       = '0;
 
 endmodule

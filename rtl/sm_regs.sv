@@ -531,6 +531,7 @@ module sm_regs
       ctrl_q.scan_start   <= 1'b0;
       ctrl_q.pad_start    <= 1'b0;
       ctrl_q.queues_clear <= 1'b0;
+      ctrl_q.unsafe_disable <= 1'b0;
 
       // idle and start settling
       if (((ctrl_state_q == CTRL_DRAIN) || (ctrl_state_q == CTRL_SHUTDOWN)) && !all_idle_q) begin
@@ -579,7 +580,8 @@ module sm_regs
             rdy_q        <= 1'b1;
           end
           if (!cc_q.en || (cc_q.shn[1] == 1'b1)) begin
-            ctrl_state_q  <= CTRL_DRAIN;
+            ctrl_state_q          <= CTRL_DRAIN;
+            ctrl_q.unsafe_disable <= !cc_q.en;
             ctrl_q.fetch  <= 1'b0;
             ctrl_q.cancel <= 1'b1;
             abrupt_q      <= cc_q.en;
@@ -596,7 +598,8 @@ module sm_regs
         end
         CTRL_SHUTDOWN: begin
           if (!cc_q.en || (cc_q.shn[1] == 1'b1)) begin
-            ctrl_state_q  <= CTRL_DRAIN;
+            ctrl_state_q          <= CTRL_DRAIN;
+            ctrl_q.unsafe_disable <= !cc_q.en;
             ctrl_q.cancel <= 1'b1;
             abrupt_q      <= cc_q.en;
             shst_q        <= cc_q.en ? 2'b01 : 2'b00;

@@ -20,6 +20,7 @@ sm_queue_qop.sv
 sm_queue_rr.sv
 sm_queue.sv
 sm_admin_page.sv
+sm_admin_log.sv
 sm_admin.sv
 sm_dma_bch.sv
 sm_dma_bufrd.sv

@@ -171,8 +171,42 @@ module sm_top
   logic             queue_admin_qop_done_valid;
   logic [STATUS_W-1:0] queue_admin_qop_status;
   sm_arb_cfg_t      admin_queue_arb;
-  logic             queue_admin_db_error_valid;
-  sm_doorbell_t     queue_admin_db_error;
+  sm_coal_cfg_t     admin_queue_coal;
+  logic [NUM_VECTORS-1:0] admin_queue_coal_off;
+
+  // LOGS, EVENTS AND ABORT
+  logic                   queue_log_db_error_valid;
+  sm_db_error_t           queue_log_db_error;
+  logic                   queue_log_cqe_error_valid;
+  sm_cqe_error_t          queue_log_cqe_error;
+  logic                   recover_log_stat_valid;
+  sm_io_stat_t            recover_log_stat;
+  logic                   vector_log_busy;
+  logic [63:0]            chunk_log_note_seq;
+  logic                   log_chunk_note_rd_valid;
+  logic [NOTE_IDX_W-1:0]  log_chunk_note_rd_idx;
+  logic                   chunk_log_note_rd_ready;
+  logic                   chunk_log_note_rd_valid;
+  sm_chunk_note_t         chunk_log_note_rd;
+  logic                   chunk_log_die_offline;
+  logic                   admin_log_page_valid;
+  sm_log_page_req_t       admin_log_page;
+  logic                   log_admin_page_ready;
+  logic                   log_admin_beat_valid;
+  logic [HOST_DATA_W-1:0] log_admin_beat;
+  logic                   admin_log_beat_ready;
+  logic                   admin_log_read_done_valid;
+  logic [7:0]             admin_log_read_done_lid;
+  logic                   log_admin_error_event_valid;
+  logic [7:0]             log_admin_error_event_info;
+  logic                   log_admin_smart_event_valid;
+  logic [7:0]             log_admin_smart_event_info;
+  logic                   log_admin_note_event_valid;
+  logic                   admin_vector_abort_valid;
+  sm_abort_req_t          admin_vector_abort;
+  logic                   vector_admin_abort_ready;
+  logic                   vector_admin_abort_done_valid;
+  logic                   vector_admin_abort_found;
 
   // ADMIN DATA AND CHUNK LOG READS
   logic             admin_dma_req_valid;
@@ -475,8 +509,12 @@ module sm_top
     .queue_admin_qop_done_valid  (queue_admin_qop_done_valid),
     .queue_admin_qop_status      (queue_admin_qop_status),
     .admin_queue_arb             (admin_queue_arb),
-    .queue_admin_db_error_valid  (queue_admin_db_error_valid),
-    .queue_admin_db_error        (queue_admin_db_error)
+    .admin_queue_coal            (admin_queue_coal),
+    .admin_queue_coal_off        (admin_queue_coal_off),
+    .queue_log_db_error_valid    (queue_log_db_error_valid),
+    .queue_log_db_error          (queue_log_db_error),
+    .queue_log_cqe_error_valid   (queue_log_cqe_error_valid),
+    .queue_log_cqe_error         (queue_log_cqe_error)
   );
 
   // ADMIN
@@ -497,8 +535,8 @@ module sm_top
     .queue_admin_qop_done_valid (queue_admin_qop_done_valid),
     .queue_admin_qop_status     (queue_admin_qop_status),
     .admin_queue_arb            (admin_queue_arb),
-    .queue_admin_db_error_valid (queue_admin_db_error_valid),
-    .queue_admin_db_error       (queue_admin_db_error),
+    .admin_queue_coal           (admin_queue_coal),
+    .admin_queue_coal_off       (admin_queue_coal_off),
     .admin_dma_req_valid        (admin_dma_req_valid),
     .admin_dma_req              (admin_dma_req),
     .dma_admin_req_ready        (dma_admin_req_ready),
@@ -512,7 +550,59 @@ module sm_top
     .admin_chunk_rd_idx         (admin_chunk_rd_idx),
     .chunk_admin_rd_ready       (chunk_admin_rd_ready),
     .chunk_admin_rd_valid       (chunk_admin_rd_valid),
-    .chunk_admin_rd             (chunk_admin_rd)
+    .chunk_admin_rd             (chunk_admin_rd),
+    .admin_vector_abort_valid     (admin_vector_abort_valid),
+    .admin_vector_abort           (admin_vector_abort),
+    .vector_admin_abort_ready     (vector_admin_abort_ready),
+    .vector_admin_abort_done_valid(vector_admin_abort_done_valid),
+    .vector_admin_abort_found     (vector_admin_abort_found),
+    .admin_log_page_valid       (admin_log_page_valid),
+    .admin_log_page             (admin_log_page),
+    .log_admin_page_ready       (log_admin_page_ready),
+    .log_admin_beat_valid       (log_admin_beat_valid),
+    .log_admin_beat             (log_admin_beat),
+    .admin_log_beat_ready       (admin_log_beat_ready),
+    .admin_log_read_done_valid  (admin_log_read_done_valid),
+    .admin_log_read_done_lid    (admin_log_read_done_lid),
+    .log_admin_error_event_valid(log_admin_error_event_valid),
+    .log_admin_error_event_info (log_admin_error_event_info),
+    .log_admin_smart_event_valid(log_admin_smart_event_valid),
+    .log_admin_smart_event_info (log_admin_smart_event_info),
+    .log_admin_note_event_valid (log_admin_note_event_valid)
+  );
+
+  // ADMIN LOGS
+  sm_admin_log u_admin_log (
+    .clk                        (clk),
+    .rst_n                      (rst_n_sync),
+    .regs_all_ctrl              (regs_all_ctrl),
+    .queue_log_cqe_error_valid  (queue_log_cqe_error_valid),
+    .queue_log_cqe_error        (queue_log_cqe_error),
+    .queue_log_db_error_valid   (queue_log_db_error_valid),
+    .queue_log_db_error         (queue_log_db_error),
+    .recover_log_stat_valid     (recover_log_stat_valid),
+    .recover_log_stat           (recover_log_stat),
+    .vector_log_busy            (vector_log_busy),
+    .chunk_log_note_seq         (chunk_log_note_seq),
+    .log_chunk_note_rd_valid    (log_chunk_note_rd_valid),
+    .log_chunk_note_rd_idx      (log_chunk_note_rd_idx),
+    .chunk_log_note_rd_ready    (chunk_log_note_rd_ready),
+    .chunk_log_note_rd_valid    (chunk_log_note_rd_valid),
+    .chunk_log_note_rd          (chunk_log_note_rd),
+    .chunk_log_die_offline      (chunk_log_die_offline),
+    .admin_log_page_valid       (admin_log_page_valid),
+    .admin_log_page             (admin_log_page),
+    .log_admin_page_ready       (log_admin_page_ready),
+    .log_admin_beat_valid       (log_admin_beat_valid),
+    .log_admin_beat             (log_admin_beat),
+    .admin_log_beat_ready       (admin_log_beat_ready),
+    .admin_log_read_done_valid  (admin_log_read_done_valid),
+    .admin_log_read_done_lid    (admin_log_read_done_lid),
+    .log_admin_error_event_valid(log_admin_error_event_valid),
+    .log_admin_error_event_info (log_admin_error_event_info),
+    .log_admin_smart_event_valid(log_admin_smart_event_valid),
+    .log_admin_smart_event_info (log_admin_smart_event_info),
+    .log_admin_note_event_valid (log_admin_note_event_valid)
   );
 
   // HOST DMA
@@ -631,6 +721,12 @@ module sm_top
     .queue_vector_abort_sq_valid   (queue_vector_abort_sq_valid),
     .queue_vector_abort_sq         (queue_vector_abort_sq),
     .vector_queue_abort_sq_done    (vector_queue_abort_sq_done),
+    .admin_vector_abort_valid      (admin_vector_abort_valid),
+    .admin_vector_abort            (admin_vector_abort),
+    .vector_admin_abort_ready      (vector_admin_abort_ready),
+    .vector_admin_abort_done_valid (vector_admin_abort_done_valid),
+    .vector_admin_abort_found      (vector_admin_abort_found),
+    .vector_log_busy               (vector_log_busy),
     .vector_recover_cmd_valid      (vector_recover_cmd_valid),
     .vector_recover_cmd            (vector_recover_cmd),
     .recover_vector_cmd_ready      (recover_vector_cmd_ready),
@@ -726,7 +822,14 @@ module sm_top
     .chunk_sched_media_end_ready(chunk_sched_media_end_ready),
     .chunk_bch_record_image   (chunk_bch_record_image),
     .chunk_bch_record_generation(chunk_bch_record_generation),
-    .chunk_regs_media_idle    (chunk_regs_media_idle)
+    .chunk_regs_media_idle    (chunk_regs_media_idle),
+    .chunk_log_note_seq       (chunk_log_note_seq),
+    .log_chunk_note_rd_valid  (log_chunk_note_rd_valid),
+    .log_chunk_note_rd_idx    (log_chunk_note_rd_idx),
+    .chunk_log_note_rd_ready  (chunk_log_note_rd_ready),
+    .chunk_log_note_rd_valid  (chunk_log_note_rd_valid),
+    .chunk_log_note_rd        (chunk_log_note_rd),
+    .chunk_log_die_offline    (chunk_log_die_offline)
   );
 
   // WRITE BUFFER
@@ -1037,7 +1140,9 @@ module sm_top
     .wbuf_recover_op_done      (wbuf_recover_op_done),
     .recover_queue_cqe_valid   (recover_queue_cqe_valid),
     .recover_queue_cqe         (recover_queue_cqe),
-    .queue_recover_cqe_ready   (queue_recover_cqe_ready)
+    .queue_recover_cqe_ready   (queue_recover_cqe_ready),
+    .recover_log_stat_valid    (recover_log_stat_valid),
+    .recover_log_stat          (recover_log_stat)
   );
 
 endmodule

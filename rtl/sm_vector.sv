@@ -19,6 +19,12 @@ module sm_vector
     input  logic                queue_vector_abort_sq_valid,
     input  logic    [QID_W-1:0] queue_vector_abort_sq,
     output logic                vector_queue_abort_sq_done,
+    input  logic                admin_vector_abort_valid,
+    input  sm_abort_req_t       admin_vector_abort,
+    output logic                vector_admin_abort_ready,
+    output logic                vector_admin_abort_done_valid,
+    output logic                vector_admin_abort_found,   // aborted before admission
+    output logic                vector_log_busy,            // an I/O command holds a tag
 
     output logic          vector_recover_cmd_valid,
     output sm_cmd_hdr_t   vector_recover_cmd,
@@ -331,5 +337,15 @@ module sm_vector
       .slot_taken                  (slot_taken),
       .fill_used                   (fill_used)
   );
+
+  // STUB: Abort by command identifier and the busy flag are not written yet
+  assign vector_admin_abort_ready      = 1'b1;
+  assign vector_admin_abort_done_valid = 1'b0;
+  assign vector_admin_abort_found      = 1'b0;
+  assign vector_log_busy               = 1'b0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic stub_unused;
+  assign stub_unused = ^{admin_vector_abort_valid, admin_vector_abort};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

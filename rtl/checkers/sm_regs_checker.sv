@@ -120,6 +120,10 @@ module sm_regs_checker
                    regs_all_ctrl.drop_cqe |-> regs_all_ctrl.cancel)
   else $error("regs: completions dropped outside a drain");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   regs_all_ctrl.unsafe_disable |-> (regs_all_ctrl.cancel && !regs_all_ctrl.fetch))
+  else $error("regs: unsafe disable outside the start of a drain");
+
   assert property (@(posedge clk) disable iff (!rst_n) shst != 2'b11)
   else $error("regs: reserved shutdown status");
 
