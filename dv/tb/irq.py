@@ -1,0 +1,397 @@
+import dataclasses
+
+from cocotb.triggers import Timer
+
+from .config import (CLOCK_PERIOD_PS, OPC_GET_FEATURES, OPC_SET_FEATURES, REG_MSIX_PBA, ST_SUCCESS, ST_UNWRITTEN,
+                     status_name)
+from .env import SmTest
+from .ticker import cycle_now
+
+FID_INTERRUPT_COALESCING = 0x08
+FID_INTERRUPT_VECTOR_CONFIG = 0x09
+COALESCING_TICK = 57_500            # cycles of one 100 us time unit at 575 MHz
+MESSAGE_LATENCY = 48                # cycles from the event that owes a message to its AW handshake
+SET_SAVE = 1 << 31
+DISABLE_SLACK = 100                 # cycles of the CC read and write behind a disable
+
+
+@dataclasses.dataclass
+class Event:
+    cycle: int
+    rank: int                       # order of events in one cycle
+    kind: str
+    vector: int = None
+    value: object = None
+
+
+@dataclasses.dataclass
+class VectorState:
+    count: int = 0
+    first: int = None
+    timer: int = 0                  # aggregation time taken when the count left 0
+    pending: bool = False
+    masked: bool = False
+    owed: list = dataclasses.field(default_factory=list)
+    timer_messages: int = 0
+
+
+class InterruptModel:
+    """Per-vector coalescing, mask and pending bit, replayed over recorded events.
+
+    Acknowledged CQE writes, feature changes and mask writes drive the
+    model. Each message seen on the host port must be owed by it, either at
+    once (a threshold reached, coalescing off, an unmask with the pending
+    bit set) or by the aggregation time, and every owed message must come
+    within MESSAGE_LATENCY cycles.
+    """
+
+    # Ranks: a message and an acknowledgement in one cycle are never linked.
+    RANK = {"message": 0, "config": 1, "cd": 1, "disable": 1, "mask": 2, "ack": 3}
+
+    def __init__(self, vectors, latency=MESSAGE_LATENCY):
+        self.vectors = vectors
+        self.latency = latency
+        self.phase = None             # tick phases that every timer message so far allows
+        self.errors = []
+
+    def replay(self, events, now):
+        self.errors = []
+        self.phase = None
+        states = {vector: VectorState() for vector in range(self.vectors)}
+        threshold, time = 0, 0
+        disabled = {0}
+        for event in sorted(events, key=lambda item: (item.cycle, item.rank)):
+            for vector, state in states.items():
+                self._expire(vector, state, event.cycle)
+            if event.kind == "config":
+                threshold, time = event.value
+            elif event.kind == "cd":
+                if event.vector != 0:
+                    (disabled.add if event.value else disabled.discard)(event.vector)
+            elif event.kind == "disable":
+                # Every count is signalled at once, and the features are back at their defaults.
+                threshold, time = 0, 0
+                disabled = {0}
+                for state in states.values():
+                    if state.count:
+                        self._owe(state, event.cycle + event.value)
+            elif event.kind == "mask":
+                self._mask(event.vector, states[event.vector], event.value, event.cycle)
+            elif event.kind == "ack":
+                state = states[event.vector]
+                if event.vector in disabled or time == 0:
+                    self._owe(state, event.cycle)
+                elif state.owed:
+                    # A request still waiting covers this completion.
+                    continue
+                else:
+                    state.count += 1
+                    if state.count == 1:
+                        state.first = event.cycle
+                        state.timer = time
+                    if state.count >= threshold + 1:
+                        self._owe(state, event.cycle)
+            elif event.kind == "message":
+                self._message(event.vector, states[event.vector], event.cycle)
+        for vector, state in states.items():
+            self._expire(vector, state, now)
+        return states
+
+    def _owe(self, state, cycle):
+        state.count = 0
+        state.first = None
+        if state.masked:
+            state.pending = True
+        else:
+            state.owed.append(cycle + self.latency * (1 + len(state.owed)))
+
+    def _mask(self, vector, state, masked, cycle):
+        state.masked = masked
+        if not masked and state.pending:
+            state.pending = False
+            state.owed.append(cycle + self.latency)
+
+    def _timer_window(self, state):
+        low = state.first + (state.timer - 1) * COALESCING_TICK
+        high = state.first + state.timer * COALESCING_TICK
+        return low, high
+
+    def _expire(self, vector, state, cycle):
+        if state.owed and state.owed[0] < cycle:
+            self.errors.append(f"vector {vector}: no MSI-X message by cycle {state.owed[0]}, "
+                               f"{self.latency} cycles after the event that owed it")
+            state.owed.pop(0)
+        if state.count:
+            low, high = self._timer_window(state)
+            if state.masked and cycle > high + self.latency:
+                # The tick set the pending bit instead of sending.
+                state.pending = True
+                state.count = 0
+                state.first = None
+            elif cycle > high + self.latency:
+                self.errors.append(f"vector {vector}: {state.count} completions from cycle {state.first} "
+                                   f"not signalled by cycle {high + self.latency} (aggregation time {state.timer})")
+                state.count = 0
+                state.first = None
+
+    def _message(self, vector, state, cycle):
+        if state.masked:
+            self.errors.append(f"vector {vector}: MSI-X message at cycle {cycle} while the vector is masked")
+            return
+        if state.owed:
+            state.owed.pop(0)
+            return
+        if state.count:
+            low, high = self._timer_window(state)
+            if low < cycle <= high + self.latency:
+                self._tick(vector, max(low + 1, cycle - self.latency), min(high, cycle - 1))
+                state.timer_messages += 1
+                state.count = 0
+                state.first = None
+                return
+            self.errors.append(f"vector {vector}: message at cycle {cycle} for {state.count} completions from "
+                               f"cycle {state.first}, outside the aggregation time window ({low}, "
+                               f"{high + self.latency}]")
+            return
+        self.errors.append(f"vector {vector}: MSI-X message at cycle {cycle} that no completion owes")
+
+    def _tick(self, vector, low, high):
+        # The tick runs free, so every timer message must agree on its phase.
+        phases = {cycle % COALESCING_TICK for cycle in range(low, high + 1)}
+        self.phase = phases if self.phase is None else self.phase & phases
+        if not self.phase:
+            self.errors.append(f"vector {vector}: timer message with its tick in cycles {low} to {high} fits no "
+                               f"tick phase of the earlier timer messages (ticks every {COALESCING_TICK} cycles)")
+
+
+class InterruptMonitor:
+    """Records CQE acknowledgements, MSI-X messages, features and masks, and checks them against the model."""
+
+    def __init__(self, env, latency=MESSAGE_LATENCY):
+        self.env = env
+        self.host = env.host
+        self.start = cycle_now()
+        self.vectors = env.build.io_queues + 1
+        self.model = InterruptModel(self.vectors, latency)
+        self.queues = {}
+        self.ack_marks = {}
+        self.message_mark = len(self.host.msi_messages)
+        self.events = []
+        self.states = None
+        self.track()
+
+    # RECORDING
+    def track(self):
+        """Follow every CQ the host has now, from the acknowledgements it has not yet seen."""
+        for cq in self.host.cqs.values():
+            key = id(cq)
+            if key not in self.queues:
+                self.queues[key] = cq
+                self.ack_marks[key] = sum(1 for cycle in cq.ack_cycles if cycle < self.start)
+
+    def _add(self, kind, vector=None, value=None, cycle=None):
+        cycle = cycle_now() if cycle is None else cycle
+        self.events.append(Event(cycle, InterruptModel.RANK.get(kind, 1), kind, vector, value))
+
+    async def disable(self):
+        """Clear CC.EN and wait for CSTS.RDY to fall."""
+        # The event is taken before the register access, so the messages of
+        # the counts flushed by the clear get the access time as slack.
+        self._add("disable", value=DISABLE_SLACK)
+        return await self.host.disable()
+
+    def timeline(self):
+        self.track()
+        events = list(self.events)
+        for key, cq in self.queues.items():
+            if not cq.interrupts:
+                continue
+            for cycle in cq.ack_cycles[self.ack_marks[key]:]:
+                events.append(Event(cycle, InterruptModel.RANK["ack"], "ack", cq.vector))
+        for vector, accept, _ in self.host.msi_messages[self.message_mark:]:
+            events.append(Event(accept, InterruptModel.RANK["message"], "message", vector))
+        return events
+
+    # FEATURES
+    async def set_coalescing(self, threshold, time, save=False):
+        value = (threshold & 0xFF) | ((time & 0xFF) << 8)
+        command = await self.host.admin(OPC_SET_FEATURES, {10: FID_INTERRUPT_COALESCING | (SET_SAVE if save else 0),
+                                                           11: value})
+        if command.status == 0:
+            self._add("config", value=(threshold & 0xFF, time & 0xFF), cycle=command.complete_cycle)
+        return command
+
+    async def set_vector(self, vector, disable, save=False):
+        value = (vector & 0xFFFF) | (int(disable) << 16)
+        command = await self.host.admin(OPC_SET_FEATURES,
+                                        {10: FID_INTERRUPT_VECTOR_CONFIG | (SET_SAVE if save else 0), 11: value})
+        if command.status == 0:
+            self._add("cd", vector, bool(disable), cycle=command.complete_cycle)
+        return command
+
+    async def get_feature(self, fid, select=0, vector=0):
+        command = await self.host.admin(OPC_GET_FEATURES, {10: fid | (select << 8), 11: vector & 0xFFFF})
+        return command
+
+    async def mask(self, vector, masked=True):
+        # The model takes the change when the write response is back, so a
+        # test keeps completions and timer expiries of the vector away from it.
+        await self.host.mask(vector, masked)
+        self._add("mask", vector, masked)
+
+    # CHECKS
+    def check(self):
+        """Replay everything recorded so far and fail on the first difference."""
+        now = cycle_now()
+        self.states = self.model.replay(self.timeline(), now)
+        if self.model.errors:
+            self.env.fail("; ".join(self.model.errors[:4]))
+        return self.states
+
+    def messages(self, vector, since=None):
+        since = self.start if since is None else since
+        return [accept for number, accept, _ in self.host.msi_messages[self.message_mark:]
+                if number == vector and accept >= since]
+
+    def acks(self, vector, since=None):
+        since = self.start if since is None else since
+        self.track()
+        return sorted(cycle for key, cq in self.queues.items() if cq.interrupts and cq.vector == vector
+                      for cycle in cq.ack_cycles[self.ack_marks[key]:] if cycle >= since)
+
+    def expect_count(self, vector, expected, since=None, what=""):
+        seen = len(self.messages(vector, since))
+        if seen != expected:
+            acks = len(self.acks(vector, since))
+            self.env.fail(f"vector {vector}: {seen} MSI-X messages for {acks} completions{' ' + what if what else ''}, "
+                          f"expected {expected}")
+
+    def expected_pending(self):
+        states = self.check()
+        return sum(1 << vector for vector, state in states.items() if state.pending)
+
+    async def check_pending(self, vectors=None):
+        """Compare the PBA with the model's pending bits of the given vectors."""
+        vectors = range(self.vectors) if vectors is None else vectors
+        words = (self.vectors + 31) // 32
+        seen = 0
+        for word in range(words):
+            seen |= (await self.env.regs.read(REG_MSIX_PBA + 4 * word)) << (32 * word)
+        expected = self.expected_pending()
+        mask = sum(1 << vector for vector in vectors)
+        if seen & mask != expected & mask:
+            self.env.fail(f"PBA reads 0x{seen & mask:x} over the vectors checked, the model expects "
+                          f"0x{expected & mask:x}")
+
+    def counted(self, vector):
+        """Completions the model holds uncovered on a vector."""
+        return self.check()[vector].count
+
+    def settle(self):
+        """Check, then tell the host that no message is owed for what the model has accounted for."""
+        states = self.check()
+        for vector, state in states.items():
+            if state.count or state.pending or state.owed:
+                self.env.fail(f"vector {vector} ends the test with {state.count} completions counted, pending bit "
+                              f"{int(state.pending)} and {len(state.owed)} messages owed")
+        host = self.host
+        for vector in range(self.vectors):
+            acked = host.msi_credit.get(vector, 0) + sum(len(cq.ack_cycles) for cq in host.cqs.values()
+                                                         if cq.interrupts and cq.vector == vector)
+            sent = sum(1 for message in host.msi_messages if message[0] == vector)
+            host.msi_credit[vector] = host.msi_credit.get(vector, 0) + sent - acked
+            host.masked_ever.discard(vector)
+
+
+async def cycles(count):
+    await Timer(count * CLOCK_PERIOD_PS, unit="ps")
+
+
+class IrqTest(SmTest):
+    """Queues on chosen vectors, completions of reads at unwritten sectors, and the interrupt model."""
+
+    watchdog_cycles = 3_000_000
+
+    def unwritten_lba(self, number):
+        build = self.env.build
+        return build.lba(number % build.channels, (number // build.channels) % build.dies, 600 + number % 50, 0)
+
+    async def open(self, queues, size=64, sq_size=None):
+        """Bring the controller up with one SQ per CQ, each CQ on the vector the map gives (None: no interrupts)."""
+        env = self.env
+        host = env.host
+        await env.start(pairs=0)
+        for vector in sorted({vector for vector in queues.values() if vector}):
+            await host.program_msix(vector)
+        for qid, vector in queues.items():
+            command = await host.create_cq(qid, size, vector=vector or 0, interrupts=vector is not None)
+            self.expect(command, ST_SUCCESS, f"create CQ {qid}")
+            command = await host.create_sq(qid, sq_size or size, qid)
+            self.expect(command, ST_SUCCESS, f"create SQ {qid}")
+        self.serial = 0
+        # Let the messages of the queue commands go out before the model starts.
+        await cycles(300)
+        self.monitor = InterruptMonitor(self.env)
+        return self.monitor
+
+    def expect(self, command, status, what=""):
+        if command.status != status:
+            self.env.fail(f"{what or command}: status {status_name(command.status)}, expected {status_name(status)}")
+
+    async def expect_feature(self, fid, value, select=0, vector=0, what=""):
+        command = await self.monitor.get_feature(fid, select, vector)
+        self.expect(command, ST_SUCCESS, what or f"Get Features 0x{fid:02x} SEL {select}")
+        if command.completion.dw0 != value:
+            self.env.fail(f"{what or f'Get Features 0x{fid:02x}'} SEL {select} IV {vector}: DW0 "
+                          f"0x{command.completion.dw0:x}, expected 0x{value:x}")
+
+    async def complete(self, sqid, count=1, gap=0):
+        """Completions one after the other, each acknowledged before the next is submitted."""
+        for _ in range(count):
+            self.serial += 1
+            command = await self.env.read([self.unwritten_lba(self.serial)], sqid=sqid)
+            self.expect(command, ST_UNWRITTEN)
+            await self.acknowledged(command.sqid)
+            if gap:
+                await cycles(gap)
+
+    async def burst(self, sqid, count):
+        """Completions of commands submitted together behind one doorbell."""
+        env = self.env
+        commands = []
+        for _ in range(count):
+            self.serial += 1
+            commands.append(await env.read([self.unwritten_lba(self.serial)], sqid=sqid, ring=False, wait=False))
+        await env.host.ring(sqid)
+        await env.host.wait_all(commands)
+        for command in commands:
+            self.expect(command, ST_UNWRITTEN)
+        await self.acknowledged(sqid)
+        return commands
+
+    async def acknowledged(self, sqid, limit=2000):
+        # The host takes a CQE from its write data, so wait for the write
+        # response before the next step counts on it.
+        cq = self.env.host.cqs[self.env.host.sqs[sqid].cqid]
+        start = cycle_now()
+        while len(cq.ack_cycles) < cq.written:
+            if cycle_now() - start > limit:
+                self.env.fail(f"CQ {cq.qid}: CQE write not acknowledged in {limit} cycles")
+            await cycles(4)
+
+    async def wait_messages(self, vector, count, limit, since=None):
+        """Wait until the vector has sent count messages since the given cycle, or limit cycles have passed."""
+        start = cycle_now()
+        while len(self.monitor.messages(vector, since)) < count and cycle_now() - start < limit:
+            await cycles(min(500, max(1, limit // 20)))
+        return self.monitor.messages(vector, since)
+
+    async def close(self):
+        """Features back to their defaults, the model settled, then the usual end checks."""
+        monitor = self.monitor
+        if any(event.kind == "config" for event in monitor.events):
+            command = await monitor.set_coalescing(0, 0)
+            self.expect(command, ST_SUCCESS, "Set Features 0x08 to the default")
+            await cycles(200)
+        monitor.settle()
+        await self.env.finish()

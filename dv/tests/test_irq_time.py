@@ -1,0 +1,83 @@
+import pyuvm
+
+from tb.config import ST_SUCCESS
+from tb.irq import COALESCING_TICK, FID_INTERRUPT_COALESCING, MESSAGE_LATENCY, IrqTest, cycles
+from tb.ticker import cycle_now
+
+
+class TimeTest(IrqTest):
+    watchdog_cycles = 4_000_000
+
+    async def timed_round(self, vector, sqid, count, time):
+        """Completions below the threshold, then the message the aggregation time sends."""
+        monitor = self.monitor
+        start = cycle_now()
+        await self.complete(sqid, count)
+        first = monitor.acks(vector, start)[0]
+        limit = time * COALESCING_TICK + MESSAGE_LATENCY
+        messages = await self.wait_messages(vector, 1, limit + 1000, since=start)
+        monitor.check()
+        if len(messages) != 1:
+            self.env.fail(f"vector {vector}: {len(messages)} messages for {count} completions under an aggregation "
+                          f"time of {time}, expected 1")
+        delay = messages[0] - first
+        low = (time - 1) * COALESCING_TICK
+        if not low < delay <= limit:
+            self.env.fail(f"vector {vector}: message {delay} cycles after the first completion, expected more than "
+                          f"{low} and at most {limit}")
+        self.env.log.info("aggregation time %d: message %d cycles after the first of %d completions", time, delay,
+                          count)
+        return delay
+
+
+@pyuvm.test()
+class TimeLimitOne(TimeTest):
+    async def body(self):
+        monitor = await self.open({1: 1})
+        command = await monitor.set_coalescing(7, 1)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        await self.expect_feature(FID_INTERRUPT_COALESCING, 7 | (1 << 8))
+
+        # THREE ROUNDS AT DIFFERENT TICK PHASES
+        delays = []
+        for offset in (0, 21_000, 43_000):
+            await cycles(offset)
+            delays.append(await self.timed_round(1, 1, 3, 1))
+        if len(set(delays)) == 1:
+            self.env.fail(f"every round waited {delays[0]} cycles, so the time is not taken from a free tick")
+        await self.close()
+
+
+@pyuvm.test()
+class TimeLimitTwo(TimeTest):
+    async def body(self):
+        monitor = await self.open({1: 1, 2: 2})
+        command = await monitor.set_coalescing(3, 2)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        await self.expect_feature(FID_INTERRUPT_COALESCING, 3 | (2 << 8))
+
+        # THE TIME SENDS TWO COMPLETIONS
+        await self.timed_round(1, 1, 2, 2)
+
+        # THE THRESHOLD COMES FIRST AND STOPS THE TIMER
+        start = cycle_now()
+        await self.complete(1, 4)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 1, since=start, what="at the threshold")
+        await cycles(2 * COALESCING_TICK + 1000)
+        monitor.check()
+        monitor.expect_count(1, 1, since=start, what="two ticks after the threshold message")
+
+        # ONE COMPLETION ON EACH VECTOR, ONE TIMER EACH
+        await cycles(17_000)
+        start = cycle_now()
+        await self.complete(1, 1)
+        await cycles(9_000)
+        await self.complete(2, 1)
+        await self.wait_messages(2, 1, 2 * COALESCING_TICK + 2000, since=start)
+        await cycles(1000)
+        monitor.check()
+        monitor.expect_count(1, 1, since=start)
+        monitor.expect_count(2, 1, since=start)
+        await self.close()
