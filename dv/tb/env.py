@@ -206,6 +206,7 @@ class SmEnv(pyuvm.uvm_env):
         self.nand.reset_counters()
         tb.rst_n.value = 1
         await RisingEdge(tb.clk)
+        SESSION["reset_release"] = cycle_now()
         self.ticker.start()
         for _ in range(3):
             await RisingEdge(tb.clk)

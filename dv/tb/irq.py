@@ -4,7 +4,7 @@ from cocotb.triggers import Timer
 
 from .config import (CLOCK_PERIOD_PS, OPC_GET_FEATURES, OPC_SET_FEATURES, REG_MSIX_PBA, ST_SUCCESS, ST_UNWRITTEN,
                      status_name)
-from .env import SmTest
+from .env import SESSION, SmTest
 from .ticker import cycle_now
 
 FID_INTERRUPT_COALESCING = 0x08
@@ -13,6 +13,7 @@ COALESCING_TICK = 57_500            # cycles of one 100 us time unit at 575 MHz
 MESSAGE_LATENCY = 48                # cycles from the event that owes a message to its AW handshake
 SET_SAVE = 1 << 31
 DISABLE_SLACK = 100                 # cycles of the CC read and write behind a disable
+TICK_SLACK = 16                     # cycles between rst_n rising and the tick counter starting
 
 
 @dataclasses.dataclass
@@ -32,6 +33,7 @@ class VectorState:
     pending: bool = False
     masked: bool = False
     owed: list = dataclasses.field(default_factory=list)
+    covered: int = 0                # completions taken by a request already waiting
     timer_messages: int = 0
 
 
@@ -42,21 +44,29 @@ class InterruptModel:
     model. Each message seen on the host port must be owed by it, either at
     once (a threshold reached, coalescing off, an unmask with the pending
     bit set) or by the aggregation time, and every owed message must come
-    within MESSAGE_LATENCY cycles.
+    within MESSAGE_LATENCY cycles. A completion acknowledged while a message
+    of its vector is still owed is covered by that message.
     """
 
     # Ranks: a message and an acknowledgement in one cycle are never linked.
     RANK = {"message": 0, "config": 1, "cd": 1, "disable": 1, "mask": 2, "ack": 3}
 
-    def __init__(self, vectors, latency=MESSAGE_LATENCY):
+    def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None):
         self.vectors = vectors
         self.latency = latency
+        self.start_phase = None
+        if reset_release is not None:
+            # The tick counter runs from rst_n.
+            self.start_phase = {(reset_release + offset) % COALESCING_TICK
+                                for offset in range(-TICK_SLACK, TICK_SLACK + 1)}
         self.phase = None             # tick phases that every timer message so far allows
         self.errors = []
+        self.worst_delay = 0          # longest wait of a message owed at once
 
     def replay(self, events, now):
         self.errors = []
-        self.phase = None
+        self.worst_delay = 0
+        self.phase = self.start_phase
         states = {vector: VectorState() for vector in range(self.vectors)}
         threshold, time = 0, 0
         disabled = {0}
@@ -79,11 +89,11 @@ class InterruptModel:
                 self._mask(event.vector, states[event.vector], event.value, event.cycle)
             elif event.kind == "ack":
                 state = states[event.vector]
-                if event.vector in disabled or time == 0:
-                    self._owe(state, event.cycle)
-                elif state.owed:
+                if state.owed:
                     # A request still waiting covers this completion.
-                    continue
+                    state.covered += 1
+                elif event.vector in disabled or time == 0:
+                    self._owe(state, event.cycle)
                 else:
                     state.count += 1
                     if state.count == 1:
@@ -103,13 +113,13 @@ class InterruptModel:
         if state.masked:
             state.pending = True
         else:
-            state.owed.append(cycle + self.latency * (1 + len(state.owed)))
+            state.owed.append((cycle, cycle + self.latency * (1 + len(state.owed))))
 
     def _mask(self, vector, state, masked, cycle):
         state.masked = masked
         if not masked and state.pending:
             state.pending = False
-            state.owed.append(cycle + self.latency)
+            state.owed.append((cycle, cycle + self.latency))
 
     def _timer_window(self, state):
         low = state.first + (state.timer - 1) * COALESCING_TICK
@@ -117,10 +127,10 @@ class InterruptModel:
         return low, high
 
     def _expire(self, vector, state, cycle):
-        if state.owed and state.owed[0] < cycle:
-            self.errors.append(f"vector {vector}: no MSI-X message by cycle {state.owed[0]}, "
-                               f"{self.latency} cycles after the event that owed it")
-            state.owed.pop(0)
+        if state.owed and state.owed[0][1] < cycle:
+            origin, deadline = state.owed.pop(0)
+            self.errors.append(f"vector {vector}: no MSI-X message by cycle {deadline} for the event of cycle "
+                               f"{origin}")
         if state.count:
             low, high = self._timer_window(state)
             if state.masked and cycle > high + self.latency:
@@ -139,7 +149,8 @@ class InterruptModel:
             self.errors.append(f"vector {vector}: MSI-X message at cycle {cycle} while the vector is masked")
             return
         if state.owed:
-            state.owed.pop(0)
+            origin, _ = state.owed.pop(0)
+            self.worst_delay = max(self.worst_delay, cycle - origin)
             return
         if state.count:
             low, high = self._timer_window(state)
@@ -161,7 +172,8 @@ class InterruptModel:
         self.phase = phases if self.phase is None else self.phase & phases
         if not self.phase:
             self.errors.append(f"vector {vector}: timer message with its tick in cycles {low} to {high} fits no "
-                               f"tick phase of the earlier timer messages (ticks every {COALESCING_TICK} cycles)")
+                               f"tick phase of rst_n and the earlier timer messages (ticks every {COALESCING_TICK} "
+                               f"cycles)")
 
 
 class InterruptMonitor:
@@ -172,7 +184,7 @@ class InterruptMonitor:
         self.host = env.host
         self.start = cycle_now()
         self.vectors = env.build.io_queues + 1
-        self.model = InterruptModel(self.vectors, latency)
+        self.model = InterruptModel(self.vectors, latency, SESSION.get("reset_release"))
         self.queues = {}
         self.ack_marks = {}
         self.message_mark = len(self.host.msi_messages)
@@ -265,6 +277,16 @@ class InterruptMonitor:
             acks = len(self.acks(vector, since))
             self.env.fail(f"vector {vector}: {seen} MSI-X messages for {acks} completions{' ' + what if what else ''}, "
                           f"expected {expected}")
+
+    def expect_every(self, vector):
+        """Every completion since the start signalled on its own, but for those a waiting request covered."""
+        states = self.check()
+        acks = len(self.acks(vector))
+        expected = acks - states[vector].covered
+        seen = len(self.messages(vector))
+        if seen != expected:
+            self.env.fail(f"vector {vector}: {seen} MSI-X messages for {acks} completions, "
+                          f"{states[vector].covered} of them covered by a waiting request, expected {expected}")
 
     def expected_pending(self):
         states = self.check()
@@ -392,6 +414,7 @@ class IrqTest(SmTest):
         if any(event.kind == "config" for event in monitor.events):
             command = await monitor.set_coalescing(0, 0)
             self.expect(command, ST_SUCCESS, "Set Features 0x08 to the default")
-            await cycles(200)
+        await cycles(4 * MESSAGE_LATENCY)
         monitor.settle()
+        self.env.log.info("longest wait of a message owed at once: %d cycles", monitor.model.worst_delay)
         await self.env.finish()

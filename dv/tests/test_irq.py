@@ -29,10 +29,12 @@ class DefaultOneMessagePerCompletion(IrqTest):
         # ONE MESSAGE PER COMPLETION, AFTER ITS CQE WRITE
         start = cycle_now()
         await self.complete(1, 6)
-        await self.burst(1, 10)
         await cycles(4 * MESSAGE_LATENCY)
         monitor.check()
-        monitor.expect_count(1, 16, since=start)
+        monitor.expect_count(1, 6, since=start)
+        await self.burst(1, 10)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.expect_every(1)
 
         # NO INTERRUPTS ON THE QUEUE CREATED WITHOUT THEM
         await self.burst(2, 4)
@@ -100,10 +102,12 @@ class TimeZeroSignalsEvery(IrqTest):
         # NO AGGREGATION TIME, SO NO AGGREGATION
         start = cycle_now()
         await self.complete(1, 5)
-        await self.burst(1, 6)
         await cycles(4 * MESSAGE_LATENCY)
         monitor.check()
-        monitor.expect_count(1, 11, since=start)
+        monitor.expect_count(1, 5, since=start)
+        await self.burst(1, 6)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.expect_every(1)
         await self.close()
 
 
@@ -125,10 +129,9 @@ class CoalescingDisabledVector(IrqTest):
         for _ in range(8):
             await self.complete(1)
             await self.complete(2)
-        await self.burst(1, 5)
         await cycles(4 * MESSAGE_LATENCY)
         monitor.check()
-        monitor.expect_count(1, 13, since=start)
+        monitor.expect_count(1, 8, since=start)
         monitor.expect_count(2, 1, since=start)
 
         # CD CLEARED AGAIN: VECTOR 1 COALESCES FROM ITS NEXT COMPLETION

@@ -161,7 +161,7 @@ class TagsNotHeldByCoalescing(IrqTest):
     watchdog_cycles = 3_000_000
 
     async def body(self):
-        monitor = await self.open({1: 1}, size=512)
+        monitor = await self.open({1: 1, 2: 2}, size=512)
         command = await monitor.set_coalescing(255, LONG_TIME)
         self.expect(command, ST_SUCCESS, "Set Features 0x08")
 
@@ -179,4 +179,21 @@ class TagsNotHeldByCoalescing(IrqTest):
         message = monitor.messages(1, start)[0]
         if not last < message <= last + MESSAGE_LATENCY:
             self.env.fail(f"message at cycle {message}, the 256th completion was acknowledged at cycle {last}")
+
+        # A QUEUE SHALLOWER THAN THE THRESHOLD KEEPS MOVING
+        host = self.env.host
+        command = await host.create_cq(3, 16, vector=2)
+        self.expect(command, ST_SUCCESS, "create CQ 3")
+        command = await host.create_sq(3, 16, 3)
+        self.expect(command, ST_SUCCESS, "create SQ 3")
+        start = cycle_now()
+        commands = []
+        for _ in range(256):
+            self.serial += 1
+            commands.append(await self.env.read([self.unwritten_lba(self.serial)], sqid=3, wait=False))
+        await host.wait_all(commands)
+        await self.acknowledged(3)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(2, 1, since=start)
         await self.close()
