@@ -203,12 +203,12 @@ Doorbells start at 0x1000 with a stride of 4 bytes. The tail doorbell of
 submission queue ``y`` is at ``0x1000 + 8*y`` and the head doorbell of
 completion queue ``y`` at ``0x1004 + 8*y``. They are write only and read zero.
 A doorbell write to a queue that does not exist, or with a value not below the
-queue's size, is ignored and raises an error event, which is reported through
-an asynchronous event once AER is built. A completion queue head doorbell must
-also stay within the entries already posted, so the new head lies between the
-old head and the tail; otherwise it is ignored with an error event. Doorbell
-addresses of queue IDs above NUM_IO_QUEUES are unmapped. Doorbells written
-while CSTS.RDY is 0 are ignored.
+queue's size, is ignored and raises an error event (see `Asynchronous
+events`_). A completion queue head doorbell must also stay within the
+entries already posted, so the new head lies between the old head and the
+tail; otherwise it is ignored with an error event. Doorbell addresses of
+queue IDs above NUM_IO_QUEUES are unmapped. Doorbells written while CSTS.RDY
+is 0 are ignored.
 
 MSI-X table and PBA
 ~~~~~~~~~~~~~~~~~~~
@@ -330,7 +330,8 @@ Commands in flight from every submission queue sharing that completion queue
 count against it. A full completion queue therefore never stops the fetch of
 queues bound to other completion queues.
 
-Admin commands run one at a time.
+Admin commands run one at a time, except that up to four Asynchronous Event
+Requests wait beside them (see `Asynchronous events`_).
 
 ==============  ======  ======================================================
 Command         Opcode  Notes
@@ -339,23 +340,25 @@ Delete I/O SQ   0x00    completes the queue's commands that have not passed
                         admission with status 0x008, waits for the others,
                         then deletes
 Create I/O SQ   0x01    needs an existing CQ
-Get Log Page    0x02    LID 0xCA chunk information
+Get Log Page    0x02    LID 0x01 error information, 0x02 SMART / Health,
+                        0xCA chunk information, 0xD0 chunk notification
 Delete I/O CQ   0x04    fails while an SQ uses it
 Create I/O CQ   0x05
 Identify        0x06    CNS 00 namespace, 01 controller, 02 active namespace list
-Set Features    0x09    FID 01 Arbitration, FID 07 Number of Queues
-Get Features    0x0A    FID 01, FID 07
+Abort           0x08    see `Abort`_
+Set Features    0x09    FID 01 Arbitration, 07 Number of Queues, 08 Interrupt
+                        Coalescing, 09 Interrupt Vector Configuration, 0B
+                        Asynchronous Event Configuration
+Get Features    0x0A    the same FIDs
+Async Event     0x0C    see `Asynchronous events`_
 Geometry        0xE2    vendor, returns the 4 KiB geometry page
 ==============  ======  ======================================================
 
-Abort (0x08) and Asynchronous Event Request (0x0C) return Invalid Opcode until
-they are built. Other opcodes return Invalid Opcode, and an unsupported FID,
-LID or CNS returns Invalid Field, as does FUSE or PSDT not zero on a known
-opcode. Set Features with SV = 1 fails with Feature Identifier Not Saveable
-(0x10D), and Number of Queues with NSQR or NCQR of 0xFFFF with Invalid Field.
-Get Features returns the current value for SEL 0, the default for SEL 1 and 2
-(Arbitration 0), and 0x4 (changeable) for SEL 3. The Arbitration value
-returns to 0 when the controller is disabled. Identify CNS 02 lists namespace
+Other opcodes return Invalid Opcode. An unsupported FID or CNS returns
+Invalid Field, as does FUSE or PSDT not zero on a known opcode. An
+unsupported LID returns Invalid Log Page (0x109). Set Features with SV = 1
+fails with Feature Identifier Not Saveable (0x10D), and Number of Queues with
+NSQR or NCQR of 0xFFFF with Invalid Field. Identify CNS 02 lists namespace
 1 for NSID 0, returns an empty list for NSID 1 to 0xFFFFFFFD and fails with
 Invalid Namespace for the two highest values. Queue commands check, in this
 order: PC = 0 or CC.IOSQES/IOCQES not 6/4 (Invalid Field), queue ID 0, above
@@ -367,14 +370,143 @@ completion queue (Completion Queue Invalid), and for a completion queue
 deletion a submission queue still bound to it (Invalid Queue Deletion). Number of Queues
 returns NUM_IO_QUEUES - 1 in both halves of DW0, whatever was asked.
 
+Features
+~~~~~~~~
+
+Get Features returns the current value for SEL 0, the default for SEL 1 and
+2, and 0x4 (changeable) for SEL 3. SEL 4 to 7 fail with Invalid Field. Every
+feature returns to its default when the controller is disabled (CSTS.RDY
+falls after CC.EN is cleared). A Set takes effect for the next operation that
+uses the feature.
+
+===  ==========================  ==============================  ==============
+FID  Feature                     Dword 11 of Set, DW0 of Get     Default
+===  ==========================  ==============================  ==============
+01   Arbitration                 AB [2:0], LPW [15:8],           0
+                                 MPW [23:16], HPW [31:24]
+07   Number of Queues            NUM_IO_QUEUES - 1 in [15:0]     as the value
+                                 and [31:16], whatever was set
+08   Interrupt Coalescing        THR [7:0] zero based,           0
+                                 TIME [15:8] in 100 us units
+09   Interrupt Vector            IV [15:0], CD [16]              CD 0, vector
+     Configuration                                               0 CD 1
+0B   Asynchronous Event          SMART critical warning          0
+     Configuration               enables [7:0]
+===  ==========================  ==============================  ==============
+
+Bits outside the listed fields are ignored on a Set and read 0 on a Get.
+Interrupt Coalescing applies to every I/O vector whose CD is 0. A TIME unit
+is 57,500 cycles. For Interrupt Vector Configuration the vector is taken from
+IV in dword 11 of the Get as well as of the Set, and IV not below
+NUM_IO_QUEUES + 1 fails with Invalid Field for both. DW0 of the Get carries
+the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
+reads CD = 1 for every SEL from 0 to 2, and a Set of vector 0 succeeds and
+leaves CD = 1.
+
+Get Log Page
+~~~~~~~~~~~~
+
+Dword 10 holds LID [7:0], RAE [15] and NUMDL [31:16], dword 11 NUMDU [15:0],
+and dwords 12 and 13 the byte offset (LPOL, LPOU). The length is
+(NUMDU:NUMDL) + 1 dwords. NSID is ignored for every log.
+
+=====  ======================  ==========  =========================
+LID    Log                     Size        Asynchronous event type
+=====  ======================  ==========  =========================
+0x01   Error Information       1,024       0 (error)
+0x02   SMART / Health          512         1 (SMART / health status)
+0xCA   Chunk information       see below   none
+0xD0   Chunk notification      2,080       7 (vendor specific)
+=====  ======================  ==========  =========================
+
+For LIDs 0x01, 0x02 and 0xD0 the offset must be a multiple of 4 and below
+the log's size, and the length at most 1,024 dwords (4 KiB). Otherwise the
+command fails with Invalid Field and transfers nothing. The transfer moves
+exactly four bytes per dword of the length, starting at the given byte of the
+log, and ends on that dword. Host memory past the last dword is not written.
+Bytes past the end of the log read as zero.
+
+A Get Log Page of 0x01, 0x02 or 0xD0 with RAE = 0 that completes successfully
+(the data write acknowledged without error) ends the masking of that log's
+asynchronous event type. For 0xD0 it also sets the notification read mark. A
+read with RAE = 1, or one that fails, changes nothing. The chunk information
+log ignores RAE. The unsupported LIDs changed from Invalid Field to Invalid
+Log Page (0x109) when the other logs were added.
+
+Abort
+~~~~~
+
+Dword 10 holds SQID [15:0] and CID [31:16]. Abort always completes with
+status Success, and bit 0 of DW0 tells the outcome:
+
+- DW0 = 0 when the command was found in the controller before admission and
+  was aborted. That command then completes with Command Abort Requested
+  (0x007) on every entry, with every entry's bit set in its bitmap, and
+  nothing of it reaches the media.
+- DW0 = 1 in every other case: SQID 0, SQID above NUM_IO_QUEUES, a CID that
+  is not outstanding, a command already past admission, or a command that is
+  not yet fetched.
+
+The completions of the Abort and of the aborted command can come in either
+order. Asynchronous Event Requests waiting in the controller are never
+aborted (SQID 0). One Abort runs at a time because admin commands do, so ACL
+is 0.
+
+Asynchronous events
+~~~~~~~~~~~~~~~~~~~
+
+Up to four Asynchronous Event Requests (AERL = 3, zero based) wait in the
+controller. A fifth completes at once with Asynchronous Event Request Limit
+Exceeded (0x105). Waiting requests take no part in the one-at-a-time command
+sequence, so other admin commands run while they wait.
+
+=====  =======================  ====  ====================================
+Type   Meaning                  Info  Raised when
+=====  =======================  ====  ====================================
+0      error                    0x00  a doorbell write to a queue that does
+                                      not exist
+0      error                    0x01  a doorbell write with a value out of
+                                      range
+0      error                    0x03  a completion dropped at the drain
+                                      limit (persistent internal error)
+1      SMART / health status    0x00  Critical Warning bit 2 (reliability
+                                      degraded) first sets, and only if bit
+                                      2 of Asynchronous Event Configuration
+                                      is set at that moment
+7      vendor specific          0x00  an entry is added to the chunk
+                                      notification log (always enabled)
+=====  =======================  ====  ====================================
+
+Each type holds at most one pending event. An event of a type that is
+already pending, or masked, is merged into it and not queued. A pending event
+of an unmasked type completes the oldest waiting request with status Success
+and DW0 = type [2:0], info [15:8] and log page identifier [23:16]. When
+several types are pending, error goes first, then SMART / health, then
+vendor specific. The type is then masked until its log is read successfully
+with RAE = 0 (see `Get Log Page`_). An event merged while its type was masked
+is not reported after the read, because the log already holds it. Reading a
+log with RAE = 0 while its type is pending and not yet masked leaves the event
+pending.
+
+An event can be raised in the cycle in which a request is taken or a read
+ends the masking. The outcome is as if the event came after them.
+
+When CC.EN is cleared, or an abrupt shutdown starts, every waiting request
+completes with Command Aborted due to SQ Deletion (0x008) during the drain,
+as does a request taken during the drain. Pending events and masks are
+cleared, and Asynchronous Event Configuration returns to 0, when the
+controller is disabled. The logs, the error count and the notification ring
+survive. A normal shutdown leaves the waiting requests in place.
+
 Identify data
 ~~~~~~~~~~~~~
 
 The controller data structure has VID and SSVID 0x1D1D, SN ``SM0001``, MN
 ``Saltmarsh-OCSSD`` and FR ``1.0`` (space padded), MDTS 6, CNTLID 0, VER
-0x0001_0400, ACL 3, AERL 3, LPA 0x02, SQES 0x66, CQES 0x44, NN 1, and zero
-elsewhere. Namespace 1 reports NSZE, NCAP and NUSE as the number of LBAs the
-address format can name, ``2^(LBA width)``, with one LBA format of 4 KiB
+0x0001_0400, ACL 0, AERL 3, LPA 0x04 (extended data for Get Log Page), ELPE
+15, SQES 0x66, CQES 0x44, NN 1, and zero elsewhere (OAES included).
+Namespace 1 reports NSZE, NCAP and NUSE as the number of LBAs the address
+format can name, ``2^(LBA width)``, with one LBA format of 4 KiB
 (LBADS 12). Any other NSID fails with Invalid Namespace or Format (0x00B).
 
 Geometry page
@@ -1046,4 +1178,5 @@ Known gaps
 
 These rules are specified for builds to come and are not implemented yet.
 
-- Abort, asynchronous events, interrupt coalescing and the other log pages.
+- Interrupt coalescing and the contents of the error information, SMART /
+  Health and chunk notification logs.
