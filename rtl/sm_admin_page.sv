@@ -24,9 +24,10 @@ module sm_admin_page
   localparam logic [15:0] VENDOR_ID = 16'h1D1D;
   localparam logic [31:0] NVME_VER = 32'h0001_0400;
   localparam logic [7:0] MDTS = 8'd6;  // 256 KiB
-  localparam logic [7:0] ABORT_LIMIT = 8'd3;  // zero based
+  localparam logic [7:0] ABORT_LIMIT = 8'd0;  // zero based
   localparam logic [7:0] AER_LIMIT = 8'd3;
-  localparam logic [7:0] LOG_ATTR = 8'h02;
+  localparam logic [7:0] LOG_ATTR = 8'h04;  // extended data for Get Log Page
+  localparam logic [7:0] ERROR_ENTRIES = 8'(ERROR_LOG_ENTRIES - 1);
   localparam logic [7:0] SQ_SIZES = 8'h66;
   localparam logic [7:0] CQ_SIZES = 8'h44;
 
@@ -71,6 +72,7 @@ module sm_admin_page
       12'd258:                        return ABORT_LIMIT;
       12'd259:                        return AER_LIMIT;
       12'd261:                        return LOG_ATTR;
+      12'd262:                        return ERROR_ENTRIES;
       12'd512:                        return SQ_SIZES;
       12'd513:                        return CQ_SIZES;
       12'd516:                        return 8'd1;  // one namespace

@@ -337,6 +337,7 @@ module sm_dma
   sm_dma_unit_t                   admin_unit;
   logic         [PAGE_BASE_W-1:0] admin_page0_q;
   logic         [PAGE_BASE_W-1:0] admin_page1_q;
+  logic         [            3:0] admin_tail_q;
   logic                           admin_done_valid;
   sm_dma_info_t                   admin_done_info;
   logic                           admin_done_error;
@@ -348,7 +349,7 @@ module sm_dma
           skip: 1'b0,
           tag: '0,
           offset: VADDR_W'(admin_dma_req.prp1[PAGE_OFS_W-1:0]),
-          beats: UNIT_BEATS_W'(admin_dma_req.nbytes >> 4),
+          beats: UNIT_BEATS_W'((14'(admin_dma_req.nbytes) + 14'd15) >> 4),
           info: '0
       };
 
@@ -356,6 +357,7 @@ module sm_dma
     if (admin_dma_req_valid && dma_admin_req_ready) begin
       admin_page0_q <= admin_dma_req.prp1[HOST_ADDR_W-1:PAGE_OFS_W];
       admin_page1_q <= admin_dma_req.prp2[HOST_ADDR_W-1:PAGE_OFS_W];
+      admin_tail_q  <= admin_dma_req.nbytes[3:0];
     end
   end
 
@@ -373,6 +375,7 @@ module sm_dma
       .unit       (admin_unit),
       .page0      (admin_page0_q),
       .page1      (admin_page1_q),
+      .tail       (admin_tail_q),
       .prp_offset (prp_offset),
       .data_valid (admin_dma_data_valid),
       .data_ready (dma_admin_data_ready),
@@ -456,6 +459,7 @@ module sm_dma
       .unit       (bufrd_unit),
       .page0      ('0),
       .page1      ('0),
+      .tail       ('0),
       .prp_offset (prp_offset),
       .data_valid (wbuf_dma_data_valid),
       .data_ready (dma_wbuf_data_ready),
@@ -539,6 +543,7 @@ module sm_dma
         .unit       (unit),
         .page0      ('0),
         .page1      ('0),
+        .tail       ('0),
         .prp_offset (prp_offset),
         .data_valid (data_valid),
         .data_ready (data_ready),

@@ -18,6 +18,7 @@ module sm_dma_wlane
     input  sm_dma_unit_t                                   unit,
     input  logic         [PAGE_BASE_W-1:0]                 page0,
     input  logic         [PAGE_BASE_W-1:0]                 page1,
+    input  logic         [            3:0]                 tail,  // bytes of the last beat, 0 for 16, held like page0
     input  logic         [   NUM_TAGS-1:0][PAGE_OFS_W-1:0] prp_offset,
     input  logic                                           data_valid,
     output logic                                           data_ready,
@@ -90,6 +91,7 @@ module sm_dma_wlane
   logic          [    VBEAT_W-1:0] beat_q;  // host beat in virtual space
   logic          [    VBEAT_W-1:0] burst_start_q;
   logic          [            3:0] shift_q;
+  logic          [            3:0] end_q;  // lanes used in the last host beat, 0 for all
   logic          [      LEN_W-1:0] index_q;  // host beat within the unit
   logic          [      LEN_W-1:0] total_q;  // host beats of the unit
   logic          [   BURSTS_W-1:0] bursts_q;
@@ -158,7 +160,8 @@ module sm_dma_wlane
   // of a shifted unit only the lanes below it.
   assign rotated = rotate_up(data, shift_q);
   assign high_lanes = 16'hFFFF << shift_q;
-  assign strobe     = ((index_q == '0) ? high_lanes : 16'hFFFF) & (need_source ? 16'hFFFF : ~high_lanes);
+  assign strobe     = ((index_q == '0) ? high_lanes : 16'hFFFF)
+                   & ((is_last && (end_q != '0)) ? ~(16'hFFFF << end_q) : 16'hFFFF);
   assign beat_out = '{
           data:
           (
@@ -195,7 +198,8 @@ module sm_dma_wlane
       beat_q   <= start[VADDR_W-1:4];
       shift_q  <= start[3:0];
       index_q  <= '0;
-      total_q  <= cur_q.beats + LEN_W'(start[3:0] != '0);
+      end_q    <= start[3:0] + tail;
+      total_q  <= cur_q.beats + LEN_W'(({1'b0, start[3:0]} + {tail == '0, tail}) > 5'd16);
       bursts_q <= '0;
     end else if (fire) begin
       beat_q  <= beat_q + 1'b1;

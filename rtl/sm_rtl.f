@@ -20,6 +20,9 @@ sm_queue_qop.sv
 sm_queue_rr.sv
 sm_queue.sv
 sm_admin_page.sv
+sm_admin_feat.sv
+sm_admin_aer.sv
+sm_admin_align.sv
 sm_admin_log.sv
 sm_admin.sv
 sm_dma_bch.sv
