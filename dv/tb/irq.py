@@ -32,9 +32,13 @@ class VectorState:
     timer: int = 0                  # aggregation time taken when the count left 0
     pending: bool = False
     masked: bool = False
-    owed: list = dataclasses.field(default_factory=list)
+    owed: tuple = ()                # (cycle of the event, deadline) of each message still owed
+    phase: frozenset = None         # tick phases that the timer messages so far allow
     covered: int = 0                # completions taken by a request already waiting
     timer_messages: int = 0
+
+    def key(self):
+        return (self.count, self.first, self.timer, self.pending, self.masked, self.owed, self.phase)
 
 
 class InterruptModel:
@@ -44,12 +48,16 @@ class InterruptModel:
     model. Each message seen on the host port must be owed by it, either at
     once (a threshold reached, coalescing off, an unmask with the pending
     bit set) or by the aggregation time, and every owed message must come
-    within MESSAGE_LATENCY cycles. A completion acknowledged while a message
-    of its vector is still owed is covered by that message.
+    within MESSAGE_LATENCY cycles. A completion acknowledged while a request
+    of its vector is still waiting is covered by that request. The wait ends
+    somewhere between the request and the message write, so such a
+    completion may or may not be covered, and the model follows both
+    outcomes until the messages rule one out.
     """
 
     # Ranks: a message and an acknowledgement in one cycle are never linked.
     RANK = {"message": 0, "config": 1, "cd": 1, "disable": 1, "mask": 2, "ack": 3}
+    MAX_OUTCOMES = 256
 
     def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None):
         self.vectors = vectors
@@ -57,22 +65,23 @@ class InterruptModel:
         self.start_phase = None
         if reset_release is not None:
             # The tick counter runs from rst_n.
-            self.start_phase = {(reset_release + offset) % COALESCING_TICK
-                                for offset in range(-TICK_SLACK, TICK_SLACK + 1)}
-        self.phase = None             # tick phases that every timer message so far allows
+            self.start_phase = frozenset((reset_release + offset) % COALESCING_TICK
+                                         for offset in range(-TICK_SLACK, TICK_SLACK + 1))
         self.errors = []
         self.worst_delay = 0          # longest wait of a message owed at once
+        self.truncated = False
 
     def replay(self, events, now):
+        """Return, per vector, the outcomes that every event so far allows."""
         self.errors = []
         self.worst_delay = 0
-        self.phase = self.start_phase
-        states = {vector: VectorState() for vector in range(self.vectors)}
+        self.truncated = False
+        outcomes = {vector: [VectorState(phase=self.start_phase)] for vector in range(self.vectors)}
         threshold, time = 0, 0
         disabled = {0}
         for event in sorted(events, key=lambda item: (item.cycle, item.rank)):
-            for vector, state in states.items():
-                self._expire(vector, state, event.cycle)
+            for vector in outcomes:
+                outcomes[vector] = self._step(vector, outcomes[vector], self._expire, event.cycle)
             if event.kind == "config":
                 threshold, time = event.value
             elif event.kind == "cd":
@@ -82,98 +91,136 @@ class InterruptModel:
                 # Every count is signalled at once, and the features are back at their defaults.
                 threshold, time = 0, 0
                 disabled = {0}
-                for state in states.values():
-                    if state.count:
-                        self._owe(state, event.cycle + event.value)
+                for vector in outcomes:
+                    outcomes[vector] = self._step(vector, outcomes[vector], self._flush, event.cycle + event.value)
             elif event.kind == "mask":
-                self._mask(event.vector, states[event.vector], event.value, event.cycle)
+                outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._mask, event.cycle,
+                                                    event.value)
             elif event.kind == "ack":
-                state = states[event.vector]
-                if state.owed:
-                    # A request still waiting covers this completion.
-                    state.covered += 1
-                elif event.vector in disabled or time == 0:
-                    self._owe(state, event.cycle)
-                else:
-                    state.count += 1
-                    if state.count == 1:
-                        state.first = event.cycle
-                        state.timer = time
-                    if state.count >= threshold + 1:
-                        self._owe(state, event.cycle)
+                coalesced = event.vector not in disabled and time != 0
+                outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._ack, event.cycle,
+                                                    coalesced, threshold, time)
             elif event.kind == "message":
-                self._message(event.vector, states[event.vector], event.cycle)
-        for vector, state in states.items():
-            self._expire(vector, state, now)
-        return states
+                outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._message,
+                                                    event.cycle)
+        for vector in outcomes:
+            outcomes[vector] = self._step(vector, outcomes[vector], self._expire, now)
+        self._check_phase(outcomes)
+        return outcomes
 
+    def _step(self, vector, states, action, *arguments):
+        """Apply one event to every outcome, keep those without an error, and record an error when none is left."""
+        results = []
+        for state in states:
+            results += action(dataclasses.replace(state), *arguments)
+        good = [state for state, error in results if error is None]
+        if not good:
+            self.errors.append(f"vector {vector}: {results[0][1]}")
+            good = [state for state, _ in results]
+        unique = {}
+        for state in good:
+            unique.setdefault(state.key(), state)
+        if len(unique) > self.MAX_OUTCOMES:
+            self.truncated = True
+        return list(unique.values())[:self.MAX_OUTCOMES]
+
+    # EVENTS
     def _owe(self, state, cycle):
         state.count = 0
         state.first = None
         if state.masked:
             state.pending = True
         else:
-            state.owed.append((cycle, cycle + self.latency * (1 + len(state.owed))))
+            state.owed = state.owed + ((cycle, cycle + self.latency * (1 + len(state.owed))),)
 
-    def _mask(self, vector, state, masked, cycle):
+    def _ack(self, state, cycle, coalesced, threshold, time):
+        outcomes = []
+        if state.owed:
+            covered = dataclasses.replace(state, covered=state.covered + 1)
+            outcomes.append((covered, None))
+        if not coalesced:
+            self._owe(state, cycle)
+        else:
+            state.count += 1
+            if state.count == 1:
+                state.first = cycle
+                state.timer = time
+            if state.count >= threshold + 1:
+                self._owe(state, cycle)
+        outcomes.append((state, None))
+        return outcomes
+
+    def _flush(self, state, cycle):
+        if state.count:
+            self._owe(state, cycle)
+        return [(state, None)]
+
+    def _mask(self, state, cycle, masked):
         state.masked = masked
         if not masked and state.pending:
             state.pending = False
-            state.owed.append((cycle, cycle + self.latency))
+            state.owed = state.owed + ((cycle, cycle + self.latency),)
+        return [(state, None)]
 
     def _timer_window(self, state):
         low = state.first + (state.timer - 1) * COALESCING_TICK
         high = state.first + state.timer * COALESCING_TICK
         return low, high
 
-    def _expire(self, vector, state, cycle):
+    def _expire(self, state, cycle):
+        error = None
         if state.owed and state.owed[0][1] < cycle:
-            origin, deadline = state.owed.pop(0)
-            self.errors.append(f"vector {vector}: no MSI-X message by cycle {deadline} for the event of cycle "
-                               f"{origin}")
+            (origin, deadline), state.owed = state.owed[0], state.owed[1:]
+            error = f"no MSI-X message by cycle {deadline} for the event of cycle {origin}"
         if state.count:
             low, high = self._timer_window(state)
-            if state.masked and cycle > high + self.latency:
-                # The tick set the pending bit instead of sending.
-                state.pending = True
+            if cycle > high + self.latency:
+                if not state.masked:
+                    error = error or (f"{state.count} completions from cycle {state.first} not signalled by cycle "
+                                      f"{high + self.latency} (aggregation time {state.timer})")
+                else:
+                    # The tick set the pending bit instead of sending.
+                    state.pending = True
                 state.count = 0
                 state.first = None
-            elif cycle > high + self.latency:
-                self.errors.append(f"vector {vector}: {state.count} completions from cycle {state.first} "
-                                   f"not signalled by cycle {high + self.latency} (aggregation time {state.timer})")
-                state.count = 0
-                state.first = None
+        return [(state, error)]
 
-    def _message(self, vector, state, cycle):
+    def _message(self, state, cycle):
         if state.masked:
-            self.errors.append(f"vector {vector}: MSI-X message at cycle {cycle} while the vector is masked")
-            return
+            return [(state, f"MSI-X message at cycle {cycle} while the vector is masked")]
         if state.owed:
-            origin, _ = state.owed.pop(0)
+            (origin, _), state.owed = state.owed[0], state.owed[1:]
             self.worst_delay = max(self.worst_delay, cycle - origin)
-            return
+            return [(state, None)]
         if state.count:
             low, high = self._timer_window(state)
-            if low < cycle <= high + self.latency:
-                self._tick(vector, max(low + 1, cycle - self.latency), min(high, cycle - 1))
-                state.timer_messages += 1
-                state.count = 0
-                state.first = None
-                return
-            self.errors.append(f"vector {vector}: message at cycle {cycle} for {state.count} completions from "
-                               f"cycle {state.first}, outside the aggregation time window ({low}, "
-                               f"{high + self.latency}]")
-            return
-        self.errors.append(f"vector {vector}: MSI-X message at cycle {cycle} that no completion owes")
+            if not low < cycle <= high + self.latency:
+                return [(state, f"message at cycle {cycle} for {state.count} completions from cycle {state.first}, "
+                                f"outside the aggregation time window ({low}, {high + self.latency}]")]
+            # The tick runs free, so every timer message must agree on its phase.
+            phases = frozenset(tick % COALESCING_TICK for tick in range(max(low + 1, cycle - self.latency),
+                                                                         min(high, cycle - 1) + 1))
+            state.phase = phases if state.phase is None else state.phase & phases
+            state.timer_messages += 1
+            state.count = 0
+            state.first = None
+            if not state.phase:
+                return [(state, f"timer message at cycle {cycle} fits no tick phase of rst_n and the earlier timer "
+                                f"messages (ticks every {COALESCING_TICK} cycles)")]
+            return [(state, None)]
+        return [(state, f"MSI-X message at cycle {cycle} that no completion owes")]
 
-    def _tick(self, vector, low, high):
-        # The tick runs free, so every timer message must agree on its phase.
-        phases = {cycle % COALESCING_TICK for cycle in range(low, high + 1)}
-        self.phase = phases if self.phase is None else self.phase & phases
-        if not self.phase:
-            self.errors.append(f"vector {vector}: timer message with its tick in cycles {low} to {high} fits no "
-                               f"tick phase of rst_n and the earlier timer messages (ticks every {COALESCING_TICK} "
-                               f"cycles)")
+    def _check_phase(self, outcomes):
+        phase = self.start_phase
+        for states in outcomes.values():
+            allowed = [state.phase for state in states if state.phase is not None]
+            if not allowed or any(state.phase is None for state in states):
+                continue
+            union = frozenset().union(*allowed)
+            phase = union if phase is None else phase & union
+        if phase is not None and not phase:
+            self.errors.append(f"the timer messages of different vectors fit no common tick phase (ticks every "
+                               f"{COALESCING_TICK} cycles)")
 
 
 class InterruptMonitor:
@@ -258,6 +305,8 @@ class InterruptMonitor:
         self.states = self.model.replay(self.timeline(), now)
         if self.model.errors:
             self.env.fail("; ".join(self.model.errors[:4]))
+        if self.model.truncated:
+            self.env.fail(f"test setup: more than {self.model.MAX_OUTCOMES} outcomes of covered completions")
         return self.states
 
     def messages(self, vector, since=None):
@@ -278,19 +327,16 @@ class InterruptMonitor:
             self.env.fail(f"vector {vector}: {seen} MSI-X messages for {acks} completions{' ' + what if what else ''}, "
                           f"expected {expected}")
 
-    def expect_every(self, vector):
-        """Every completion since the start signalled on its own, but for those a waiting request covered."""
-        states = self.check()
-        acks = len(self.acks(vector))
-        expected = acks - states[vector].covered
-        seen = len(self.messages(vector))
-        if seen != expected:
-            self.env.fail(f"vector {vector}: {seen} MSI-X messages for {acks} completions, "
-                          f"{states[vector].covered} of them covered by a waiting request, expected {expected}")
+    def settled(self, vector, field):
+        """A field of the model's state of a vector, the same in every outcome the events allow."""
+        values = {getattr(state, field) for state in self.check()[vector]}
+        if len(values) != 1:
+            self.env.fail(f"test setup: vector {vector} has {field} {sorted(values)} depending on whether a waiting "
+                          f"request covered a completion")
+        return values.pop()
 
     def expected_pending(self):
-        states = self.check()
-        return sum(1 << vector for vector, state in states.items() if state.pending)
+        return sum(1 << vector for vector in range(self.vectors) if self.settled(vector, "pending"))
 
     async def check_pending(self, vectors=None):
         """Compare the PBA with the model's pending bits of the given vectors."""
@@ -307,13 +353,13 @@ class InterruptMonitor:
 
     def counted(self, vector):
         """Completions the model holds uncovered on a vector."""
-        return self.check()[vector].count
+        return self.settled(vector, "count")
 
     def settle(self):
         """Check, then tell the host that no message is owed for what the model has accounted for."""
-        states = self.check()
-        for vector, state in states.items():
-            if state.count or state.pending or state.owed:
+        for vector, states in self.check().items():
+            if not any(not state.count and not state.pending and not state.owed for state in states):
+                state = states[0]
                 self.env.fail(f"vector {vector} ends the test with {state.count} completions counted, pending bit "
                               f"{int(state.pending)} and {len(state.owed)} messages owed")
         host = self.host

@@ -34,7 +34,7 @@ class DefaultOneMessagePerCompletion(IrqTest):
         monitor.expect_count(1, 6, since=start)
         await self.burst(1, 10)
         await cycles(4 * MESSAGE_LATENCY)
-        monitor.expect_every(1)
+        monitor.check()
 
         # NO INTERRUPTS ON THE QUEUE CREATED WITHOUT THEM
         await self.burst(2, 4)
@@ -107,7 +107,7 @@ class TimeZeroSignalsEvery(IrqTest):
         monitor.expect_count(1, 5, since=start)
         await self.burst(1, 6)
         await cycles(4 * MESSAGE_LATENCY)
-        monitor.expect_every(1)
+        monitor.check()
         await self.close()
 
 
@@ -215,6 +215,12 @@ class VectorConfigInvalidVector(IrqTest):
             self.expect(command, ST_INVALID_FIELD, f"Get Features 0x09 for IV {vector}")
             command = await monitor.set_vector(vector, True)
             self.expect(command, ST_INVALID_FIELD, f"Set Features 0x09 for IV {vector}")
+
+        # SELECT VALUES PAST 3
+        for fid in (FID_INTERRUPT_COALESCING, FID_INTERRUPT_VECTOR_CONFIG):
+            for select in (4, 7):
+                command = await monitor.get_feature(fid, select, 1)
+                self.expect(command, ST_INVALID_FIELD, f"Get Features 0x{fid:02x} SEL {select}")
 
         # THE LAST VECTOR IS VALID
         command = await monitor.set_vector(vectors - 1, True)
