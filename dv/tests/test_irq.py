@@ -200,6 +200,68 @@ class SharedVector(IrqTest):
         monitor.check()
         monitor.expect_count(1, 2, since=start)
         monitor.expect_count(3, 1, since=start)
+
+        # A DELETED CQ LEAVES ITS COMPLETIONS COUNTED ON THE VECTOR
+        host = self.env.host
+        await self.complete(1, 2)
+        for command in (await host.delete_sq(1), await host.delete_cq(1)):
+            self.expect(command, ST_SUCCESS, f"{command}")
+        await self.complete(2, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 2, since=start, what="with three of four counted")
+        await self.complete(2, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 3, since=start)
+        await self.close()
+
+
+@pyuvm.test()
+class ChangesTakeEffectAtNextCompletion(IrqTest):
+    async def body(self):
+        monitor = await self.open({1: 1, 2: 2})
+        command = await monitor.set_coalescing(7, LONG_TIME)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+
+        # A LOWER THRESHOLD UNDER A COUNT OF FIVE
+        start = cycle_now()
+        await self.complete(1, 5)
+        command = await monitor.set_coalescing(1, LONG_TIME)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 0, since=start, what="before the next completion")
+        await self.complete(1, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 1, since=start, what="at the completion after the change")
+        await self.complete(1, 2)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 2, since=start)
+
+        # CD SET UNDER A COUNT: THE NEXT COMPLETION SENDS FOR ALL
+        await self.complete(2, 1)
+        command = await monitor.set_vector(2, True)
+        self.expect(command, ST_SUCCESS, "Set Features 0x09")
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.expect_count(2, 0, since=start, what="before the next completion")
+        await self.complete(2, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(2, 1, since=start)
+
+        # TIME CLEARED UNDER A COUNT
+        await self.complete(1, 1)
+        command = await monitor.set_coalescing(1, 0)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.expect_count(1, 2, since=start, what="before the next completion")
+        await self.complete(1, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 3, since=start)
         await self.close()
 
 

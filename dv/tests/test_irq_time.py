@@ -45,6 +45,16 @@ class TimeLimitOne(TimeTest):
             delays.append(await self.timed_round(1, 1, 3, 1))
         if len(set(delays)) == 1:
             self.env.fail(f"every round waited {delays[0]} cycles, so the time is not taken from a free tick")
+
+        # A RUNNING TIMER KEEPS ITS TICKS WHEN TIME GROWS
+        start = cycle_now()
+        await self.complete(1, 1)
+        command = await monitor.set_coalescing(7, 3)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        await self.wait_messages(1, 1, COALESCING_TICK + 2000, since=start)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 1, since=start, what="one tick after the completion that started the timer")
         await self.close()
 
 
