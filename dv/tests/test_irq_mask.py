@@ -95,6 +95,8 @@ class MaskedTimerExpiry(IrqTest):
         await monitor.mask(1)
         start = cycle_now()
         await self.complete(1, 2)
+        await cycles(4 * MESSAGE_LATENCY)
+        await monitor.check_pending()
         await cycles(COALESCING_TICK + 2000)
         monitor.check()
         monitor.expect_count(1, 0, since=start, what="while masked")
