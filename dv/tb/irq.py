@@ -162,28 +162,39 @@ class InterruptModel:
             state.owed = state.owed + ((cycle, cycle + self.latency),)
         return [(state, None)]
 
-    def _timer_window(self, state):
-        low = state.first + (state.timer - 1) * COALESCING_TICK
-        high = state.first + state.timer * COALESCING_TICK
-        return low, high
+    @staticmethod
+    def _timer_window(state):
+        """Earliest and latest cycle of the tick that ends the aggregation time, for the phases still possible."""
+        if state.phase is None:
+            return (state.first + (state.timer - 1) * COALESCING_TICK + 1,
+                    state.first + state.timer * COALESCING_TICK)
+        ticks = [state.first + ((phase - state.first - 1) % COALESCING_TICK) + 1
+                 + (state.timer - 1) * COALESCING_TICK for phase in state.phase]
+        return min(ticks), max(ticks)
 
     def _expire(self, state, cycle):
         error = None
         if state.owed and state.owed[0][1] < cycle:
             (origin, deadline), state.owed = state.owed[0], state.owed[1:]
             error = f"no MSI-X message by cycle {deadline} for the event of cycle {origin}"
-        if state.count:
-            low, high = self._timer_window(state)
-            if cycle > high + self.latency:
-                if not state.masked:
-                    error = error or (f"{state.count} completions from cycle {state.first} not signalled by cycle "
-                                      f"{high + self.latency} (aggregation time {state.timer})")
-                else:
-                    # The tick set the pending bit instead of sending.
-                    state.pending = True
+        if not state.count:
+            return [(state, error)]
+        earliest, latest = self._timer_window(state)
+        if not state.masked:
+            if cycle > latest + self.latency:
+                error = error or (f"{state.count} completions from cycle {state.first} not signalled by cycle "
+                                  f"{latest + self.latency} (aggregation time {state.timer})")
                 state.count = 0
                 state.first = None
-        return [(state, error)]
+            return [(state, error)]
+        if cycle <= earliest:
+            return [(state, error)]
+
+        # The tick set the pending bit instead of sending, or may have.
+        fired = dataclasses.replace(state, count=0, first=None, pending=True)
+        if cycle > latest + self.latency:
+            return [(fired, error)]
+        return [(fired, error), (state, error)]
 
     def _message(self, state, cycle):
         if state.masked:
@@ -193,13 +204,13 @@ class InterruptModel:
             self.worst_delay = max(self.worst_delay, cycle - origin)
             return [(state, None)]
         if state.count:
-            low, high = self._timer_window(state)
-            if not low < cycle <= high + self.latency:
+            earliest, latest = self._timer_window(state)
+            if not earliest < cycle <= latest + self.latency:
                 return [(state, f"message at cycle {cycle} for {state.count} completions from cycle {state.first}, "
-                                f"outside the aggregation time window ({low}, {high + self.latency}]")]
+                                f"outside the aggregation time window [{earliest + 1}, {latest + self.latency}]")]
             # The tick runs free, so every timer message must agree on its phase.
-            phases = frozenset(tick % COALESCING_TICK for tick in range(max(low + 1, cycle - self.latency),
-                                                                         min(high, cycle - 1) + 1))
+            phases = frozenset(tick % COALESCING_TICK for tick in range(max(earliest, cycle - self.latency),
+                                                                         min(latest, cycle - 1) + 1))
             state.phase = phases if state.phase is None else state.phase & phases
             state.timer_messages += 1
             state.count = 0
@@ -453,6 +464,13 @@ class IrqTest(SmTest):
         while len(self.monitor.messages(vector, since)) < count and cycle_now() - start < limit:
             await cycles(min(500, max(1, limit // 20)))
         return self.monitor.messages(vector, since)
+
+    async def after_tick(self, offset):
+        """Wait until the given number of cycles after a tick of the coalescing time."""
+        release = SESSION.get("reset_release")
+        if release is None:
+            self.env.fail("test setup: the cycle of rst_n is not known")
+        await cycles((offset - (cycle_now() - release)) % COALESCING_TICK)
 
     async def close(self):
         """Features back to their defaults, the model settled, then the usual end checks."""

@@ -93,6 +93,7 @@ class MaskedTimerExpiry(IrqTest):
 
         # THE AGGREGATION TIME ENDS UNDER THE MASK
         await monitor.mask(1)
+        await self.after_tick(1000)
         start = cycle_now()
         await self.complete(1, 2)
         await cycles(4 * MESSAGE_LATENCY)
