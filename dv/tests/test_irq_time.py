@@ -40,13 +40,14 @@ class TimeLimitOne(TimeTest):
 
         # THREE ROUNDS AT DIFFERENT TICK PHASES
         delays = []
-        for offset in (0, 21_000, 43_000):
-            await cycles(offset)
+        for offset in (1000, 21_000, 43_000):
+            await self.after_tick(offset)
             delays.append(await self.timed_round(1, 1, 3, 1))
         if len(set(delays)) == 1:
             self.env.fail(f"every round waited {delays[0]} cycles, so the time is not taken from a free tick")
 
         # A RUNNING TIMER KEEPS ITS TICKS WHEN TIME GROWS
+        await self.after_tick(2000)
         start = cycle_now()
         await self.complete(1, 1)
         command = await monitor.set_coalescing(7, 3)
@@ -67,9 +68,11 @@ class TimeLimitTwo(TimeTest):
         await self.expect_feature(FID_INTERRUPT_COALESCING, 3 | (2 << 8))
 
         # THE TIME SENDS TWO COMPLETIONS
+        await self.after_tick(5000)
         await self.timed_round(1, 1, 2, 2)
 
         # THE THRESHOLD COMES FIRST AND STOPS THE TIMER
+        await self.after_tick(5000)
         start = cycle_now()
         await self.complete(1, 4)
         await cycles(4 * MESSAGE_LATENCY)
@@ -80,7 +83,7 @@ class TimeLimitTwo(TimeTest):
         monitor.expect_count(1, 1, since=start, what="two ticks after the threshold message")
 
         # ONE COMPLETION ON EACH VECTOR, ONE TIMER EACH
-        await cycles(17_000)
+        await self.after_tick(17_000)
         start = cycle_now()
         await self.complete(1, 1)
         await cycles(9_000)
