@@ -1,3 +1,4 @@
+import bisect
 import dataclasses
 
 from cocotb.triggers import Timer
@@ -14,6 +15,7 @@ MESSAGE_LATENCY = 48                # cycles from the event that owes a message 
 SET_SAVE = 1 << 31
 DISABLE_SLACK = 100                 # cycles of the CC read and write behind a disable
 TICK_SLACK = 16                     # cycles between rst_n rising and the tick counter starting
+COVER_WINDOW = 16                   # cycles before a message write in which covering a completion is free
 
 
 @dataclasses.dataclass
@@ -48,11 +50,10 @@ class InterruptModel:
     model. Each message seen on the host port must be owed by it, either at
     once (a threshold reached, coalescing off, an unmask with the pending
     bit set) or by the aggregation time, and every owed message must come
-    within MESSAGE_LATENCY cycles. A completion acknowledged while a request
-    of its vector is still waiting is covered by that request. The wait ends
-    somewhere between the request and the message write, so such a
-    completion may or may not be covered, and the model follows both
-    outcomes until the messages rule one out.
+    within MESSAGE_LATENCY cycles. A completion acknowledged while a message
+    of its vector is owed is covered by that message. In the last
+    COVER_WINDOW cycles before the message write it may also be counted, and
+    the model follows both outcomes until later messages rule one out.
     """
 
     # Ranks: a message and an acknowledgement in one cycle are never linked.
@@ -79,6 +80,8 @@ class InterruptModel:
         outcomes = {vector: [VectorState(phase=self.start_phase)] for vector in range(self.vectors)}
         threshold, time = 0, 0
         disabled = {0}
+        messages = {vector: sorted(event.cycle for event in events if event.kind == "message"
+                                   and event.vector == vector) for vector in outcomes}
         for event in sorted(events, key=lambda item: (item.cycle, item.rank)):
             for vector in outcomes:
                 outcomes[vector] = self._step(vector, outcomes[vector], self._expire, event.cycle)
@@ -98,8 +101,11 @@ class InterruptModel:
                                                     event.value)
             elif event.kind == "ack":
                 coalesced = event.vector not in disabled and time != 0
+                following = messages[event.vector]
+                position = bisect.bisect_right(following, event.cycle)
+                free = position < len(following) and following[position] - COVER_WINDOW <= event.cycle
                 outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._ack, event.cycle,
-                                                    coalesced, threshold, time)
+                                                    coalesced, threshold, time, free)
             elif event.kind == "message":
                 outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._message,
                                                     event.cycle)
@@ -133,11 +139,13 @@ class InterruptModel:
         else:
             state.owed = state.owed + ((cycle, cycle + self.latency * (1 + len(state.owed))),)
 
-    def _ack(self, state, cycle, coalesced, threshold, time):
+    def _ack(self, state, cycle, coalesced, threshold, time, free):
         outcomes = []
         if state.owed:
             covered = dataclasses.replace(state, covered=state.covered + 1)
             outcomes.append((covered, None))
+            if not free:
+                return outcomes
         if not coalesced:
             self._owe(state, cycle)
         else:
