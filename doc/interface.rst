@@ -210,6 +210,26 @@ old head and the tail; otherwise it is ignored with an error event. Doorbell
 addresses of queue IDs above NUM_IO_QUEUES are unmapped. Doorbells written
 while CSTS.RDY is 0 are ignored.
 
+Every ignored doorbell write of queue IDs 0 to NUM_IO_QUEUES, while CC.EN and
+CSTS.RDY are 1, is one error. It takes one entry of the error information log
+and raises an Error asynchronous event with one of two kinds:
+
+==================================  ====  =====================================
+Kind                                Info  Write
+==================================  ====  =====================================
+Invalid doorbell register           00h   tail doorbell of a submission queue,
+                                          or head doorbell of a completion
+                                          queue, that does not exist
+Invalid doorbell write value        01h   the queue exists, but bits [15:10]
+                                          of the value are not zero, the value
+                                          is not below the queue's size, or a
+                                          head moves past the entries posted
+==================================  ====  =====================================
+
+Bits [31:16] of a doorbell write are ignored. A queue being deleted exists
+until its Delete command completes. Doorbell writes ignored because CC.EN or
+CSTS.RDY is 0, or because the write strobes are not all set, raise no error.
+
 MSI-X table and PBA
 ~~~~~~~~~~~~~~~~~~~
 
@@ -225,6 +245,51 @@ one message to its vector, written only after that entry's write is
 acknowledged on the host port. While the vector is masked its pending bit is
 set instead, and one message is written when the vector is unmasked, which
 clears the bit. The admin completion queue uses vector 0.
+
+Interrupt coalescing
+~~~~~~~~~~~~~~~~~~~~
+
+The Interrupt Coalescing feature sets the aggregation threshold THR (zero
+based) and the aggregation time TIME in units of 100 us, and the Interrupt
+Vector Configuration feature sets the coalescing disable bit CD of each
+vector. A vector is coalesced when it is not vector 0, its CD is 0 and TIME
+is not 0. With the defaults (THR = 0, TIME = 0, CD = 0) no vector is
+coalesced, and every vector that is not coalesced follows the rules above.
+
+Each coalesced vector keeps a count of completions not yet signalled and a
+timer. Time is measured in ticks of one free-running counter shared by every
+vector, one tick every 57,500 cycles (100 us) counted from ``rst_n``.
+
+- A completion is counted when its entry's write is acknowledged on the host
+  port. A completion whose vector already has a message request waiting in
+  the controller is covered by that message and is not counted.
+- A message is requested when a completion brings the count to THR + 1, or
+  at the TIME-th tick after the completion that made the count leave 0. A
+  completion acknowledged in cycle ``t0`` that starts the count is therefore
+  signalled by a request in a cycle of ``(t0 + (TIME - 1) * 57,500,
+  t0 + TIME * 57,500]`` when the threshold is not reached first.
+- The message write follows the request within 40 cycles when no other
+  vector's message is waiting and the host port takes writes without delay.
+- A request clears the count and stops the timer. On a masked vector the
+  request sets the pending bit instead of writing a message, and one message
+  is written on unmask as above. The count and timer do not depend on the
+  mask.
+
+THR, TIME and CD are read when a completion is counted, so a change takes
+effect from the next completion of each vector:
+
+- A completion that finds CD = 1 or TIME = 0 for its vector requests a
+  message at once. That message covers every completion counted before it.
+- A completion that brings the count to the new THR + 1 or above requests
+  the message, even when the count was already above it.
+- A timer already running keeps the ticks it had left when TIME changes.
+
+Deleting a completion queue leaves the counts alone, since a vector may be
+shared. Completions of that queue already counted are signalled with the
+vector's next message. Once CC.EN is cleared, every vector with a count
+requests its message at once, and from then on every completion is signalled
+at once until the controller is enabled again. ``rst_n`` clears every count
+and timer. The pending bits follow the rules above.
 
 Vendor registers
 ~~~~~~~~~~~~~~~~
@@ -331,6 +396,13 @@ count against it. A full completion queue therefore never stops the fetch of
 queues bound to other completion queues.
 
 Admin commands run one at a time.
+
+Every completion entry posted with a status other than Successful, on the
+admin queue or an I/O queue, is one error. It takes one entry of the error
+information log with its SQID, CID and status, in the order the entries are
+written to the host. An Error asynchronous event is not raised for it.
+Since no completion is ever dropped (see `Enable, disable and shutdown`_),
+the error for a dropped completion is never raised.
 
 ==============  ======  ======================================================
 Command         Opcode  Notes
@@ -491,6 +563,8 @@ Code    Name                        Returned when
                                     host port, its LBA or PRP list could not be
                                     read, or its word line was dropped after a
                                     transfer error (see `Failures`_)
+0x007   Abort Requested             the command was aborted by an Abort command
+                                    before admission
 0x008   Aborted, SQ Deletion        CC.EN cleared or the SQ deleted before the
                                     entry finished
 0x080   LBA Out of Range            an address field is out of range
@@ -629,6 +703,40 @@ parallel unit reach the die in check order.
   seen. A doorbell naming entries already fetched changes nothing.
 - Completion queue entries of one queue are posted in the order the commands
   completed, which is free between commands.
+
+Aborted commands
+~~~~~~~~~~~~~~~~
+
+An Abort names a command by SQID and CID. It can stop an I/O command only
+while that command waits at admission, which holds from the moment the
+command takes a tag after its fetch until it is admitted with its op credits
+and, for a write or a copy, its buffer slots. A command that fails as a whole
+also waits at admission until it leaves with its failure status.
+
+- A command found waiting at admission is aborted. It completes with Command
+  Abort Requested (0x007) on every entry, with bits 0 to NLB set in the
+  bitmap, whatever status it would have had. None of its entries is checked,
+  so nothing of it reaches the media and no data moves to or from the host.
+  Its PRP list and LBA list may still be read from host memory.
+- The Abort reports the command as not aborted when no command with that
+  SQID and CID holds a tag and waits at admission: SQID 0 or above
+  NUM_IO_QUEUES, an unknown CID, a command already admitted, and a command
+  fetched but not yet given a tag. Such a command completes as it would have
+  without the Abort.
+- A command admitted in the same cycle as the Abort looks it up is not
+  aborted. The Abort's answer always agrees with the command's completion:
+  the command completes with 0x007 exactly when the Abort reports it aborted.
+- When two commands of one SQ that hold tags share a CID, every one of them
+  still waiting at admission is aborted.
+- The order of the Abort's completion and the aborted command's completion is
+  free.
+
+Admin commands run one at a time, and a Delete I/O SQ completes only after
+every command of its queue has completed, so an Abort never meets the
+deletion of its queue. A command that an Abort has reported aborted
+completes with 0x007 even when CC.EN is cleared before its completion is
+posted. A command that an Abort reaches after CC.EN was cleared, and that
+still waits at admission, is aborted too, with status 0x007.
 
 Host transfer errors
 ~~~~~~~~~~~~~~~~~~~~
