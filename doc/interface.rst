@@ -264,12 +264,13 @@ vector, one tick every 57,500 cycles (100 us) counted from ``rst_n``.
   port. A completion whose vector already has a message request waiting in
   the controller is covered by that message and is not counted.
 - A message is requested when a completion brings the count to THR + 1, or
-  at the TIME-th tick after the completion that made the count leave 0. A
-  completion acknowledged in cycle ``t0`` that starts the count is therefore
-  signalled by a request in a cycle of ``(t0 + (TIME - 1) * 57,500,
-  t0 + TIME * 57,500]`` when the threshold is not reached first.
+  at the TIME-th tick after the completion that made the count leave 0.
 - The message write follows the request within 40 cycles when no other
   vector's message is waiting and the host port takes writes without delay.
+  When the completion that starts the count has its write response accepted
+  in cycle ``t0`` and the threshold is not reached first, the message write
+  therefore starts in a cycle after ``t0 + (TIME - 1) * 57,500`` and no later
+  than ``t0 + TIME * 57,500 + 40``.
 - A request clears the count and stops the timer. On a masked vector the
   request sets the pending bit instead of writing a message, and one message
   is written on unmask as above. The count and timer do not depend on the
@@ -286,9 +287,10 @@ effect from the next completion of each vector:
 
 Deleting a completion queue leaves the counts alone, since a vector may be
 shared. Completions of that queue already counted are signalled with the
-vector's next message. Once CC.EN is cleared, every vector with a count
-requests its message at once, and from then on every completion is signalled
-at once until the controller is enabled again. ``rst_n`` clears every count
+vector's next message. Once CC.EN is cleared, or an abrupt shutdown starts,
+every vector with a count requests its message at once, and every completion
+is signalled at once until the drain has ended. A disabled controller
+coalesces nothing until it is enabled again. ``rst_n`` clears every count
 and timer. The pending bits follow the rules above.
 
 Vendor registers

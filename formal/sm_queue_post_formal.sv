@@ -16,7 +16,6 @@ module sm_queue_post_formal
     input logic                              dma_queue_wr_ready,
     input logic                              dma_queue_wr_ack_valid,
     input logic                              dma_queue_wr_ack_error,
-    input logic                              regs_queue_irq_ready,
     input logic                              regs_queue_msi_valid,
     input sm_msi_t                           regs_queue_msi,
     input logic                              watch_admin,
@@ -123,8 +122,10 @@ module sm_queue_post_formal
   logic idle;
   logic queue_vector_tag_free_valid;
   logic [TAG_W-1:0] queue_vector_tag_free;
-  logic queue_regs_irq_valid;
-  logic [VEC_W-1:0] queue_regs_irq_vector;
+  logic irq_done_valid;
+  logic [VEC_W-1:0] irq_done_vector;
+  logic error_valid;
+  sm_cqe_error_t error;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sm_queue_post u_dut (
@@ -156,6 +157,10 @@ module sm_queue_post_formal
       .ack_has_tag                (ack_has_tag),
       .write_error                (write_error),
       .idle                       (idle),
+      .irq_done_valid             (irq_done_valid),
+      .irq_done_vector            (irq_done_vector),
+      .error_valid                (error_valid),
+      .error                      (error),
       .queue_dma_wr_valid         (queue_dma_wr_valid),
       .queue_dma_wr               (queue_dma_wr),
       .dma_queue_wr_ready         (dma_queue_wr_ready),
@@ -163,9 +168,6 @@ module sm_queue_post_formal
       .dma_queue_wr_ack_error     (dma_queue_wr_ack_error),
       .queue_vector_tag_free_valid(queue_vector_tag_free_valid),
       .queue_vector_tag_free      (queue_vector_tag_free),
-      .queue_regs_irq_valid       (queue_regs_irq_valid),
-      .queue_regs_irq_vector      (queue_regs_irq_vector),
-      .regs_queue_irq_ready       (regs_queue_irq_ready),
       .regs_queue_msi_valid       (regs_queue_msi_valid),
       .regs_queue_msi             (regs_queue_msi),
       .queue_regs_msi_ready       (queue_regs_msi_ready)

@@ -76,18 +76,6 @@ module sm_queue
     output sm_cqe_error_t               queue_log_cqe_error
 );
 
-  // STUB: interrupt coalescing and completion error events are not written yet
-  logic         db_error_valid;
-  sm_doorbell_t db_error;
-  assign queue_log_db_error_valid  = db_error_valid;
-  assign queue_log_db_error        = '{missing: 1'b0, doorbell: db_error};
-  assign queue_log_cqe_error_valid = 1'b0;
-  assign queue_log_cqe_error       = '0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic stub_unused;
-  assign stub_unused = ^{admin_queue_coal, admin_queue_coal_off};
-  /* verilator lint_on UNUSEDSIGNAL */
-
   localparam int BASE_W = 52;  // queue base address bits [63:12]
   localparam int INFLIGHT_W = TAG_W + 1;
 
@@ -176,6 +164,9 @@ module sm_queue
   logic ack_has_tag;
   logic write_error;
   logic post_idle;
+  logic irq_done_valid;
+  logic [VEC_W-1:0] irq_done_vector;
+  logic irq_idle;
 
   // DOORBELLS
   logic apply_sq;
@@ -349,6 +340,10 @@ module sm_queue
       .ack_has_tag                (ack_has_tag),
       .write_error                (write_error),
       .idle                       (post_idle),
+      .irq_done_valid             (irq_done_valid),
+      .irq_done_vector            (irq_done_vector),
+      .error_valid                (queue_log_cqe_error_valid),
+      .error                      (queue_log_cqe_error),
       .queue_dma_wr_valid         (queue_dma_wr_valid),
       .queue_dma_wr               (queue_dma_wr),
       .dma_queue_wr_ready         (dma_queue_wr_ready),
@@ -356,12 +351,26 @@ module sm_queue
       .dma_queue_wr_ack_error     (dma_queue_wr_ack_error),
       .queue_vector_tag_free_valid(queue_vector_tag_free_valid),
       .queue_vector_tag_free      (queue_vector_tag_free),
-      .queue_regs_irq_valid       (queue_regs_irq_valid),
-      .queue_regs_irq_vector      (queue_regs_irq_vector),
-      .regs_queue_irq_ready       (regs_queue_irq_ready),
       .regs_queue_msi_valid       (regs_queue_msi_valid),
       .regs_queue_msi             (regs_queue_msi),
       .queue_regs_msi_ready       (queue_regs_msi_ready)
+  );
+
+  // INTERRUPT COALESCING
+  // A disable or an abrupt shutdown signals every count at once, so that no
+  // completion of the drain waits for a timer.
+  sm_queue_irq u_irq (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .coal                 (admin_queue_coal),
+      .coal_off             (admin_queue_coal_off),
+      .flush                (regs_all_ctrl.cancel || !regs_all_ctrl.enabled),
+      .done_valid           (irq_done_valid),
+      .done_vector          (irq_done_vector),
+      .queue_regs_irq_valid (queue_regs_irq_valid),
+      .queue_regs_irq_vector(queue_regs_irq_vector),
+      .regs_queue_irq_ready (regs_queue_irq_ready),
+      .idle                 (irq_idle)
   );
 
   // BASE ADDRESSES
@@ -416,8 +425,8 @@ module sm_queue
       .apply_index               (apply_index),
       .apply_value               (apply_value),
       .apply_delta               (apply_delta),
-      .queue_admin_db_error_valid(db_error_valid),
-      .queue_admin_db_error      (db_error)
+      .queue_log_db_error_valid  (queue_log_db_error_valid),
+      .queue_log_db_error        (queue_log_db_error)
   );
 
   // QUEUE OPERATIONS
@@ -601,7 +610,7 @@ module sm_queue
     if (!rst_n) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= (sq_inflight_q == '0) && fetch_quiet && post_idle && !regs_queue_msi_valid;
+      idle_q <= (sq_inflight_q == '0) && fetch_quiet && post_idle && irq_idle && !regs_queue_msi_valid;
     end
   end
 

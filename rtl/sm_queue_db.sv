@@ -25,9 +25,9 @@ module sm_queue_db
     output logic [      9:0] apply_value,
     output logic [      9:0] apply_delta,  // CQ entries the host consumed
 
-    // ERROR EVENT (sm_admin)
-    output logic         queue_admin_db_error_valid,
-    output sm_doorbell_t queue_admin_db_error
+    // ERROR EVENT
+    output logic         queue_log_db_error_valid,
+    output sm_db_error_t queue_log_db_error
 );
 
   logic                     db_valid_q;
@@ -48,6 +48,7 @@ module sm_queue_db
   logic                     value_ok;
   logic                     apply_valid_q;
   logic                     apply_error_q;
+  logic                     apply_missing_q;
   sm_doorbell_t             apply_db_q;
   logic         [QID_W-1:0] apply_index_q;
   logic         [      9:0] apply_delta_q;
@@ -107,11 +108,13 @@ module sm_queue_db
   // APPLY
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apply_valid_q <= 1'b0;
-      apply_error_q <= 1'b0;
+      apply_valid_q   <= 1'b0;
+      apply_error_q   <= 1'b0;
+      apply_missing_q <= 1'b0;
     end else begin
-      apply_valid_q <= check_valid_q;
-      apply_error_q <= check_valid_q && !value_ok;
+      apply_valid_q   <= check_valid_q;
+      apply_error_q   <= check_valid_q && !value_ok;
+      apply_missing_q <= check_valid_q && !check_exists_q;
     end
   end
 
@@ -123,13 +126,13 @@ module sm_queue_db
     end
   end
 
-  assign apply_sq                   = apply_valid_q && !apply_error_q && !apply_db_q.is_cq;
-  assign apply_cq                   = apply_valid_q && !apply_error_q && apply_db_q.is_cq;
-  assign apply_index                = apply_index_q;
-  assign apply_value                = apply_db_q.value[9:0];
-  assign apply_delta                = apply_delta_q;
+  assign apply_sq                 = apply_valid_q && !apply_error_q && !apply_db_q.is_cq;
+  assign apply_cq                 = apply_valid_q && !apply_error_q && apply_db_q.is_cq;
+  assign apply_index              = apply_index_q;
+  assign apply_value              = apply_db_q.value[9:0];
+  assign apply_delta              = apply_delta_q;
 
-  assign queue_admin_db_error_valid = apply_valid_q && apply_error_q;
-  assign queue_admin_db_error       = apply_db_q;
+  assign queue_log_db_error_valid = apply_valid_q && apply_error_q;
+  assign queue_log_db_error       = '{missing: apply_missing_q, doorbell: apply_db_q};
 
 endmodule

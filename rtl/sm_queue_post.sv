@@ -1,4 +1,4 @@
-// CQE posting, host write acknowledgements, tag return and MSI-X requests.
+// CQE posting, host write acknowledgements and tag return.
 module sm_queue_post
   import sm_pkg::*;
 #(
@@ -39,6 +39,12 @@ module sm_queue_post
     output logic             write_error,
     output logic             idle,
 
+    // INTERRUPT AND ERROR EVENTS
+    output logic irq_done_valid,  // CQE acknowledged on a queue with interrupts
+    output logic [VEC_W-1:0] irq_done_vector,
+    output logic error_valid,  // CQE posted with a status other than success
+    output sm_cqe_error_t error,
+
     // HOST WRITES
     output logic            queue_dma_wr_valid,
     output sm_host_wr_req_t queue_dma_wr,
@@ -46,12 +52,9 @@ module sm_queue_post
     input  logic            dma_queue_wr_ack_valid,
     input  logic            dma_queue_wr_ack_error,
 
-    // TAGS AND INTERRUPTS
+    // TAGS AND MESSAGES
     output logic                queue_vector_tag_free_valid,
     output logic    [TAG_W-1:0] queue_vector_tag_free,
-    output logic                queue_regs_irq_valid,
-    output logic    [VEC_W-1:0] queue_regs_irq_vector,
-    input  logic                regs_queue_irq_ready,
     input  logic                regs_queue_msi_valid,
     input  sm_msi_t             regs_queue_msi,
     output logic                queue_regs_msi_ready
@@ -71,74 +74,67 @@ module sm_queue_post
   } ack_entry_t;
 
   // REQUEST STAGE
-  logic                              admin_valid;
-  logic                              admin_take;
-  sm_cqe_req_t                       admin_req;
-  logic                              recover_valid;
-  logic                              recover_take;
-  sm_cqe_req_t                       recover_req;
+  logic                            admin_valid;
+  logic                            admin_take;
+  sm_cqe_req_t                     admin_req;
+  logic                            recover_valid;
+  logic                            recover_take;
+  sm_cqe_req_t                     recover_req;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [            1:0] admin_count;  // occupancies, read by the bound checker
-  logic            [            1:0] recover_count;
+  logic            [          1:0] admin_count;  // occupancies, read by the bound checker
+  logic            [          1:0] recover_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              from_admin;
-  logic                              last_admin_q;
-  logic                              take_request;
-  logic                              req_valid_q;
-  sm_cqe_req_t                       req_q;
-  logic                              req_move;
+  logic                            from_admin;
+  logic                            last_admin_q;
+  logic                            take_request;
+  logic                            req_valid_q;
+  sm_cqe_req_t                     req_q;
+  logic                            req_move;
 
   // LOOKUP STAGE
-  logic                              look_valid_q;
-  sm_cqe_req_t                       look_req_q;
-  logic            [      QID_W-1:0] look_cq_q;
-  logic            [            9:0] look_head_q;
-  logic                              look_move;
-  logic            [            9:0] tail_now;
-  logic            [            9:0] tail_next;
-  logic                              cq_full;
-  logic                              look_post;
+  logic                            look_valid_q;
+  sm_cqe_req_t                     look_req_q;
+  logic            [    QID_W-1:0] look_cq_q;
+  logic            [          9:0] look_head_q;
+  logic                            look_move;
+  logic            [          9:0] tail_now;
+  logic            [          9:0] tail_next;
+  logic                            cq_full;
+  logic                            look_post;
 
   // BUILD STAGE
-  logic                              build_valid_q;
-  sm_cqe_req_t                       build_req_q;
-  logic            [            9:0] build_sq_head_q;
-  logic            [            9:0] build_tail_q;
-  logic                              build_phase_q;
-  logic                              build_ien_q;
-  logic            [      VEC_W-1:0] build_vector_q;
-  logic                              build_move;
-  logic            [           31:0] cqe_dw2;
-  logic            [           31:0] cqe_dw3;
+  logic                            build_valid_q;
+  sm_cqe_req_t                     build_req_q;
+  logic            [          9:0] build_sq_head_q;
+  logic            [          9:0] build_tail_q;
+  logic                            build_phase_q;
+  logic                            build_ien_q;
+  logic            [    VEC_W-1:0] build_vector_q;
+  logic                            build_move;
+  logic            [         31:0] cqe_dw2;
+  logic            [         31:0] cqe_dw3;
 
   // WRITE STAGE
-  logic                              wr_valid_q;
-  sm_host_wr_req_t                   wr_q;
-  logic                              wr_free;
-  logic                              take_msi;
-  ack_entry_t                        ack_push;
-  logic                              ack_push_valid;
-  ack_entry_t                        ack_head;
-  logic                              ack_room;
-  logic                              ack_pending;
+  logic                            wr_valid_q;
+  sm_host_wr_req_t                 wr_q;
+  logic                            wr_free;
+  logic                            take_msi;
+  ack_entry_t                      ack_push;
+  logic                            ack_push_valid;
+  ack_entry_t                      ack_head;
+  logic                            ack_room;
+  logic                            ack_pending;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [  ACK_CNT_W-1:0] ack_count;  // occupancy, read by the bound checker
+  logic            [ACK_CNT_W-1:0] ack_count;  // occupancy, read by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                              ack_cqe;
+  logic                            ack_cqe;
 
-  // INTERRUPTS
-  logic            [NUM_VECTORS-1:0] pending_q;
-  logic                              irq_valid_q;
-  logic            [      VEC_W-1:0] irq_vector_q;
-  logic            [      VEC_W-1:0] irq_last_q;
-  logic                              irq_pick_valid;
-  logic            [      VEC_W-1:0] irq_pick;
-  logic                              irq_load;
-  logic                              tag_free_valid_q;
-  logic            [      TAG_W-1:0] tag_free_q;
-  logic            [            2:0] page_low;
-  logic            [     BASE_W-3:0] base_high_next;
-  logic            [     BASE_W-1:0] cqe_page;
+  // TAGS
+  logic                            tag_free_valid_q;
+  logic            [    TAG_W-1:0] tag_free_q;
+  logic            [          2:0] page_low;
+  logic            [   BASE_W-3:0] base_high_next;
+  logic            [   BASE_W-1:0] cqe_page;
 
   // INPUT BUFFERS
   // Each source has two entries of its own, so its ready comes from a flop
@@ -358,47 +354,29 @@ module sm_queue_post
   assign queue_vector_tag_free_valid = tag_free_valid_q;
   assign queue_vector_tag_free       = tag_free_q;
 
-  // INTERRUPT STATE
-  // One pending bit a vector. Every CQE acknowledged on a vector before its
-  // request is taken is covered by the one message.
-  sm_queue_rr #(
-      .N(NUM_VECTORS)
-  ) u_irq_pick (
-      .request(pending_q),
-      .last   (irq_last_q),
-      .valid  (irq_pick_valid),
-      .index  (irq_pick)
-  );
+  // INTERRUPT EVENTS
+  assign irq_done_valid              = ack_cqe && ack_head.ien;
+  assign irq_done_vector             = ack_head.vector;
 
-  assign irq_load = irq_pick_valid && (!irq_valid_q || regs_queue_irq_ready);
-
+  // ERROR EVENTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q    <= '0;
-      irq_valid_q  <= 1'b0;
-      irq_vector_q <= '0;
-      irq_last_q   <= '0;
+      error_valid <= 1'b0;
     end else begin
-      if (irq_load) begin
-        pending_q[irq_pick] <= 1'b0;
-        irq_vector_q        <= irq_pick;
-        irq_last_q          <= irq_pick;
-      end
-      if (ack_cqe && ack_head.ien) begin
-        pending_q[ack_head.vector] <= 1'b1;
-      end
-      if (irq_load) begin
-        irq_valid_q <= 1'b1;
-      end else if (regs_queue_irq_ready) begin
-        irq_valid_q <= 1'b0;
-      end
+      error_valid <= look_post && (look_req_q.status != ST_SUCCESS);
     end
   end
 
-  assign queue_regs_irq_valid = irq_valid_q;
-  assign queue_regs_irq_vector = irq_vector_q;
+  always_ff @(posedge clk) begin
+    if (look_post) begin
+      error.kind   <= ERR_CQE_STATUS;
+      error.sqid   <= look_req_q.sqid;
+      error.cid    <= look_req_q.cid;
+      error.status <= look_req_q.status;
+    end
+  end
 
   assign idle = !admin_valid && !recover_valid && !req_valid_q && !look_valid_q && !build_valid_q && !wr_valid_q
-             && !ack_pending && (pending_q == '0) && !irq_valid_q;
+             && !ack_pending;
 
 endmodule

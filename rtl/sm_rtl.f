@@ -15,6 +15,7 @@ sm_regs.sv
 sm_queue_arb.sv
 sm_queue_db.sv
 sm_queue_fetch.sv
+sm_queue_irq.sv
 sm_queue_post.sv
 sm_queue_qop.sv
 sm_queue_rr.sv

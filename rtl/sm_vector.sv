@@ -165,6 +165,7 @@ module sm_vector
   logic         [NUM_TAGS-1:0] list_ready_next;
   logic         [NUM_TAGS-1:0] list_error_next;
   logic         [NUM_TAGS-1:0] aborted_next;
+  logic         [NUM_TAGS-1:0] requested_next;
   logic                        taken_valid;
   logic         [   TAG_W-1:0] taken_tag;
 
@@ -180,6 +181,11 @@ module sm_vector
       .queue_vector_abort_sq_valid(queue_vector_abort_sq_valid),
       .queue_vector_abort_sq      (queue_vector_abort_sq),
       .vector_queue_abort_sq_done (vector_queue_abort_sq_done),
+      .admin_vector_abort_valid     (admin_vector_abort_valid),
+      .admin_vector_abort           (admin_vector_abort),
+      .vector_admin_abort_ready     (vector_admin_abort_ready),
+      .vector_admin_abort_done_valid(vector_admin_abort_done_valid),
+      .vector_admin_abort_found     (vector_admin_abort_found),
       .vector_recover_cmd_valid   (vector_recover_cmd_valid),
       .vector_recover_cmd         (vector_recover_cmd),
       .recover_vector_cmd_ready   (recover_vector_cmd_ready),
@@ -201,6 +207,7 @@ module sm_vector
       .list_ready_next            (list_ready_next),
       .list_error_next            (list_error_next),
       .aborted_next               (aborted_next),
+      .requested_next             (requested_next),
       .admitted_valid             (taken_valid),
       .admitted_tag               (taken_tag),
       .lba_even_wr_en             (lba_even_wr_en),
@@ -240,6 +247,7 @@ module sm_vector
       .list_ready_next       (list_ready_next),
       .list_error_next       (list_error_next),
       .aborted_next          (aborted_next),
+      .requested_next        (requested_next),
       .sched_vector_credit   (sched_vector_credit),
       .wbuf_vector_free_count(wbuf_vector_free_count),
       .credit_return         (credit_return),
@@ -338,14 +346,17 @@ module sm_vector
       .fill_used                   (fill_used)
   );
 
-  // STUB: Abort by command identifier and the busy flag are not written yet
-  assign vector_admin_abort_ready      = 1'b1;
-  assign vector_admin_abort_done_valid = 1'b0;
-  assign vector_admin_abort_found      = 1'b0;
-  assign vector_log_busy               = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic stub_unused;
-  assign stub_unused = ^{admin_vector_abort_valid, admin_vector_abort};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // BUSY TIME
+  logic busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= !vector_regs_idle;
+    end
+  end
+
+  assign vector_log_busy = busy_q;
 
 endmodule

@@ -17,6 +17,7 @@ module sm_vector_admit
     input  logic         [NUM_TAGS-1:0] list_ready_next,  // next flags of queued tags
     input  logic         [NUM_TAGS-1:0] list_error_next,
     input  logic         [NUM_TAGS-1:0] aborted_next,
+    input  logic         [NUM_TAGS-1:0] requested_next,   // aborted by an Abort command
 
     // RESOURCES
     input logic sched_vector_credit,
@@ -149,9 +150,11 @@ module sm_vector_admit
   write_cmd_t               write_second_q;
   logic                     read_listed_q;
   logic                     read_aborted_q;
+  logic                     read_requested_q;
   logic                     read_list_error_q;
   logic                     write_listed_q;
   logic                     write_aborted_q;
+  logic                     write_requested_q;
   logic                     write_list_error_q;
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [COUNT_W-1:0] read_count;
@@ -238,35 +241,43 @@ module sm_vector_admit
     if (!rst_n) begin
       read_listed_q      <= 1'b0;
       read_aborted_q     <= 1'b0;
+      read_requested_q   <= 1'b0;
       read_list_error_q  <= 1'b0;
       write_listed_q     <= 1'b0;
       write_aborted_q    <= 1'b0;
+      write_requested_q  <= 1'b0;
       write_list_error_q <= 1'b0;
     end else begin
       if (!read_refill) begin
         read_listed_q     <= list_ready_next[read_head_q.tag];
         read_aborted_q    <= aborted_next[read_head_q.tag];
+        read_requested_q  <= requested_next[read_head_q.tag];
         read_list_error_q <= list_error_next[read_head_q.tag];
       end else if (read_second_valid_q) begin
         read_listed_q     <= list_ready_next[read_second_q.tag];
         read_aborted_q    <= aborted_next[read_second_q.tag];
+        read_requested_q  <= requested_next[read_second_q.tag];
         read_list_error_q <= list_error_next[read_second_q.tag];
       end else begin
         read_listed_q     <= list_ready_next[cmd_tag];
         read_aborted_q    <= aborted_next[cmd_tag];
+        read_requested_q  <= requested_next[cmd_tag];
         read_list_error_q <= list_error_next[cmd_tag];
       end
       if (!write_refill) begin
         write_listed_q     <= list_ready_next[write_head_q.tag];
         write_aborted_q    <= aborted_next[write_head_q.tag];
+        write_requested_q  <= requested_next[write_head_q.tag];
         write_list_error_q <= list_error_next[write_head_q.tag];
       end else if (write_second_valid_q) begin
         write_listed_q     <= list_ready_next[write_second_q.tag];
         write_aborted_q    <= aborted_next[write_second_q.tag];
+        write_requested_q  <= requested_next[write_second_q.tag];
         write_list_error_q <= list_error_next[write_second_q.tag];
       end else begin
         write_listed_q     <= list_ready_next[cmd_tag];
         write_aborted_q    <= aborted_next[cmd_tag];
+        write_requested_q  <= requested_next[cmd_tag];
         write_list_error_q <= list_error_next[cmd_tag];
       end
     end
@@ -454,7 +465,9 @@ module sm_vector_admit
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    if (read_failed) begin
+    if (read_requested_q) begin
+      read_status = ST_ABORT_REQUESTED;
+    end else if (read_failed) begin
       case (read_head_q.fail)
         FAIL_NAMESPACE: read_status = ST_INVALID_NS;
         FAIL_FIELD:     read_status = ST_INVALID_FIELD;
@@ -468,7 +481,9 @@ module sm_vector_admit
       read_status = ST_SUCCESS;
     end
 
-    if (write_aborted_q || cancel) begin
+    if (write_requested_q) begin
+      write_status = ST_ABORT_REQUESTED;
+    end else if (write_aborted_q || cancel) begin
       write_status = ST_ABORT_SQ_DELETED;
     end else if (write_list_error_q) begin
       write_status = ST_DATA_XFER_ERROR;

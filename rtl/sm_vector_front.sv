@@ -17,6 +17,13 @@ module sm_vector_front
     input  logic    [QID_W-1:0] queue_vector_abort_sq,
     output logic                vector_queue_abort_sq_done,
 
+    // ABORT BY COMMAND IDENTIFIER
+    input  logic          admin_vector_abort_valid,
+    input  sm_abort_req_t admin_vector_abort,
+    output logic          vector_admin_abort_ready,
+    output logic          vector_admin_abort_done_valid,
+    output logic          vector_admin_abort_found,
+
     // COMMAND START
     output logic        vector_recover_cmd_valid,
     output sm_cmd_hdr_t vector_recover_cmd,
@@ -43,6 +50,7 @@ module sm_vector_front
     output logic         [NUM_TAGS-1:0] list_ready_next,  // next flags of queued tags
     output logic         [NUM_TAGS-1:0] list_error_next,
     output logic         [NUM_TAGS-1:0] aborted_next,
+    output logic         [NUM_TAGS-1:0] requested_next,   // aborted by an Abort command
     input  logic                        admitted_valid,
     input  logic         [   TAG_W-1:0] admitted_tag,
 
@@ -519,19 +527,84 @@ module sm_vector_front
   // the flags' next values. A tag taken in this cycle is in no admission
   // queue, so its clearing is left out of them to keep the SQE handshake off
   // admission's paths.
-  logic [NUM_TAGS-1:0]            list_ready_q;
-  logic [NUM_TAGS-1:0]            list_error_q;
-  logic [NUM_TAGS-1:0]            aborted_q;
-  logic [NUM_TAGS-1:0]            admitted_q;
-  logic [NUM_TAGS-1:0][QID_W-1:0] sqid_q;
-  logic                           abort_q;
-  logic [   QID_W-1:0]            abort_sqid_q;
-  logic                           abort_done_q;
+  logic          [NUM_TAGS-1:0]            list_ready_q;
+  logic          [NUM_TAGS-1:0]            list_error_q;
+  logic          [NUM_TAGS-1:0]            aborted_q;
+  logic          [NUM_TAGS-1:0]            requested_q;
+  logic          [NUM_TAGS-1:0]            admitted_q;
+  logic          [NUM_TAGS-1:0][QID_W-1:0] sqid_q;
+  logic          [NUM_TAGS-1:0][     15:0] cid_q;
+  logic                                    abort_q;
+  logic          [   QID_W-1:0]            abort_sqid_q;
+  logic                                    abort_done_q;
+
+  // ABORT BY COMMAND IDENTIFIER
+  // The request is compared with every tag in one cycle and marks the
+  // matches in the next. Admission reads the marks a cycle after that, so a
+  // tag it takes in the marking cycle goes on unaborted. The answer is
+  // therefore formed one cycle later still, from the marked tags that were
+  // not admitted by then.
+  logic                                    cmd_abort_busy_q;
+  logic                                    cmd_abort_match_valid_q;
+  logic                                    cmd_abort_mark_valid_q;
+  logic                                    cmd_abort_answer_valid_q;
+  sm_abort_req_t                           cmd_abort_q;
+  logic          [NUM_TAGS-1:0]            cmd_abort_match_q;
+  logic          [NUM_TAGS-1:0]            cmd_abort_marked_q;
+  logic          [NUM_TAGS-1:0]            cmd_abort_mark;
+  logic                                    cmd_abort_done_q;
+  logic                                    cmd_abort_found_q;
+
+  assign vector_admin_abort_ready = !cmd_abort_busy_q;
+  assign cmd_abort_mark = cmd_abort_mark_valid_q ? (cmd_abort_match_q & busy_q & ~admitted_q) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_abort_busy_q         <= 1'b0;
+      cmd_abort_match_valid_q  <= 1'b0;
+      cmd_abort_mark_valid_q   <= 1'b0;
+      cmd_abort_answer_valid_q <= 1'b0;
+      cmd_abort_done_q         <= 1'b0;
+      cmd_abort_found_q        <= 1'b0;
+    end else begin
+      if (admin_vector_abort_valid && vector_admin_abort_ready) begin
+        cmd_abort_busy_q <= 1'b1;
+      end else if (cmd_abort_done_q) begin
+        cmd_abort_busy_q <= 1'b0;
+      end
+      cmd_abort_match_valid_q  <= admin_vector_abort_valid && vector_admin_abort_ready;
+      cmd_abort_mark_valid_q   <= cmd_abort_match_valid_q;
+      cmd_abort_answer_valid_q <= cmd_abort_mark_valid_q;
+      cmd_abort_done_q         <= cmd_abort_answer_valid_q;
+      if (cmd_abort_answer_valid_q) begin
+        cmd_abort_found_q <= |(cmd_abort_marked_q & ~admitted_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (admin_vector_abort_valid && vector_admin_abort_ready) begin
+      cmd_abort_q <= admin_vector_abort;
+    end
+    if (cmd_abort_match_valid_q) begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        cmd_abort_match_q[t] <= busy_q[t] && (sqid_q[t] == cmd_abort_q.sqid)
+                             && (cid_q[t] == cmd_abort_q.cid);
+      end
+    end
+    if (cmd_abort_mark_valid_q) begin
+      cmd_abort_marked_q <= cmd_abort_mark;
+    end
+  end
+
+  assign vector_admin_abort_done_valid = cmd_abort_done_q;
+  assign vector_admin_abort_found      = cmd_abort_found_q;
 
   always_comb begin
     list_ready_next = list_ready_q;
     list_error_next = list_error_q;
-    aborted_next    = aborted_q;
+    aborted_next    = aborted_q | cmd_abort_mark;
+    requested_next  = requested_q | cmd_abort_mark;
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (abort_q && busy_q[t] && !admitted_q[t] && (sqid_q[t] == abort_sqid_q)) begin
         aborted_next[t] = 1'b1;
@@ -550,6 +623,7 @@ module sm_vector_front
       list_ready_q <= '0;
       list_error_q <= '0;
       aborted_q    <= '0;
+      requested_q  <= '0;
       admitted_q   <= '0;
       abort_q      <= 1'b0;
       abort_sqid_q <= '0;
@@ -558,6 +632,7 @@ module sm_vector_front
       list_ready_q <= list_ready_next;
       list_error_q <= list_error_next;
       aborted_q    <= aborted_next;
+      requested_q  <= requested_next;
       abort_q      <= queue_vector_abort_sq_valid;
       abort_done_q <= abort_q;
       if (queue_vector_abort_sq_valid) begin
@@ -570,6 +645,7 @@ module sm_vector_front
         list_ready_q[free_tag_q] <= 1'b0;
         list_error_q[free_tag_q] <= 1'b0;
         aborted_q[free_tag_q]    <= 1'b0;
+        requested_q[free_tag_q]  <= 1'b0;
         admitted_q[free_tag_q]   <= 1'b0;
       end
     end
@@ -578,6 +654,7 @@ module sm_vector_front
   always_ff @(posedge clk) begin
     if (accept) begin
       sqid_q[free_tag_q] <= queue_vector_cmd.sqid;
+      cid_q[free_tag_q]  <= sqe_cid;
       copy_q[free_tag_q] <= sqe_copy;
     end
   end

@@ -86,7 +86,17 @@ module sm_queue_checker
     input logic [NUM_QUEUES-1:0][QID_W-1:0] sq_cqid,
     input logic                             cq_base_wr_en,
     input logic [     QID_W-1:0]            cq_base_wr_addr,
-    input logic [          51:0]            cq_base_wr_data
+    input logic [          51:0]            cq_base_wr_data,
+
+    // COALESCING AND ERROR EVENTS
+    input logic [            7:0]      coal_threshold,
+    input logic                        coal_flush,
+    input logic [NUM_VECTORS-1:0]      coal_counted,
+    input logic [NUM_VECTORS-1:0]      coal_pending,
+    input logic [NUM_VECTORS-1:0][7:0] coal_count,
+    input logic [NUM_VECTORS-1:0][7:0] coal_ticks,
+    input logic                        queue_log_cqe_error_valid,
+    input logic [   STATUS_W-1:0]      cqe_error_status
 );
 
   localparam int ACK_DEPTH = 16;
@@ -553,6 +563,34 @@ module sm_queue_checker
         )
     );
 
+  // COALESCING
+  // A count never passes the threshold it was counted against, and a
+  // waiting request has already taken over the count.
+  for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_coal
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     coal_counted[v] |=> (coal_count[v] <= $past(
+        coal_threshold
+    )))
+    else $error("queue: vector %0d count %0d passes THR + 1", v, coal_count[v]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) (coal_count[v] != '0) |-> !coal_pending[v])
+    else $error("queue: vector %0d counts while its request waits", v);
+
+    assert property (@(posedge clk) disable iff (!rst_n) (coal_count[v] != '0) |-> (coal_ticks[v] != '0))
+    else $error("queue: vector %0d counts with no timer", v);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) coal_count[0] == '0)
+  else $error("queue: admin vector coalesced");
+
+  assert property (@(posedge clk) disable iff (!rst_n) coal_flush |=> (coal_count == '0))
+  else $error("queue: counts kept through a disable");
+
+  // ERROR EVENTS
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   queue_log_cqe_error_valid |-> (cqe_error_status != ST_SUCCESS))
+  else $error("queue: error event for a successful completion");
+
 endmodule
 
 bind sm_queue sm_queue_checker u_queue_checker (
@@ -632,5 +670,13 @@ bind sm_queue sm_queue_checker u_queue_checker (
     .sq_cqid                   (sq_cqid_q),
     .cq_base_wr_en             (cq_base_wr_en),
     .cq_base_wr_addr           (cq_base_wr_addr),
-    .cq_base_wr_data           (cq_base_wr_data)
+    .cq_base_wr_data           (cq_base_wr_data),
+    .coal_threshold            (admin_queue_coal.threshold),
+    .coal_flush                (u_irq.flush),
+    .coal_counted              (u_irq.counted),
+    .coal_pending              (u_irq.pending_q),
+    .coal_count                (u_irq.count_q),
+    .coal_ticks                (u_irq.ticks_q),
+    .queue_log_cqe_error_valid (queue_log_cqe_error_valid),
+    .cqe_error_status          (queue_log_cqe_error.status)
 );

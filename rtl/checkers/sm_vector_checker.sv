@@ -51,6 +51,10 @@ module sm_vector_checker
     input logic                         vector_sched_op_valid,
     input sm_op_t                       vector_sched_op,
     input logic                         sched_vector_op_ready,
+    input logic                         admin_vector_abort_valid,
+    input logic                         vector_admin_abort_ready,
+    input logic                         vector_admin_abort_done_valid,
+    input logic                         vector_admin_abort_found,
 
     // internal
     input logic [  NUM_TAGS-1:0] tag_busy,
@@ -72,7 +76,12 @@ module sm_vector_checker
     input logic                  write_second_valid,
     input logic                  write_queued,
     input logic [    SLOT_W+1:0] slots_promised,
-    input logic [FILL_CNT_W-1:0] fill_promised
+    input logic [FILL_CNT_W-1:0] fill_promised,
+    input logic                  taken_valid,
+    input logic [     TAG_W-1:0] taken_tag,
+    input logic [  STATUS_W-1:0] taken_status,
+    input logic                  taken_reserved,
+    input logic [  NUM_TAGS-1:0] tag_requested
 );
 
   // HANDSHAKES
@@ -361,6 +370,52 @@ module sm_vector_checker
         reserve_next_q
     );
 
+  // ABORT BY COMMAND IDENTIFIER
+  localparam int ABORT_LIMIT = 8;  // cycles from request to answer
+
+  logic       abort_open_q;
+  logic [3:0] abort_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_open_q <= 1'b0;
+      abort_age_q  <= '0;
+    end else if (admin_vector_abort_valid && vector_admin_abort_ready) begin
+      abort_open_q <= 1'b1;
+      abort_age_q  <= '0;
+    end else if (vector_admin_abort_done_valid) begin
+      abort_open_q <= 1'b0;
+    end else if (abort_open_q) begin
+      abort_age_q <= abort_age_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_open_q |-> !vector_admin_abort_ready)
+  else $error("second abort taken while one is open");
+
+  assert property (@(posedge clk) disable iff (!rst_n) vector_admin_abort_done_valid |-> abort_open_q)
+  else $error("abort answer without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) abort_open_q |-> (abort_age_q < 4'(ABORT_LIMIT)))
+  else $error("abort not answered within %0d cycles", ABORT_LIMIT);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vector_admin_abort_done_valid |-> !$isunknown(
+      vector_admin_abort_found
+  ))
+  else $error("abort answer unknown");
+
+  // A tag that an Abort marked leaves admission with the abort status and
+  // no resources, and only such a tag carries that status.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   taken_valid && tag_requested[taken_tag]
+                   |-> (taken_status == ST_ABORT_REQUESTED) && !taken_reserved)
+  else $error("tag %0d marked by an abort admitted with status %0h", taken_tag, taken_status);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   taken_valid && (taken_status == ST_ABORT_REQUESTED) |-> tag_requested[taken_tag])
+  else $error("tag %0d admitted as aborted without an abort", taken_tag);
+
 endmodule
 
 bind sm_vector sm_vector_checker u_vector_checker (
@@ -411,6 +466,10 @@ bind sm_vector sm_vector_checker u_vector_checker (
     .vector_sched_op_valid(vector_sched_op_valid),
     .vector_sched_op(vector_sched_op),
     .sched_vector_op_ready(sched_vector_op_ready),
+    .admin_vector_abort_valid(admin_vector_abort_valid),
+    .vector_admin_abort_ready(vector_admin_abort_ready),
+    .vector_admin_abort_done_valid(vector_admin_abort_done_valid),
+    .vector_admin_abort_found(vector_admin_abort_found),
     .tag_busy(u_front.busy_q),
     .credit_sum(u_admit.credits_sum),
     .answer_push(chunk_vector_rsp_valid),
@@ -431,5 +490,10 @@ bind sm_vector sm_vector_checker u_vector_checker (
     .write_second_valid(u_admit.write_second_valid_q),
     .write_queued(u_admit.write_body_valid),
     .slots_promised(u_admit.slots_promised_q),
-    .fill_promised(u_admit.fill_promised_q)
+    .fill_promised(u_admit.fill_promised_q),
+    .taken_valid(u_admit.taken_valid),
+    .taken_tag(u_admit.taken_tag),
+    .taken_status(u_admit.take.status),
+    .taken_reserved(u_admit.take.reserved),
+    .tag_requested(u_front.requested_q)
 );
