@@ -370,6 +370,29 @@ window, and a failed padding op comes back as one that takes the chunk
 offline and keeps the window. ``sm_regs`` reports SHST complete when the
 walk and every media op have ended and the units are idle again.
 
+Interrupts and Abort
+--------------------
+
+``sm_queue_post`` reports each acknowledged CQE write of a queue with
+interrupts to ``sm_queue_irq``, which keeps one request bit, one count and
+one timer per vector. The acknowledgement is decoded to one bit per vector
+and registered, so every vector decides on its own whether to request a
+message: at once when it is not coalesced, at the threshold, or when its
+timer runs out. One counter makes the 57,500-cycle tick for all the timers.
+Requests go round robin to the MSI-X logic in ``sm_regs``, which sets the
+pending bit of a masked vector instead of sending. Tags return at the CQE
+acknowledgement as before, so coalescing never holds a tag.
+
+An Abort reaches ``sm_vector_front``, which keeps the SQ ID and CID of every
+tag in flops. The request is compared with all 128 tags in one cycle, and
+the matches not yet admitted are marked in the next, in the same per-tag
+flags that an SQ deletion sets. Admission registers the flags of its queue
+heads, so a tag it takes in the marking cycle is admitted unmarked. The
+answer is therefore formed a cycle later from the marked tags still not
+admitted, which keeps it in step with the status the command gets. A marked
+command leaves admission without credits or slots and with the abort status
+on every entry.
+
 Protocol models
 ---------------
 
