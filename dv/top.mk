@@ -11,6 +11,7 @@ TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_pe
 TOP_DEFAULT_SUITES += top_plane top_plane_fail top_plane_perf
 TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
 TOP_DEFAULT_SUITES += top_kills
+TOP_DEFAULT_SUITES += top_admin_quick
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -39,6 +40,7 @@ top_copy_load_MODULES := test_copy_load
 top_copy_credit_MODULES := test_copy_credit
 top_copy_paths_MODULES := test_copy_paths
 top_kills_MODULES    := test_mutant_kills
+top_admin_quick_MODULES := test_admin_quick
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
 
