@@ -429,6 +429,155 @@ Offset  Size  Value
 0x18    8     write pointer as an LBA: start LBA + WP
 ======  ====  =====================================================
 
+Error information log
+~~~~~~~~~~~~~~~~~~~~~
+
+Log page 0x01 holds the 16 newest errors as 64-byte entries, 1,024 bytes in
+all, entry 0 being the newest (ELPE = 15). An error is any of the following,
+and each one takes exactly one entry:
+
+- a completion entry posted with a status other than Successful, for an
+  admin or an I/O command;
+- a completion dropped at the drain limit after CC.EN was cleared;
+- an ignored doorbell write that counts as an error (see `Doorbells`_).
+
+Every error also increments the error count, which starts at 0 after
+``rst_n``, so the n-th error since ``rst_n`` carries Error Count n. The count
+and the entries survive CC.EN and are cleared by ``rst_n`` only. An entry that
+no error has filled yet reads as 64 zero bytes.
+
+======  ====  ===============================================================
+Offset  Size  Value
+======  ====  ===============================================================
+0x00    8     Error Count of this error
+0x08    2     SQID: the command's submission queue, or for a doorbell the
+              queue ID written (submission or completion queue)
+0x0A    2     CID: the command's CID, 0xFFFF for a doorbell
+0x0C    2     Status Field: bit 0 reads 0, bits 15:1 hold status as in
+              bits 31:17 of completion dword 3 (SC in [8:1], SCT in [11:9]);
+              0 for a doorbell
+0x0E    2     Parameter Error Location, 0xFFFF
+0x10    8     LBA, 0
+0x18    4     NSID: 1 for a command of an I/O queue, 0 for an admin command
+              or a doorbell
+0x1C    1     Vendor Specific Information Available, 0
+0x1D    1     Transport Type, 0
+======  ====  ===============================================================
+
+The rest of each entry reads 0. A dropped completion carries the SQID, CID
+and status of the completion that was dropped.
+
+A completion error and a doorbell error that reach the log in the same cycle
+are both kept, the completion error taking the lower count. Which of two
+errors within a few cycles of each other gets the lower count is free. An
+error is in the log within 16 cycles of its completion entry's write, its
+drop, or the doorbell write, and before the asynchronous event it raises is
+sent. The page returned by one Get Log Page is the log as it stood when the
+command's data transfer started.
+
+SMART / Health log
+~~~~~~~~~~~~~~~~~~
+
+Log page 0x02 is 512 bytes, little endian, zero where not listed. Each
+counter is 128 bits wide, and its upper 64 bits always read 0.
+
+======  ====  ===============================================================
+Offset  Size  Value
+======  ====  ===============================================================
+0       1     Critical Warning: bit 2 (reliability degraded) is set once a
+              die has gone offline since ``rst_n``, other bits 0
+1       2     Composite Temperature, 0 (not measured)
+3       1     Available Spare, 0 (not measured)
+4       1     Available Spare Threshold, 0
+5       1     Percentage Used, 0 (not measured)
+32      16    Data Units Read
+48      16    Data Units Written
+64      16    Host Read Commands
+80      16    Host Write Commands
+96      16    Controller Busy Time, in minutes
+112     16    Power Cycles, 0
+128     16    Power On Hours, 0
+144     16    Unsafe Shutdowns
+160     16    Media and Data Integrity Errors
+176     16    Number of Error Information Log Entries
+======  ====  ===============================================================
+
+The counters count the following.
+
+Data Units Read and Data Units Written
+  Thousands of 512-byte units, rounded up. Every entry of a completed vector
+  read (or vector write) adds 8 units, whatever its status, so the field
+  reads ``ceil(8 * entries / 1000)`` over all such commands since ``rst_n``.
+  Copies and chunk resets add nothing.
+
+Host Read Commands and Host Write Commands
+  Completed vector reads and vector writes, whatever their status.
+
+Controller Busy Time
+  Whole minutes of cycles in which at least one I/O command holds a command
+  tag, a minute being 34,500,000,000 cycles. Partial minutes are not shown.
+
+Unsafe Shutdowns
+  Times CC.EN was cleared while the controller was enabled or in a normal
+  shutdown. Clearing CC.EN after a normal shutdown completed (SHST = 10),
+  during or after an abrupt shutdown, or after an enable that failed with
+  CFS is not counted.
+
+Media and Data Integrity Errors
+  Completed I/O commands of any opcode with at least one entry that ended
+  with Write Fault (0x280) or Unrecovered Read Error (0x281).
+
+Number of Error Information Log Entries
+  The error count of the error information log.
+
+Every counter includes a command before its completion entry is posted to
+the host. Every counter is cleared by ``rst_n`` only. The page is read counter by
+counter as it is transferred, so a command that completes during a Get Log
+Page may show in one counter and not yet in another.
+
+Chunk notification log
+~~~~~~~~~~~~~~~~~~~~~~
+
+Log page 0xD0 reports chunk state changes the host did not ask for (which
+changes make an entry is given under `Failures`_). It is 2,080 bytes: a 32-byte
+header and then 64 entries of 32 bytes. Entries are numbered by a sequence
+number that starts at 1 after ``rst_n`` and rises by one per entry. The entry
+with sequence number ``n`` sits in slot ``(n - 1) mod 64``, at byte
+``32 + 32 * slot``, and a newer entry overwrites the one 64 before it.
+
+======  ====  ===============================================================
+Offset  Size  Header
+======  ====  ===============================================================
+0x00    8     sequence number of the newest entry, 0 when there is none
+0x08    8     lost entries: ``max(0, newest - 64 - mark)``
+======  ====  ===============================================================
+
+======  ====  ===============================================================
+Offset  Size  Entry
+======  ====  ===============================================================
+0x00    8     sequence number
+0x08    8     LBA of the chunk's first sector, as the start LBA of the chunk
+              information log
+0x10    1     chunk state after the change, coded as in the chunk
+              information log (0x08 offline)
+0x11    1     cause: 1 program failure, 2 erase failure, 3 busy timeout of
+              the die, 4 taken offline by the rebuild at enable
+0x18    4     NSID, 1
+======  ====  ===============================================================
+
+Bytes not listed read 0, and a slot never written reads as 32 zero bytes. The
+mark is the newest sequence number that the header held when the data
+transfer of the last successful Get Log Page of 0xD0 with RAE = 0 started,
+whether or not that read covered the header, and 0 after ``rst_n``. Lost
+entries therefore count the entries overwritten before that host read them.
+The ring, its sequence number and the mark survive CC.EN and are cleared by
+``rst_n`` only.
+
+The header is taken when the command's data transfer starts, and each entry
+is read from the ring as it is transferred. An entry added during the
+transfer may already show in its slot, with a sequence number above the
+header's. An entry is in the ring before its asynchronous event is sent.
+
 Vector I/O commands
 -------------------
 
