@@ -4,6 +4,7 @@ sm_chan_pkg.sv
 sm_dma_pkg.sv
 sm_vector_pkg.sv
 sm_wbuf_pkg.sv
+sm_admin_log_pkg.sv
 common/sm_reset_sync.sv
 common/sm_ram_1r1w.sv
 common/sm_ram_sp.sv
@@ -20,6 +21,10 @@ sm_queue_qop.sv
 sm_queue_rr.sv
 sm_queue.sv
 sm_admin_page.sv
+sm_admin_log_count.sv
+sm_admin_log_errors.sv
+sm_admin_log_smart.sv
+sm_admin_log_beats.sv
 sm_admin_log.sv
 sm_admin.sv
 sm_dma_bch.sv
