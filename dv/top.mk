@@ -11,6 +11,7 @@ TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_pe
 TOP_DEFAULT_SUITES += top_plane top_plane_fail top_plane_perf
 TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
 TOP_DEFAULT_SUITES += top_kills
+TOP_DEFAULT_SUITES += top_logs top_aer top_abort
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -39,6 +40,9 @@ top_copy_load_MODULES := test_copy_load
 top_copy_credit_MODULES := test_copy_credit
 top_copy_paths_MODULES := test_copy_paths
 top_kills_MODULES    := test_mutant_kills
+top_logs_MODULES     := test_logs
+top_aer_MODULES      := test_aer
+top_abort_MODULES    := test_abort
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
 

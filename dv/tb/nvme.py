@@ -271,6 +271,13 @@ class NvmeHost:
 
     async def disable(self, limit=200_000):
         value = await self.regs.read(REG_CC)
+        status = await self.regs.read(REG_CSTS)
+        # Clearing EN counts as an unsafe shutdown unless a normal shutdown
+        # completed or an abrupt one was asked for.
+        unsafe = bool(value & 1) and (status >> 2) & 3 != 2 and (value >> 14) & 3 in (0, 1)
+        for listener in self.listeners:
+            if hasattr(listener, "disabled"):
+                listener.disabled(unsafe)
         await self.regs.write(REG_CC, value & ~1)
         cycles = await self.wait_ready(0, limit, poll=50)
         for cq in self.cqs.values():
