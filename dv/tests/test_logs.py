@@ -184,6 +184,15 @@ class ErrorLogEntries(LogTest):
         await cycles(100)
         await agent.check_log(LID_ERROR)
 
+        # WRITES THAT ARE IGNORED WITHOUT AN ERROR
+        await env.regs.write(REG_DOORBELL + 8 * (build.io_queues + 1), 1)
+        await env.regs.write_bytes(REG_DOORBELL + 8 * missing, b"\x01\x00")
+        await env.host.disable()
+        await env.regs.write(REG_DOORBELL + 8 * missing, 1)
+        await env.regs.write(REG_DOORBELL + 8 * 1, sq.size)
+        await env.bring_up(pairs=2, scan=False)
+        await self.check_pages()
+
         # FAILED I/O AND ADMIN COMMANDS
         target = (1 % build.channels, 0, 310)
         self.expect(await env.read([build.lba(*target, 0)]), ST_UNWRITTEN, 1)
