@@ -748,6 +748,55 @@ Busy timeout
   handled (within a few hundred cycles of the die's last status poll) may end
   either as a queued operation or as an entry checked after the timeout.
 
+Chunk notifications
+~~~~~~~~~~~~~~~~~~~
+
+A chunk that goes offline without a host request gets one entry in the
+chunk notification log (LID 0xD0). An entry is made only when the chunk
+table changes the chunk from free, open or closed to offline, so a chunk
+that is already offline never gets a second entry. Since an offline chunk
+stays offline until ``rst_n``, every chunk has at most one entry between two
+``rst_n``. Every entry reports state 0x08 (offline) and one of these causes:
+
+=====  ===============  ========================================================
+Cause  Name             Chunks that get an entry
+=====  ===============  ========================================================
+1      program failure  the chunk of a program (write, copy destination or
+                        shutdown padding) that ends with FAIL set
+2      erase failure    the chunk of a reset whose erase ends with FAIL set
+3      busy timeout     every chunk of a die that goes offline from the die's
+                        busy timeout on, as listed below
+4      rebuild          every chunk that the rebuild after ``rst_n`` leaves
+                        offline, except the record chunks (1022 and 1023) and
+                        chunks with a factory marker
+=====  ===============  ========================================================
+
+A busy timeout makes cause 3 entries for the following chunks of its die:
+
+- every open chunk that has taken a write since ``rst_n``;
+- every free chunk with word lines reserved;
+- the chunk of the program or erase that timed out, and of every queued
+  program or erase that ends with Write Fault because of the timeout.
+
+From the timeout on, every chunk of the die that goes offline gets cause 3,
+whatever the kind of its failed operation. An open chunk that has not been
+written since ``rst_n`` is reported offline by the chunk information log
+from the timeout on, but it gets no entry.
+
+The rebuild makes cause 4 entries for the chunks whose bit is set in their
+die's offline record and, when a die times out during the rebuild, for each
+of its chunks whose probes had not finished. A word line that does not
+decode leaves its chunk closed or open, so it makes no entry. Every rebuild
+entry is made before CSTS.RDY rises.
+
+Entries are made in the order the chunk table takes the chunks offline.
+The order among the entries of one busy timeout, among those of the
+rebuild, and between the two chunks of a failed two-plane operation is
+free, and entries of different dies may interleave. An entry of a program
+or erase failure is made a few cycles after the operation ends. It may
+follow the completion of the command by a few cycles, so a test reads the
+log after the completion and some idle cycles.
+
 NAND cycles
 -----------
 
