@@ -203,12 +203,12 @@ Doorbells start at 0x1000 with a stride of 4 bytes. The tail doorbell of
 submission queue ``y`` is at ``0x1000 + 8*y`` and the head doorbell of
 completion queue ``y`` at ``0x1004 + 8*y``. They are write only and read zero.
 A doorbell write to a queue that does not exist, or with a value not below the
-queue's size, is ignored and raises an error event, which is reported through
-an asynchronous event once AER is built. A completion queue head doorbell must
-also stay within the entries already posted, so the new head lies between the
-old head and the tail; otherwise it is ignored with an error event. Doorbell
-addresses of queue IDs above NUM_IO_QUEUES are unmapped. Doorbells written
-while CSTS.RDY is 0 are ignored.
+queue's size, is ignored and raises an error event (see `Asynchronous
+events`_). A completion queue head doorbell must also stay within the
+entries already posted, so the new head lies between the old head and the
+tail; otherwise it is ignored with an error event. Doorbell addresses of
+queue IDs above NUM_IO_QUEUES are unmapped. Doorbells written while CSTS.RDY
+is 0 are ignored.
 
 Every ignored doorbell write of queue IDs 0 to NUM_IO_QUEUES, while CC.EN and
 CSTS.RDY are 1, is one error. It takes one entry of the error information log
@@ -397,7 +397,8 @@ Commands in flight from every submission queue sharing that completion queue
 count against it. A full completion queue therefore never stops the fetch of
 queues bound to other completion queues.
 
-Admin commands run one at a time.
+Admin commands run one at a time, except that up to four Asynchronous Event
+Requests wait beside them (see `Asynchronous events`_).
 
 Every completion entry posted with a status other than Successful, on the
 admin queue or an I/O queue, is one error. It takes one entry of the error
@@ -413,23 +414,25 @@ Delete I/O SQ   0x00    completes the queue's commands that have not passed
                         admission with status 0x008, waits for the others,
                         then deletes
 Create I/O SQ   0x01    needs an existing CQ
-Get Log Page    0x02    LID 0xCA chunk information
+Get Log Page    0x02    LID 0x01 error information, 0x02 SMART / Health,
+                        0xCA chunk information, 0xD0 chunk notification
 Delete I/O CQ   0x04    fails while an SQ uses it
 Create I/O CQ   0x05
 Identify        0x06    CNS 00 namespace, 01 controller, 02 active namespace list
-Set Features    0x09    FID 01 Arbitration, FID 07 Number of Queues
-Get Features    0x0A    FID 01, FID 07
+Abort           0x08    see `Abort`_
+Set Features    0x09    FID 01 Arbitration, 07 Number of Queues, 08 Interrupt
+                        Coalescing, 09 Interrupt Vector Configuration, 0B
+                        Asynchronous Event Configuration
+Get Features    0x0A    the same FIDs
+Async Event     0x0C    see `Asynchronous events`_
 Geometry        0xE2    vendor, returns the 4 KiB geometry page
 ==============  ======  ======================================================
 
-Abort (0x08) and Asynchronous Event Request (0x0C) return Invalid Opcode until
-they are built. Other opcodes return Invalid Opcode, and an unsupported FID,
-LID or CNS returns Invalid Field, as does FUSE or PSDT not zero on a known
-opcode. Set Features with SV = 1 fails with Feature Identifier Not Saveable
-(0x10D), and Number of Queues with NSQR or NCQR of 0xFFFF with Invalid Field.
-Get Features returns the current value for SEL 0, the default for SEL 1 and 2
-(Arbitration 0), and 0x4 (changeable) for SEL 3. The Arbitration value
-returns to 0 when the controller is disabled. Identify CNS 02 lists namespace
+Other opcodes return Invalid Opcode. An unsupported FID or CNS returns
+Invalid Field, as does FUSE or PSDT not zero on a known opcode. An
+unsupported LID returns Invalid Log Page (0x109). Set Features with SV = 1
+fails with Feature Identifier Not Saveable (0x10D), and Number of Queues with
+NSQR or NCQR of 0xFFFF with Invalid Field. Identify CNS 02 lists namespace
 1 for NSID 0, returns an empty list for NSID 1 to 0xFFFFFFFD and fails with
 Invalid Namespace for the two highest values. Queue commands check, in this
 order: PC = 0 or CC.IOSQES/IOCQES not 6/4 (Invalid Field), queue ID 0, above
@@ -441,14 +444,143 @@ completion queue (Completion Queue Invalid), and for a completion queue
 deletion a submission queue still bound to it (Invalid Queue Deletion). Number of Queues
 returns NUM_IO_QUEUES - 1 in both halves of DW0, whatever was asked.
 
+Features
+~~~~~~~~
+
+Get Features returns the current value for SEL 0, the default for SEL 1 and
+2, and 0x4 (changeable) for SEL 3. SEL 4 to 7 fail with Invalid Field. Every
+feature returns to its default when the controller is disabled (CSTS.RDY
+falls after CC.EN is cleared). A Set takes effect for the next operation that
+uses the feature.
+
+===  ==========================  ==============================  ==============
+FID  Feature                     Dword 11 of Set, DW0 of Get     Default
+===  ==========================  ==============================  ==============
+01   Arbitration                 AB [2:0], LPW [15:8],           0
+                                 MPW [23:16], HPW [31:24]
+07   Number of Queues            NUM_IO_QUEUES - 1 in [15:0]     as the value
+                                 and [31:16], whatever was set
+08   Interrupt Coalescing        THR [7:0] zero based,           0
+                                 TIME [15:8] in 100 us units
+09   Interrupt Vector            IV [15:0], CD [16]              CD 0, vector
+     Configuration                                               0 CD 1
+0B   Asynchronous Event          SMART critical warning          0
+     Configuration               enables [7:0]
+===  ==========================  ==============================  ==============
+
+Bits outside the listed fields are ignored on a Set and read 0 on a Get.
+Interrupt Coalescing applies to every I/O vector whose CD is 0. A TIME unit
+is 57,500 cycles. For Interrupt Vector Configuration the vector is taken from
+IV in dword 11 of the Get as well as of the Set, and IV not below
+NUM_IO_QUEUES + 1 fails with Invalid Field for both. DW0 of the Get carries
+the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
+reads CD = 1 for every SEL from 0 to 2, and a Set of vector 0 succeeds and
+leaves CD = 1.
+
+Get Log Page
+~~~~~~~~~~~~
+
+Dword 10 holds LID [7:0], RAE [15] and NUMDL [31:16], dword 11 NUMDU [15:0],
+and dwords 12 and 13 the byte offset (LPOL, LPOU). The length is
+(NUMDU:NUMDL) + 1 dwords. NSID is ignored for every log.
+
+=====  ======================  ==========  =========================
+LID    Log                     Size        Asynchronous event type
+=====  ======================  ==========  =========================
+0x01   Error Information       1,024       0 (error)
+0x02   SMART / Health          512         1 (SMART / health status)
+0xCA   Chunk information       see below   none
+0xD0   Chunk notification      2,080       7 (vendor specific)
+=====  ======================  ==========  =========================
+
+For LIDs 0x01, 0x02 and 0xD0 the offset must be a multiple of 4 and below
+the log's size, and the length at most 1,024 dwords (4 KiB). Otherwise the
+command fails with Invalid Field and transfers nothing. The transfer moves
+exactly four bytes per dword of the length, starting at the given byte of the
+log, and ends on that dword. Host memory past the last dword is not written.
+Bytes past the end of the log read as zero.
+
+A Get Log Page of 0x01, 0x02 or 0xD0 with RAE = 0 that completes successfully
+(the data write acknowledged without error) ends the masking of that log's
+asynchronous event type. For 0xD0 it also sets the notification read mark. A
+read with RAE = 1, or one that fails, changes nothing. The chunk information
+log ignores RAE. The unsupported LIDs changed from Invalid Field to Invalid
+Log Page (0x109) when the other logs were added.
+
+Abort
+~~~~~
+
+Dword 10 holds SQID [15:0] and CID [31:16]. Abort always completes with
+status Success, and bit 0 of DW0 tells the outcome:
+
+- DW0 = 0 when the command was found in the controller before admission and
+  was aborted. That command then completes with Command Abort Requested
+  (0x007) on every entry, with every entry's bit set in its bitmap, and
+  nothing of it reaches the media.
+- DW0 = 1 in every other case: SQID 0, SQID above NUM_IO_QUEUES, a CID that
+  is not outstanding, a command already past admission, or a command that is
+  not yet fetched.
+
+The completions of the Abort and of the aborted command can come in either
+order. Asynchronous Event Requests waiting in the controller are never
+aborted (SQID 0). One Abort runs at a time because admin commands do, so ACL
+is 0.
+
+Asynchronous events
+~~~~~~~~~~~~~~~~~~~
+
+Up to four Asynchronous Event Requests (AERL = 3, zero based) wait in the
+controller. A fifth completes at once with Asynchronous Event Request Limit
+Exceeded (0x105). Waiting requests take no part in the one-at-a-time command
+sequence, so other admin commands run while they wait.
+
+=====  =======================  ====  ====================================
+Type   Meaning                  Info  Raised when
+=====  =======================  ====  ====================================
+0      error                    0x00  a doorbell write to a queue that does
+                                      not exist
+0      error                    0x01  a doorbell write with a value out of
+                                      range
+0      error                    0x03  a completion dropped at the drain
+                                      limit (persistent internal error)
+1      SMART / health status    0x00  Critical Warning bit 2 (reliability
+                                      degraded) first sets, and only if bit
+                                      2 of Asynchronous Event Configuration
+                                      is set at that moment
+7      vendor specific          0x00  an entry is added to the chunk
+                                      notification log (always enabled)
+=====  =======================  ====  ====================================
+
+Each type holds at most one pending event. An event of a type that is
+already pending, or masked, is merged into it and not queued. A pending event
+of an unmasked type completes the oldest waiting request with status Success
+and DW0 = type [2:0], info [15:8] and log page identifier [23:16]. When
+several types are pending, error goes first, then SMART / health, then
+vendor specific. The type is then masked until its log is read successfully
+with RAE = 0 (see `Get Log Page`_). An event merged while its type was masked
+is not reported after the read, because the log already holds it. Reading a
+log with RAE = 0 while its type is pending and not yet masked leaves the event
+pending.
+
+An event can be raised in the cycle in which a request is taken or a read
+ends the masking. The outcome is as if the event came after them.
+
+When CC.EN is cleared, or an abrupt shutdown starts, every waiting request
+completes with Command Aborted due to SQ Deletion (0x008) during the drain,
+as does a request taken during the drain. Pending events and masks are
+cleared, and Asynchronous Event Configuration returns to 0, when the
+controller is disabled. The logs, the error count and the notification ring
+survive. A normal shutdown leaves the waiting requests in place.
+
 Identify data
 ~~~~~~~~~~~~~
 
 The controller data structure has VID and SSVID 0x1D1D, SN ``SM0001``, MN
 ``Saltmarsh-OCSSD`` and FR ``1.0`` (space padded), MDTS 6, CNTLID 0, VER
-0x0001_0400, ACL 3, AERL 3, LPA 0x02, SQES 0x66, CQES 0x44, NN 1, and zero
-elsewhere. Namespace 1 reports NSZE, NCAP and NUSE as the number of LBAs the
-address format can name, ``2^(LBA width)``, with one LBA format of 4 KiB
+0x0001_0400, ACL 0, AERL 3, LPA 0x04 (extended data for Get Log Page), ELPE
+15, SQES 0x66, CQES 0x44, NN 1, and zero elsewhere (OAES included).
+Namespace 1 reports NSZE, NCAP and NUSE as the number of LBAs the address
+format can name, ``2^(LBA width)``, with one LBA format of 4 KiB
 (LBADS 12). Any other NSID fails with Invalid Namespace or Format (0x00B).
 
 Geometry page
@@ -502,6 +634,155 @@ Offset  Size  Value
 0x10    8     sectors, 768
 0x18    8     write pointer as an LBA: start LBA + WP
 ======  ====  =====================================================
+
+Error information log
+~~~~~~~~~~~~~~~~~~~~~
+
+Log page 0x01 holds the 16 newest errors as 64-byte entries, 1,024 bytes in
+all, entry 0 being the newest (ELPE = 15). An error is any of the following,
+and each one takes exactly one entry:
+
+- a completion entry posted with a status other than Successful, for an
+  admin or an I/O command;
+- a completion dropped at the drain limit after CC.EN was cleared;
+- an ignored doorbell write that counts as an error (see `Doorbells`_).
+
+Every error also increments the error count, which starts at 0 after
+``rst_n``, so the n-th error since ``rst_n`` carries Error Count n. The count
+and the entries survive CC.EN and are cleared by ``rst_n`` only. An entry that
+no error has filled yet reads as 64 zero bytes.
+
+======  ====  ===============================================================
+Offset  Size  Value
+======  ====  ===============================================================
+0x00    8     Error Count of this error
+0x08    2     SQID: the command's submission queue, or for a doorbell the
+              queue ID written (submission or completion queue)
+0x0A    2     CID: the command's CID, 0xFFFF for a doorbell
+0x0C    2     Status Field: bit 0 reads 0, bits 15:1 hold status as in
+              bits 31:17 of completion dword 3 (SC in [8:1], SCT in [11:9]);
+              0 for a doorbell
+0x0E    2     Parameter Error Location, 0xFFFF
+0x10    8     LBA, 0
+0x18    4     NSID: 1 for a command of an I/O queue, 0 for an admin command
+              or a doorbell
+0x1C    1     Vendor Specific Information Available, 0
+0x1D    1     Transport Type, 0
+======  ====  ===============================================================
+
+The rest of each entry reads 0. A dropped completion carries the SQID, CID
+and status of the completion that was dropped.
+
+A completion error and a doorbell error that reach the log in the same cycle
+are both kept, the completion error taking the lower count. Which of two
+errors within a few cycles of each other gets the lower count is free. An
+error is in the log within 16 cycles of its completion entry's write, its
+drop, or the doorbell write, and before the asynchronous event it raises is
+sent. The page returned by one Get Log Page is the log as it stood when the
+command's data transfer started.
+
+SMART / Health log
+~~~~~~~~~~~~~~~~~~
+
+Log page 0x02 is 512 bytes, little endian, zero where not listed. Each
+counter is 128 bits wide, and its upper 64 bits always read 0.
+
+======  ====  ===============================================================
+Offset  Size  Value
+======  ====  ===============================================================
+0       1     Critical Warning: bit 2 (reliability degraded) is set once a
+              die has gone offline since ``rst_n``, other bits 0
+1       2     Composite Temperature, 0 (not measured)
+3       1     Available Spare, 0 (not measured)
+4       1     Available Spare Threshold, 0
+5       1     Percentage Used, 0 (not measured)
+32      16    Data Units Read
+48      16    Data Units Written
+64      16    Host Read Commands
+80      16    Host Write Commands
+96      16    Controller Busy Time, in minutes
+112     16    Power Cycles, 0
+128     16    Power On Hours, 0
+144     16    Unsafe Shutdowns
+160     16    Media and Data Integrity Errors
+176     16    Number of Error Information Log Entries
+======  ====  ===============================================================
+
+The counters count the following.
+
+Data Units Read and Data Units Written
+  Thousands of 512-byte units, rounded up. Every entry of a completed vector
+  read (or vector write) adds 8 units, whatever its status, so the field
+  reads ``ceil(8 * entries / 1000)`` over all such commands since ``rst_n``.
+  Copies and chunk resets add nothing.
+
+Host Read Commands and Host Write Commands
+  Completed vector reads and vector writes, whatever their status.
+
+Controller Busy Time
+  Whole minutes of cycles in which at least one I/O command holds a command
+  tag, a minute being 34,500,000,000 cycles. Partial minutes are not shown.
+
+Unsafe Shutdowns
+  Times CC.EN was cleared while the controller was enabled or in a normal
+  shutdown. Clearing CC.EN after a normal shutdown completed (SHST = 10),
+  during or after an abrupt shutdown, or after an enable that failed with
+  CFS is not counted.
+
+Media and Data Integrity Errors
+  Completed I/O commands of any opcode with at least one entry that ended
+  with Write Fault (0x280) or Unrecovered Read Error (0x281).
+
+Number of Error Information Log Entries
+  The error count of the error information log.
+
+Every counter includes a command before its completion entry is posted to
+the host. Every counter is cleared by ``rst_n`` only. The page is read counter by
+counter as it is transferred, so a command that completes during a Get Log
+Page may show in one counter and not yet in another.
+
+Chunk notification log
+~~~~~~~~~~~~~~~~~~~~~~
+
+Log page 0xD0 reports chunk state changes the host did not ask for (which
+changes make an entry is given under `Failures`_). It is 2,080 bytes: a 32-byte
+header and then 64 entries of 32 bytes. Entries are numbered by a sequence
+number that starts at 1 after ``rst_n`` and rises by one per entry. The entry
+with sequence number ``n`` sits in slot ``(n - 1) mod 64``, at byte
+``32 + 32 * slot``, and a newer entry overwrites the one 64 before it.
+
+======  ====  ===============================================================
+Offset  Size  Header
+======  ====  ===============================================================
+0x00    8     sequence number of the newest entry, 0 when there is none
+0x08    8     lost entries: ``max(0, newest - 64 - mark)``
+======  ====  ===============================================================
+
+======  ====  ===============================================================
+Offset  Size  Entry
+======  ====  ===============================================================
+0x00    8     sequence number
+0x08    8     LBA of the chunk's first sector, as the start LBA of the chunk
+              information log
+0x10    1     chunk state after the change, coded as in the chunk
+              information log (0x08 offline)
+0x11    1     cause: 1 program failure, 2 erase failure, 3 busy timeout of
+              the die, 4 taken offline by the rebuild at enable
+0x18    4     NSID, 1
+======  ====  ===============================================================
+
+Bytes not listed read 0, and a slot never written reads as 32 zero bytes. The
+mark is the newest sequence number that the header held when the data
+transfer of the last successful Get Log Page of 0xD0 with RAE = 0 started,
+whether or not that read covered the header, and 0 after ``rst_n``. Lost
+entries therefore count the entries overwritten before that host read them.
+The ring, its sequence number and the mark survive CC.EN and are cleared by
+``rst_n`` only.
+
+The header is taken when the command's data transfer starts, and each entry
+is read from the ring as it is transferred. An entry added during the
+transfer may already show in its slot, with a sequence number above the
+header's. An entry is in the ring before its asynchronous event is sent.
 
 Vector I/O commands
 -------------------
@@ -858,6 +1139,55 @@ Busy timeout
   handled (within a few hundred cycles of the die's last status poll) may end
   either as a queued operation or as an entry checked after the timeout.
 
+Chunk notifications
+~~~~~~~~~~~~~~~~~~~
+
+A chunk that goes offline without a host request gets one entry in the
+chunk notification log (LID 0xD0). An entry is made only when the chunk
+table changes the chunk from free, open or closed to offline, so a chunk
+that is already offline never gets a second entry. Since an offline chunk
+stays offline until ``rst_n``, every chunk has at most one entry between two
+``rst_n``. Every entry reports state 0x08 (offline) and one of these causes:
+
+=====  ===============  ========================================================
+Cause  Name             Chunks that get an entry
+=====  ===============  ========================================================
+1      program failure  the chunk of a program (write, copy destination or
+                        shutdown padding) that ends with FAIL set
+2      erase failure    the chunk of a reset whose erase ends with FAIL set
+3      busy timeout     every chunk of a die that goes offline from the die's
+                        busy timeout on, as listed below
+4      rebuild          every chunk that the rebuild after ``rst_n`` leaves
+                        offline, except the record chunks (1022 and 1023) and
+                        chunks with a factory marker
+=====  ===============  ========================================================
+
+A busy timeout makes cause 3 entries for the following chunks of its die:
+
+- every open chunk that has taken a write since ``rst_n``;
+- every free chunk with word lines reserved;
+- the chunk of the program or erase that timed out, and of every queued
+  program or erase that ends with Write Fault because of the timeout.
+
+From the timeout on, every chunk of the die that goes offline gets cause 3,
+whatever the kind of its failed operation. An open chunk that has not been
+written since ``rst_n`` is reported offline by the chunk information log
+from the timeout on, but it gets no entry.
+
+The rebuild makes cause 4 entries for the chunks whose bit is set in their
+die's offline record and, when a die times out during the rebuild, for each
+of its chunks whose probes had not finished. A word line that does not
+decode leaves its chunk closed or open, so it makes no entry. Every rebuild
+entry is made before CSTS.RDY rises.
+
+Entries are made in the order the chunk table takes the chunks offline.
+The order among the entries of one busy timeout, among those of the
+rebuild, and between the two chunks of a failed two-plane operation is
+free, and entries of different dies may interleave. An entry of a program
+or erase failure is made a few cycles after the operation ends. It may
+follow the completion of the command by a few cycles, so a test reads the
+log after the completion and some idle cycles.
+
 NAND cycles
 -----------
 
@@ -1156,4 +1486,5 @@ Known gaps
 
 These rules are specified for builds to come and are not implemented yet.
 
-- Abort, asynchronous events, interrupt coalescing and the other log pages.
+- Interrupt coalescing and the contents of the error information, SMART /
+  Health and chunk notification logs.
