@@ -14,6 +14,7 @@ TOP_DEFAULT_SUITES += top_kills
 TOP_DEFAULT_SUITES += top_irq_quick
 TOP_DEFAULT_SUITES += top_admin_quick
 TOP_DEFAULT_SUITES += top_logs top_aer top_abort
+TOP_DEFAULT_SUITES += top_irq top_irq_mask top_irq_time
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
@@ -47,6 +48,9 @@ top_admin_quick_MODULES := test_admin_quick
 top_logs_MODULES     := test_logs
 top_aer_MODULES      := test_aer
 top_abort_MODULES    := test_abort
+top_irq_MODULES      := test_irq
+top_irq_mask_MODULES := test_irq_mask
+top_irq_time_MODULES := test_irq_time
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
 
