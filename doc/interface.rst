@@ -261,8 +261,12 @@ timer. Time is measured in ticks of one free-running counter shared by every
 vector, one tick every 57,500 cycles (100 us) counted from ``rst_n``.
 
 - A completion is counted when its entry's write is acknowledged on the host
-  port. A completion whose vector already has a message request waiting in
-  the controller is covered by that message and is not counted.
+  port. A completion acknowledged while a message of its vector is owed and
+  not yet written is covered by that message and is not counted. This holds
+  for every vector, coalesced or not. A completion acknowledged in the 16
+  cycles before the message's write address handshake, or while the host
+  port holds that write back, may be covered or counted, and which one is
+  free.
 - A message is requested when a completion brings the count to THR + 1, or
   at the TIME-th tick after the completion that made the count leave 0.
 - The message write follows the request within 40 cycles when no other

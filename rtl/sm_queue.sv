@@ -370,6 +370,7 @@ module sm_queue
       .queue_regs_irq_valid (queue_regs_irq_valid),
       .queue_regs_irq_vector(queue_regs_irq_vector),
       .regs_queue_irq_ready (regs_queue_irq_ready),
+      .msi_sent             (regs_queue_msi_valid && queue_regs_msi_ready),
       .idle                 (irq_idle)
   );
 

@@ -21,6 +21,7 @@ module sm_queue_irq
     output logic             queue_regs_irq_valid,
     output logic [VEC_W-1:0] queue_regs_irq_vector,
     input  logic             regs_queue_irq_ready,
+    input  logic             msi_sent,               // a message left for the host port
     output logic             idle
 );
 
@@ -57,10 +58,11 @@ module sm_queue_irq
 
   // COUNTS AND TIMERS
   // Each vector decides alone, so no lookup by vector number sits on the
-  // path. A completion that meets a waiting request is already covered by it.
+  // path. A completion that meets a request not yet sent is covered by it.
   logic [NUM_VECTORS-1:0]              pending_q;  // request waiting for the MSI-X logic
   logic [NUM_VECTORS-1:0][COUNT_W-1:0] count_q;
   logic [NUM_VECTORS-1:0][COUNT_W-1:0] ticks_q;  // ticks left before the timer fires
+  logic [NUM_VECTORS-1:0]              unsent;
   logic [NUM_VECTORS-1:0]              coalesced;
   logic [NUM_VECTORS-1:0]              counted;
   logic [NUM_VECTORS-1:0]              fire;
@@ -72,7 +74,7 @@ module sm_queue_irq
   always_comb begin
     for (int v = 0; v < NUM_VECTORS; v++) begin
       coalesced[v] = (v != 0) && !coal_off[v] && !time_off && !flush;
-      counted[v] = done_hit_q[v] && !pending_q[v];
+      counted[v] = done_hit_q[v] && !unsent[v];
       timer_fire[v] = tick_q && (count_q[v] != '0) && (ticks_q[v] == COUNT_W'(1));
       fire[v] = (counted[v] && (!coalesced[v] || (count_q[v] >= coal.threshold)))
              || timer_fire[v]
@@ -145,10 +147,50 @@ module sm_queue_irq
     end
   end
 
-  assign queue_regs_irq_valid = irq_valid_q;
+  assign queue_regs_irq_valid  = irq_valid_q;
   assign queue_regs_irq_vector = irq_vector_q;
 
+  // REQUESTS NOT YET SENT
+  // The MSI-X logic answers a masked request by setting the pending bit and
+  // stays ready, and an unmasked one keeps it busy until the message leaves.
+  // So a request whose take is followed by a busy cycle is sending until the
+  // next message leaves. A busy cycle that is an unmask message instead only
+  // covers completions that the pending bit covers already.
+  logic             check_q;
+  logic [VEC_W-1:0] check_vector_q;
+  logic             sending_q;
+  logic [VEC_W-1:0] sending_vector_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_q          <= 1'b0;
+      check_vector_q   <= '0;
+      sending_q        <= 1'b0;
+      sending_vector_q <= '0;
+    end else begin
+      check_q <= irq_valid_q && regs_queue_irq_ready;
+      if (irq_valid_q && regs_queue_irq_ready) begin
+        check_vector_q <= irq_vector_q;
+      end
+      if (check_q && !regs_queue_irq_ready) begin
+        sending_q        <= 1'b1;
+        sending_vector_q <= check_vector_q;
+      end else if (msi_sent) begin
+        sending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_VECTORS; v++) begin
+      unsent[v] = pending_q[v]
+               || (irq_valid_q && (irq_vector_q == VEC_W'(v)))
+               || (check_q && (check_vector_q == VEC_W'(v)))
+               || (sending_q && (sending_vector_q == VEC_W'(v)));
+    end
+  end
+
   // Counts waiting for their threshold or timer do not hold the unit busy.
-  assign idle = (done_hit_q == '0) && (pending_q == '0) && !irq_valid_q;
+  assign idle = (done_hit_q == '0) && (pending_q == '0) && !irq_valid_q && !check_q && !sending_q;
 
 endmodule
