@@ -165,6 +165,7 @@ class CoalescingDisabledVector(IrqTest):
 
         # THE ADMIN VECTOR IS NEVER COALESCED
         await self.vector_config(0, False)
+        await cycles(200)
         since = len(env.host.msi_messages)
         for _ in range(3):
             await env.host.get_features(FID_COALESCING)
