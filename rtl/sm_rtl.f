@@ -4,6 +4,7 @@ sm_chan_pkg.sv
 sm_dma_pkg.sv
 sm_vector_pkg.sv
 sm_wbuf_pkg.sv
+sm_admin_log_pkg.sv
 common/sm_reset_sync.sv
 common/sm_ram_1r1w.sv
 common/sm_ram_sp.sv
@@ -15,6 +16,7 @@ sm_regs.sv
 sm_queue_arb.sv
 sm_queue_db.sv
 sm_queue_fetch.sv
+sm_queue_irq.sv
 sm_queue_post.sv
 sm_queue_qop.sv
 sm_queue_rr.sv
@@ -23,6 +25,10 @@ sm_admin_page.sv
 sm_admin_feat.sv
 sm_admin_aer.sv
 sm_admin_align.sv
+sm_admin_log_count.sv
+sm_admin_log_errors.sv
+sm_admin_log_smart.sv
+sm_admin_log_beats.sv
 sm_admin_log.sv
 sm_admin.sv
 sm_dma_bch.sv
