@@ -391,7 +391,8 @@ class InterruptMonitor:
 
 
 async def cycles(count):
-    await Timer(count * CLOCK_PERIOD_PS, unit="ps")
+    if count > 0:
+        await Timer(count * CLOCK_PERIOD_PS, unit="ps")
 
 
 class IrqTest(SmTest):
