@@ -1,12 +1,14 @@
 import pyuvm
 
-from tb.config import ST_FEATURE_NOT_SAVEABLE, ST_INVALID_FIELD, ST_SUCCESS
-from tb.irq import (FID_INTERRUPT_COALESCING, FID_INTERRUPT_VECTOR_CONFIG, MESSAGE_LATENCY, IrqTest, cycles)
+from tb.config import SECTORS_PER_WORDLINE, ST_FEATURE_NOT_SAVEABLE, ST_INVALID_FIELD, ST_SUCCESS
+from tb.irq import (COALESCING_TICK, FID_INTERRUPT_COALESCING, FID_INTERRUPT_VECTOR_CONFIG, MESSAGE_LATENCY,
+                    IrqTest, cycles)
 from tb.ticker import cycle_now
 
 CHANGEABLE = 0x4
 LONG_TIME = 255                     # 25.5 ms, never reached in these tests
 CD = 1 << 16
+WL = SECTORS_PER_WORDLINE
 
 
 @pyuvm.test()
@@ -293,4 +295,38 @@ class VectorConfigInvalidVector(IrqTest):
         await self.complete(1, 2)
         await cycles(4 * MESSAGE_LATENCY)
         monitor.check()
+        await self.close()
+
+
+@pyuvm.test()
+class CoalescingUnderTraffic(IrqTest):
+    async def body(self):
+        env = self.env
+        build = env.build
+        monitor = await self.open({1: 1, 2: 2, 3: 3, 4: 3})
+        command = await monitor.set_coalescing(3, 1)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        command = await monitor.set_vector(2, True)
+        self.expect(command, ST_SUCCESS, "Set Features 0x09")
+
+        # WRITES AND READS ON FOUR QUEUES, THREE VECTORS
+        targets = [(number % build.channels, (number // build.channels) % build.dies, 300 + number)
+                   for number in range(8)]
+        commands = []
+        for number, target in enumerate(targets):
+            start = env.model.chunk(env.index(*target)).rp
+            commands.append(await env.write(env.lbas(*target, start, WL), env.payload(WL), sqid=1 + number % 4,
+                                            wait=False))
+            commands.append(await env.read([self.unwritten_lba(number)], sqid=1 + (number + 1) % 4, wait=False))
+        await env.host.wait_all(commands)
+        for number, target in enumerate(targets):
+            commands.append(await env.read(env.lbas(*target, 0, 4), sqid=1 + (number + 2) % 4, wait=False))
+        await env.host.wait_all(commands)
+
+        # EVERY COUNT ENDS BY THRESHOLD OR TIME
+        await cycles(COALESCING_TICK + 1000)
+        states = monitor.check()
+        timed = sum(state.timer_messages for vector in (1, 3) for state in states[vector][:1])
+        env.log.info("messages by vector: %s, %d by the aggregation time",
+                     {vector: len(monitor.messages(vector)) for vector in (1, 2, 3)}, timed)
         await self.close()
