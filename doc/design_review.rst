@@ -125,7 +125,9 @@ First review
      - Tags return when the CQE write is acknowledged. Interrupt state is
        kept per vector.
      - ``top_queues::MsixMasking`` (tags return while the vector is
-       masked); coalescing is not built
+       masked), ``top_irq_mask::TagsNotHeldByCoalescing`` (256 commands
+       under a threshold of 256, on a queue deeper than the threshold and on
+       one of 16 entries)
    * - R13
      - medium
      - After ``rst_n`` the chunk table was rebuilt from factory markers only,

@@ -60,9 +60,10 @@ class InterruptModel:
     RANK = {"message": 0, "config": 1, "cd": 1, "disable": 1, "mask": 2, "ack": 3}
     MAX_OUTCOMES = 256
 
-    def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None):
+    def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None, cover_window=COVER_WINDOW):
         self.vectors = vectors
         self.latency = latency
+        self.cover_window = cover_window
         self.start_phase = None
         if reset_release is not None:
             # The tick counter runs from rst_n.
@@ -103,7 +104,7 @@ class InterruptModel:
                 coalesced = event.vector not in disabled and time != 0
                 following = messages[event.vector]
                 position = bisect.bisect_right(following, event.cycle)
-                free = position < len(following) and following[position] - COVER_WINDOW <= event.cycle
+                free = position < len(following) and following[position] - self.cover_window <= event.cycle
                 outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._ack, event.cycle,
                                                     coalesced, threshold, time, free)
             elif event.kind == "message":
@@ -245,12 +246,12 @@ class InterruptModel:
 class InterruptMonitor:
     """Records CQE acknowledgements, MSI-X messages, features and masks, and checks them against the model."""
 
-    def __init__(self, env, latency=MESSAGE_LATENCY):
+    def __init__(self, env, latency=MESSAGE_LATENCY, cover_window=COVER_WINDOW):
         self.env = env
         self.host = env.host
         self.start = cycle_now()
         self.vectors = env.build.io_queues + 1
-        self.model = InterruptModel(self.vectors, latency, SESSION.get("reset_release"))
+        self.model = InterruptModel(self.vectors, latency, SESSION.get("reset_release"), cover_window)
         self.queues = {}
         self.ack_marks = {}
         self.message_mark = len(self.host.msi_messages)
@@ -404,7 +405,7 @@ class IrqTest(SmTest):
         build = self.env.build
         return build.lba(number % build.channels, (number // build.channels) % build.dies, 600 + number % 50, 0)
 
-    async def open(self, queues, size=64, sq_size=None):
+    async def open(self, queues, size=64, sq_size=None, **monitor_options):
         """Bring the controller up with one SQ per CQ, each CQ on the vector the map gives (None: no interrupts)."""
         env = self.env
         host = env.host
@@ -419,7 +420,7 @@ class IrqTest(SmTest):
         self.serial = 0
         # Let the messages of the queue commands go out before the model starts.
         await cycles(300)
-        self.monitor = InterruptMonitor(self.env)
+        self.monitor = InterruptMonitor(self.env, **monitor_options)
         return self.monitor
 
     def expect(self, command, status, what=""):

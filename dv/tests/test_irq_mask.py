@@ -7,6 +7,7 @@ from tb.ticker import cycle_now
 
 LONG_TIME = 255
 CD = 1 << 16
+HELD_LATENCY = 400
 
 
 @pyuvm.test()
@@ -199,4 +200,40 @@ class TagsNotHeldByCoalescing(IrqTest):
         await cycles(4 * MESSAGE_LATENCY)
         monitor.check()
         monitor.expect_count(2, 1, since=start)
+        await self.close()
+
+
+@pyuvm.test()
+class CoalescingUnderBackpressure(IrqTest):
+    async def body(self):
+        env = self.env
+        host = env.host
+        # A held write address lets the wait of a message and the window in
+        # which a completion may be counted grow by the time it is held.
+        monitor = await self.open({1: 1, 2: 2, 3: 1}, latency=HELD_LATENCY, cover_window=HELD_LATENCY)
+        command = await monitor.set_coalescing(3, 1)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        env.host_axi.set_backpressure(aw=0.3, w=0.5)
+        env.host_axi.set_latency(read=(4, 12), write=(2, 30))
+
+        # BURSTS ON THREE QUEUES AT ONCE
+        for _ in range(3):
+            commands = []
+            for sqid in (1, 2, 3):
+                for _ in range(9):
+                    self.serial += 1
+                    commands.append(await env.read([self.unwritten_lba(self.serial)], sqid=sqid, ring=False,
+                                                   wait=False))
+            for sqid in (1, 2, 3):
+                await host.ring(sqid)
+            await host.wait_all(commands)
+            for sqid in (1, 2, 3):
+                await self.acknowledged(sqid)
+            monitor.check()
+        await cycles(COALESCING_TICK + 2000)
+        monitor.check()
+        env.host_axi.set_backpressure()
+        env.host_axi.set_latency(read=(4, 4), write=(2, 2))
+        env.log.info("messages by vector under back-pressure: %s",
+                     {vector: len(monitor.messages(vector)) for vector in (1, 2)})
         await self.close()

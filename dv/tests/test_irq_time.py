@@ -1,7 +1,8 @@
 import pyuvm
 
 from tb.config import ST_SUCCESS
-from tb.irq import COALESCING_TICK, FID_INTERRUPT_COALESCING, MESSAGE_LATENCY, IrqTest, cycles
+from tb.irq import (COALESCING_TICK, FID_INTERRUPT_COALESCING, FID_INTERRUPT_VECTOR_CONFIG, MESSAGE_LATENCY,
+                    InterruptMonitor, IrqTest, cycles)
 from tb.ticker import cycle_now
 
 
@@ -93,4 +94,53 @@ class TimeLimitTwo(TimeTest):
         monitor.check()
         monitor.expect_count(1, 1, since=start)
         monitor.expect_count(2, 1, since=start)
+        await self.close()
+
+
+@pyuvm.test()
+class ResetClearsCounts(TimeTest):
+    async def body(self):
+        env = self.env
+        monitor = await self.open({1: 1, 2: 2})
+        command = await monitor.set_coalescing(7, 1)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        command = await monitor.set_vector(2, True)
+        self.expect(command, ST_SUCCESS, "Set Features 0x09")
+
+        # A COUNT WITH ITS TIMER RUNNING, AND A PENDING BIT
+        await monitor.mask(2)
+        await self.after_tick(2000)
+        await self.complete(1, 3)
+        await self.complete(2, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        await monitor.check_pending()
+        if monitor.counted(1) != 3:
+            env.fail(f"model holds {monitor.counted(1)} completions on vector 1, expected 3")
+
+        # RST_N, THEN A FULL BRING-UP WELL PAST THE OLD TIMER
+        await env.reset()
+        await env.bring_up(pairs=0)
+        self.monitor = monitor = InterruptMonitor(env)
+        await monitor.check_pending()
+        for qid in (1, 2):
+            await env.host.program_msix(qid)
+            command = await env.host.create_cq(qid, 64, vector=qid)
+            self.expect(command, ST_SUCCESS, f"create CQ {qid}")
+            command = await env.host.create_sq(qid, 64, qid)
+            self.expect(command, ST_SUCCESS, f"create SQ {qid}")
+        await self.expect_feature(FID_INTERRUPT_COALESCING, 0)
+        await self.expect_feature(FID_INTERRUPT_VECTOR_CONFIG, 2, vector=2)
+        await cycles(COALESCING_TICK)
+        monitor.check()
+        monitor.expect_count(1, 0, what="after rst_n")
+
+        # DEFAULTS: EVERY COMPLETION SIGNALLED
+        start = cycle_now()
+        await self.complete(1, 2)
+        await self.complete(2, 2)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 2, since=start)
+        monitor.expect_count(2, 2, since=start)
         await self.close()
