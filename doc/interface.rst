@@ -255,6 +255,10 @@ Vector Configuration feature sets the coalescing disable bit CD of each
 vector. A vector is coalesced when it is not vector 0, its CD is 0 and TIME
 is not 0. With the defaults (THR = 0, TIME = 0, CD = 0) no vector is
 coalesced, and every vector that is not coalesced follows the rules above.
+On such a vector, a completion acknowledged while an earlier message of the
+vector is owed is either covered by that message or gets a message of its
+own, and which one is free. Either way a message is written after the
+completion's acknowledgement.
 
 Each coalesced vector keeps a count of completions not yet signalled and a
 timer. Time is measured in ticks of one free-running counter shared by every
@@ -262,11 +266,10 @@ vector, one tick every 57,500 cycles (100 us) counted from ``rst_n``.
 
 - A completion is counted when its entry's write is acknowledged on the host
   port. A completion acknowledged while a message of its vector is owed and
-  not yet written is covered by that message and is not counted. This holds
-  for every vector, coalesced or not. A completion acknowledged in the 16
-  cycles before the message's write address handshake, or while the host
-  port holds that write back, may be covered or counted, and which one is
-  free.
+  not yet written is covered by that message and is not counted. A
+  completion acknowledged in the 16 cycles before the message's write
+  address handshake, or while the host port holds that write back, may be
+  covered or counted, and which one is free.
 - A message is requested when a completion brings the count to THR + 1, or
   at the TIME-th tick after the completion that made the count leave 0.
 - The message write follows the request within 40 cycles when no other
