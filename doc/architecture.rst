@@ -383,6 +383,14 @@ Requests go round robin to the MSI-X logic in ``sm_regs``, which sets the
 pending bit of a masked vector instead of sending. Tags return at the CQE
 acknowledgement as before, so coalescing never holds a tag.
 
+On a coalesced vector a request covers later completions until its message
+leaves for the host port. ``sm_queue_irq`` cannot see the mask, so it takes
+a request as being sent when the MSI-X logic stays busy in the cycle after
+taking it, and as sent when the next message leaves. Vectors that are not
+coalesced cover only while the request still waits in ``sm_queue_irq``, so
+a burst on them gets about one message a completion, as before coalescing
+was added.
+
 An Abort reaches ``sm_vector_front``, which keeps the SQ ID and CID of every
 tag in flops. The request is compared with all 128 tags in one cycle, and
 the matches not yet admitted are marked in the next, in the same per-tag
