@@ -24,6 +24,7 @@ sm_admin_page.sv
 sm_admin_feat.sv
 sm_admin_aer.sv
 sm_admin_align.sv
+sm_admin_chunk.sv
 sm_admin_log_count.sv
 sm_admin_log_errors.sv
 sm_admin_log_smart.sv
