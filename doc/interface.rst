@@ -467,11 +467,9 @@ FID  Feature                     Dword 11 of Set, DW0 of Get     Default
 ===  ==========================  ==============================  ==============
 
 Bits outside the listed fields are ignored on a Set and read 0 on a Get.
-Interrupt Coalescing applies to every I/O vector whose CD is 0. A TIME unit
-is 57,500 cycles. For Interrupt Vector Configuration the vector is taken from
-IV in dword 11 of the Get as well as of the Set, and IV not below
-NUM_IO_QUEUES + 1 fails with Invalid Field for both. DW0 of the Get carries
-the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
+For Interrupt Vector Configuration the vector is taken from IV in dword 11 of
+the Get as well as of the Set, and IV not below NUM_IO_QUEUES + 1 fails with
+Invalid Field for both. DW0 of the Get carries the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
 reads CD = 1 for every SEL from 0 to 2, and a Set of vector 0 succeeds and
 leaves CD = 1.
 
