@@ -156,6 +156,7 @@ module sm_admin
   action_e                dec_action;
   page_e                  dec_page;
   logic    [        12:0] dec_nbytes;
+  logic    [         8:0] dec_beats;
   logic                   dec_feature;
   sm_qop_t                dec_qop;
   logic    [STATUS_W-1:0] feat_status;
@@ -190,6 +191,7 @@ module sm_admin
     dec_action     = ACT_CQE;
     dec_page       = PG_GEOMETRY;
     dec_nbytes     = 13'd4096;
+    dec_beats      = 9'd256;
     dec_feature    = 1'b0;
     dec_qop        = '0;
 
@@ -253,6 +255,7 @@ module sm_admin
       OPC_ADM_GET_LOG: begin
         dec_action = ACT_XFER;
         dec_nbytes = {log_dwords[10:0], 2'b00} + 13'd4;
+        dec_beats  = 9'(log_dwords[9:2]) + 9'd1;
         case (lid)
           LID_CHUNK_INFO: begin
             dec_page = PG_CHUNK_LOG;
@@ -352,7 +355,7 @@ module sm_admin
       dw0_q       <= dec_dw0;
       page_q      <= dec_page;
       nbytes_q    <= dec_nbytes;
-      beats_q     <= 9'((14'(dec_nbytes) + 14'd15) >> 4);
+      beats_q     <= dec_beats;
       ns_listed_q <= (nsid_q == '0);
       qop_q       <= dec_qop;
     end else if (state_q == AD_QOP_WAIT && queue_admin_qop_done_valid) begin

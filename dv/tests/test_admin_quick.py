@@ -194,3 +194,38 @@ class LogPageFieldChecks(AdminQuickTest):
             if any(byte != CANARY for byte in command.data.read()):
                 env.fail(f"Get Log Page 0x{lid:02x} with {what} wrote host memory")
         await env.finish()
+
+
+@pyuvm.test()
+class LogPageRealignment(AdminQuickTest):
+    """Unsafe disables give the SMART page a known nonzero field to read at every dword alignment."""
+
+    fresh = True
+    disables = 3
+    unsafe_offset = 144
+
+    async def body(self):
+        env = self.env
+        await env.start(pairs=1)
+        for _ in range(self.disables):
+            await env.host.disable()
+            await env.bring_up(pairs=1, scan=False)
+        page = bytearray(LOG_SIZES[0x02])
+        page[self.unsafe_offset:self.unsafe_offset + 16] = self.disables.to_bytes(16, "little")
+
+        cases = [(0, 512), (0, 4), (140, 8), (144, 4), (136, 12), (132, 20), (148, 4), (128, 36), (100, 60),
+                 (140, 4), (508, 4), (508, 16), (4, 4092), (144, 4096), (12, 4096)]
+        for offset, length in cases:
+            dwords = length // 4 - 1
+            command = await env.host.admin(OPC_GET_LOG, {10: 0x02 | (1 << 15) | (dwords << 16), 11: dwords >> 16,
+                                                         12: offset, 13: 0}, nsid=1, data_length=4096 + 64)
+            env.expect_status(command, ST_SUCCESS)
+            data = command.data.read()
+            expected = bytes(page[offset:offset + length]).ljust(length, b"\0")
+            if data[:length] != expected:
+                first = next(i for i in range(length) if data[i] != expected[i])
+                env.fail(f"SMART page at {offset} for {length} bytes: byte {offset + first} reads "
+                         f"0x{data[first]:02x}, expected 0x{expected[first]:02x}")
+            if any(byte != CANARY for byte in data[length:]):
+                env.fail(f"SMART page at {offset} for {length} bytes wrote host memory past its last dword")
+        await env.finish()

@@ -460,14 +460,14 @@ module sm_dma_checker
 
   always_ff @(posedge clk) begin
     if (admin_dma_req_valid && dma_admin_req_ready) begin
-      admin_beats_q <= admin_dma_req.nbytes[12:4];
+      admin_beats_q <= admin_dma_req.nbytes[12:4] + 9'(admin_dma_req.nbytes[3:0] != '0);
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   admin_dma_req_valid |-> (admin_dma_req.nbytes[3:0] == '0 && admin_dma_req.nbytes != '0
+                   admin_dma_req_valid |-> (admin_dma_req.nbytes[1:0] == '0 && admin_dma_req.nbytes != '0
                                            && admin_dma_req.nbytes <= 13'd4096))
-  else $error("admin_dma_req: length not a multiple of 16 up to 4 KiB");
+  else $error("admin_dma_req: length not a multiple of 4 up to 4 KiB");
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    admin_dma_data_valid |-> (admin_dma_data_last == (admin_beat_q == admin_beats_q - 1'b1)))
