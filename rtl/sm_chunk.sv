@@ -1,6 +1,7 @@
 // Chunk table: state, write pointer, wear and windows of every chunk.
 module sm_chunk
   import sm_pkg::*;
+  import sm_chunk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -47,106 +48,29 @@ module sm_chunk
     output sm_chunk_info_t                   chunk_admin_rd,
 
     // OFFLINE RECORD
-    input  logic        [NUM_DECODERS-1:0]       bch_chunk_dec_valid,  // beat taken by sm_dma
-    input  logic        [NUM_DECODERS-1:0][63:0] bch_chunk_dec_data,
-    input  logic        [NUM_DECODERS-1:0]       bch_chunk_dec_last,
-    input  sm_cw_meta_t [NUM_DECODERS-1:0]       bch_chunk_dec_meta,
-    input  logic                                 sched_chunk_media_end_valid,
-    input  sm_op_end_t                           sched_chunk_media_end,
-    output logic                                 chunk_sched_media_end_ready,
-    output logic        [   CHUNKS_PER_PU-1:0]   chunk_bch_record_image,
-    output logic        [                 7:0]   chunk_bch_record_generation,
-    output logic                                 chunk_regs_media_idle,
+    input logic [NUM_DECODERS-1:0] bch_chunk_dec_valid,  // beat taken by sm_dma
+    input logic [NUM_DECODERS-1:0][63:0] bch_chunk_dec_data,
+    input logic [NUM_DECODERS-1:0] bch_chunk_dec_last,
+    input sm_cw_meta_t [NUM_DECODERS-1:0] bch_chunk_dec_meta,
+    input logic sched_chunk_media_end_valid,
+    input sm_op_end_t sched_chunk_media_end,
+    output logic chunk_sched_media_end_ready,
+    output logic [CHUNKS_PER_PU-1:0] chunk_bch_record_image,
+    output logic [7:0] chunk_bch_record_generation,
+    output logic chunk_regs_media_idle,
 
     // CHUNK NOTIFICATION LOG
-    output logic           [     63:0] chunk_log_note_seq,       // newest entry, 0 for none
-    input  logic                       log_chunk_note_rd_valid,
-    input  logic           [NOTE_IDX_W-1:0] log_chunk_note_rd_idx,
-    output logic                       chunk_log_note_rd_ready,
-    output logic                       chunk_log_note_rd_valid,
-    output sm_chunk_note_t             chunk_log_note_rd,
-    output logic                       chunk_log_die_offline     // a die has gone offline since rst_n
+    output logic [63:0] chunk_log_note_seq,  // newest entry, 0 for none
+    input logic log_chunk_note_rd_valid,
+    input logic [NOTE_IDX_W-1:0] log_chunk_note_rd_idx,
+    output logic chunk_log_note_rd_ready,
+    output logic chunk_log_note_rd_valid,
+    output sm_chunk_note_t chunk_log_note_rd,
+    output logic chunk_log_die_offline  // a die has gone offline since rst_n
 );
 
-  // GEOMETRY
-  localparam int NUM_PU = NUM_CHANNELS * DIES_PER_CHANNEL;
-  localparam int PU_W = (DIES_PER_CHANNEL == 1) ? CH_W : DIE_W;
   localparam int SCAN_SLOTS = 4;
   localparam int ATTACH_DEPTH = 8;
-  localparam int WP_W = SECTOR_W + 1;
-  localparam int RUN_W = 7;
-
-  localparam logic [WP_W-1:0] WP_FULL = WP_W'(SECTORS_PER_CHUNK);
-
-  // ROW FORMAT
-  // While the scan works on a chunk, the wear field holds the scan's own
-  // progress. The scan writes the final row with wear 0 before the chunk is
-  // ever checked.
-  typedef struct packed {
-    sm_chunk_state_e     state;
-    logic [WP_W-1:0]     wp;
-    logic [SECTOR_W-1:0] rp;             // reservation pointer while a window is attached
-    logic [15:0]         wear;
-    logic                win_valid;
-    logic                win_kept;       // released, held for the pending erase
-    logic [WIN_W-1:0]    window;
-    logic                reset_pending;
-    logic [WL_W:0]       pending;        // word lines reserved and not yet ended
-    logic                draining;       // a word line was dropped, writes wait for pending to end
-  } chunk_row_t;
-
-  localparam int TABLE_ROW_W = $bits(chunk_row_t);
-
-  typedef enum logic [1:0] {
-    SCAN_PHASE_MARKER,
-    SCAN_PHASE_SEARCH,
-    SCAN_PHASE_DECODE,
-    SCAN_PHASE_PAD
-  } scan_phase_e;
-
-  typedef struct packed {
-    scan_phase_e     phase;
-    logic [1:0]      pads;    // padding word lines found below the first erased one
-    logic [WL_W-1:0] found;   // word lines known programmed, minus one
-    logic [WL_W-1:0] step;    // one-hot probe distance
-  } scan_scratch_t;
-
-  typedef enum logic [2:0] {
-    REQ_EVENT,
-    REQ_RELEASE,
-    REQ_ADMIN,
-    REQ_CHECK,
-    REQ_SCAN_START,
-    REQ_PAD_WALK,   // close an open chunk and pad it
-    REQ_PAD_END,    // a chunk's padding passed or failed
-    REQ_OFFLINE     // chunk of the open set of a die gone offline
-  } req_kind_e;
-
-  typedef struct packed {
-    req_kind_e              kind;
-    logic [CHUNK_IDX_W-1:0] chunk;
-    logic                   scan_offline;  // scan start of a chunk set in the record
-    logic                   pad_failed;
-    sm_check_req_t          check;
-    sm_chunk_event_t        cev;
-    logic [WIN_W-1:0]       window;  // release
-  } req_t;
-
-  // Values worked out one stage ahead of the row update.
-  typedef struct packed {
-    logic                run_ok;   // whole word lines that end inside the chunk
-    logic [2:0]          run_wls;  // run_len / 12
-    logic [SECTOR_W-1:0] run_end;  // sector + run_len
-    logic [WP_W-1:0]     wl_end;   // 12 * (wl + 1)
-  } pre_t;
-
-  function automatic logic [PU_W-1:0] die_pu(input logic [DIE_W-1:0] die);
-    if (DIES_PER_CHANNEL == 1) begin
-      return PU_W'(die[DIE_W-1:LUN_W]);
-    end else begin
-      return PU_W'(die);
-    end
-  endfunction
 
   // INPUT QUEUES
   // Inputs are refused until the first cycle after reset.
@@ -233,94 +157,30 @@ module sm_chunk
   );
 
   // DIE OFFLINE
-  // The unit's flag is set at once. The walk over its open set starts two
-  // cycles later, so a write check that passed S1 before the flag was set
-  // has attached its window by then and is walked too.
-  localparam int WALK_W = $clog2(WINDOWS_PER_PU);
-
-  logic                                   off_valid;
-  logic [         DIE_W-1:0]              off_head;
-  logic                                   off_pop;
   logic [        NUM_PU-1:0]              die_offline_q;
-  logic [               1:0]              walk_settle_q;
-  logic                                   walk_active_q;
-  logic [         DIE_W-1:0]              walk_die_q;
-  logic [          PU_W-1:0]              walk_pu_q;
-  logic [WINDOWS_PER_PU-1:0]              walk_mask_q;
-  logic [WINDOWS_PER_PU-1:0][CHUNK_W-1:0] walk_chunk_q;
+  logic                                   walk_valid;
+  logic [   CHUNK_IDX_W-1:0]              walk_chunk;
+  logic                                   walk_issue;
+  logic [          PU_W-1:0]              walk_pu;
   logic [WINDOWS_PER_PU-1:0]              pool_walk_valid;
   logic [WINDOWS_PER_PU-1:0][CHUNK_W-1:0] pool_walk_chunk;
-  logic                                   walk_valid;
-  logic [        WALK_W-1:0]              walk_index;
-  logic                                   walk_issue;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   off_in_ready;
-  logic [               1:0]              off_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign chunk_recover_offline_ready = live_q && off_in_ready;
-
-  sm_fifo #(
-      .WIDTH(DIE_W),
-      .DEPTH(2)
-  ) u_off_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (recover_chunk_offline_valid && live_q),
-      .in_ready (off_in_ready),
-      .in_data  (recover_chunk_offline_die),
-      .out_valid(off_valid),
-      .out_ready(off_pop),
-      .out_data (off_head),
-      .count    (off_count)
+  sm_chunk_offline u_offline (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .live           (live_q),
+      .offline_valid  (recover_chunk_offline_valid),
+      .offline_die    (recover_chunk_offline_die),
+      .offline_ready  (chunk_recover_offline_ready),
+      .die_offline    (die_offline_q),
+      .walk_valid     (walk_valid),
+      .walk_chunk     (walk_chunk),
+      .walk_issue     (walk_issue),
+      .pool_walk_pu   (walk_pu),
+      .pool_walk_valid(pool_walk_valid),
+      .pool_walk_chunk(pool_walk_chunk)
   );
 
-  assign off_pop = off_valid && !walk_active_q && (walk_settle_q == '0);
-
-  always_comb begin
-    walk_index = '0;
-    for (int i = WINDOWS_PER_PU - 1; i >= 0; i--) begin
-      if (walk_mask_q[i]) begin
-        walk_index = WALK_W'(i);
-      end
-    end
-  end
-
-  assign walk_valid = walk_active_q && (walk_mask_q != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      die_offline_q <= '0;
-      walk_settle_q <= '0;
-      walk_active_q <= 1'b0;
-      walk_mask_q   <= '0;
-    end else begin
-      if (off_pop) begin
-        die_offline_q[die_pu(off_head)] <= 1'b1;
-        walk_settle_q                   <= 2'd2;
-      end else if (walk_settle_q != '0) begin
-        walk_settle_q <= walk_settle_q - 1'b1;
-        if (walk_settle_q == 2'd1) begin
-          walk_active_q <= 1'b1;
-          walk_mask_q   <= pool_walk_valid;
-        end
-      end else if (walk_issue) begin
-        walk_mask_q[walk_index] <= 1'b0;
-      end else if (walk_active_q && (walk_mask_q == '0)) begin
-        walk_active_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (off_pop) begin
-      walk_die_q <= off_head;
-      walk_pu_q  <= die_pu(off_head);
-    end
-    if (walk_settle_q == 2'd1) begin
-      walk_chunk_q <= pool_walk_chunk;
-    end
-  end
 
   sm_fifo #(
       .WIDTH(CHUNK_IDX_W),
@@ -341,12 +201,12 @@ module sm_chunk
   // S0 reads the row, S1 selects the bank, E updates the row, W writes it
   // back and answers. WB keeps the row written in the previous cycle.
   logic                                       s1_valid_q;
-  req_t                                       s1_req_q;
+  chunk_req_t                                 s1_req_q;
   logic          [                  PU_W-1:0] s1_pu_q;
 
   logic                                       e_valid_q;
-  req_t                                       e_req_q;
-  pre_t                                       e_pre_q;
+  chunk_req_t                                 e_req_q;
+  chunk_pre_t                                 e_pre_q;
   logic          [                  PU_W-1:0] e_pu_q;
   chunk_row_t                                 e_ram_row_q;
   logic                                       e_from_w_q;
@@ -385,7 +245,7 @@ module sm_chunk
   logic          [           CHUNK_IDX_W-1:0] scan_start_chunk;
   logic                                       scan_start_ready;
   logic                                       s0_valid;
-  req_t                                       s0_req;
+  chunk_req_t                                 s0_req;
   logic          [                  PU_W-1:0] s0_pu;
   logic                                       s0_blocked;
   logic                                       s0_issue;
@@ -425,7 +285,7 @@ module sm_chunk
       s0_req.pad_failed = pad_done_failed;
     end else if (walk_valid && record_room) begin
       s0_req.kind  = REQ_OFFLINE;
-      s0_req.chunk = {walk_die_q, walk_chunk_q[walk_index]};
+      s0_req.chunk = walk_chunk;
     end else if (rel_valid) begin
       s0_req.kind   = REQ_RELEASE;
       s0_req.chunk  = rel_head.chunk;
@@ -465,30 +325,24 @@ module sm_chunk
   assign pad_done_ready   = s0_issue && (s0_req.kind == REQ_PAD_END);
 
   // TABLE BANKS
-  logic [NUM_PU-1:0][TABLE_ROW_W-1:0] bank_rdata;
+  logic [TABLE_ROW_W-1:0] table_row;
 
-  for (genvar pu = 0; pu < NUM_PU; pu++) begin : g_bank
-    logic bank_read;
-    logic bank_write;
+  sm_chunk_table u_table (
+      .clk        (clk),
+      .read_valid (s0_issue),
+      .read_pu    (s0_pu),
+      .read_chunk (s0_req.chunk[CHUNK_W-1:0]),
+      .select_pu  (s1_pu_q),
+      .select_row (table_row),
+      .write_valid(w_valid_q && w_dirty_q),
+      .write_pu   (w_pu_q),
+      .write_chunk(w_chunk_q[CHUNK_W-1:0]),
+      .write_row  (w_row_q)
+  );
 
-    assign bank_read  = s0_issue && (s0_pu == PU_W'(pu));
-    assign bank_write = w_valid_q && w_dirty_q && (w_pu_q == PU_W'(pu));
-
-    sm_ram_sp #(
-        .DEPTH(CHUNKS_PER_PU),
-        .WIDTH(TABLE_ROW_W)
-    ) u_bank (
-        .clk  (clk),
-        .en   (bank_read || bank_write),
-        .we   (bank_write),
-        .addr (bank_write ? w_chunk_q[CHUNK_W-1:0] : s0_req.chunk[CHUNK_W-1:0]),
-        .wdata(w_row_q),
-        .rdata(bank_rdata[pu])
-    );
-  end
 
   // S1: BANK SELECT AND LOOKAHEAD
-  pre_t s1_pre;
+  chunk_pre_t s1_pre;
 
   always_comb begin
     logic [ RUN_W-1:0] run_len;
@@ -530,7 +384,7 @@ module sm_chunk
       e_req_q     <= s1_req_q;
       e_pu_q      <= s1_pu_q;
       e_pre_q     <= s1_pre;
-      e_ram_row_q <= bank_rdata[s1_pu_q];
+      e_ram_row_q <= table_row;
       e_from_w_q  <= e_valid_q && (e_req_q.chunk == s1_req_q.chunk);
       e_from_wb_q <= w_valid_q && (w_chunk_q == s1_req_q.chunk);
       e_die_off_q <= die_offline_q[s1_pu_q];
@@ -538,415 +392,59 @@ module sm_chunk
   end
 
   // E: ROW UPDATE
-  chunk_row_t                   e_row;
-  chunk_row_t                   e_new;
-  logic                         e_dirty;
-  sm_check_rsp_t                e_rsp;
-  logic                         e_attach;
-  logic                         e_request;  // ask sm_wbuf to release the row's window
-  logic                         e_pool;  // window back to the pool
-  logic            [ WIN_W-1:0] e_pool_window;
-  logic                         e_final;
-  logic                         e_probe;
-  sm_op_kind_e                  e_probe_kind;
-  logic            [PAGE_W-1:0] e_probe_page;
-  logic                         can_alloc;
-  logic            [ WIN_W-1:0] free_window;
-  sm_chunk_state_e              e_seen_state;  // state the host sees
-  logic                         e_pending_fault;  // a program ended with no word line pending
-  logic                         e_mark_free;
-  logic                         e_record_chunk;
-  logic                         e_found;  // a record chunk's probes ended
-  logic            [    WL_W:0] e_found_wl;
-  logic                         e_found_bad;
-  logic                         e_found_decoded;
-  logic                         e_offline;  // the row went offline at run time
-  logic                         e_pad;  // the row was closed for padding
-
-  assign e_record_chunk = (e_req_q.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
+  chunk_row_t                 e_row;
+  chunk_row_t                 e_new;
+  logic                       e_dirty;
+  sm_check_rsp_t              e_rsp;
+  logic                       e_attach;
+  logic                       e_request;  // ask sm_wbuf to release the row's window
+  logic                       e_pool;  // window back to the pool
+  logic          [ WIN_W-1:0] e_pool_window;
+  logic                       e_final;
+  logic                       e_probe;
+  sm_op_kind_e                e_probe_kind;
+  logic          [PAGE_W-1:0] e_probe_page;
+  logic                       can_alloc;
+  logic          [ WIN_W-1:0] free_window;
+  logic                       e_pending_fault;  // a program ended with no word line pending
+  logic                       e_mark_free;
+  logic                       e_found;  // a record chunk's probes ended
+  logic          [    WL_W:0] e_found_wl;
+  logic                       e_found_bad;
+  logic                       e_found_decoded;
+  logic                       e_offline;  // the row went offline at run time
+  logic                       e_pad;  // the row was closed for padding
 
   // newest copy of the row: the write stage, then the row written last cycle
   assign e_row = e_from_w_q ? w_row_q : (e_from_wb_q ? wb_row_q : e_ram_row_q);
 
-  always_comb begin
-    scan_scratch_t                scratch;
-    scan_scratch_t                scratch_new;
-    logic          [SECTOR_W-1:0] rp_now;
-    logic          [    WL_W-1:0] probe_wl;
-    logic          [    WL_W-1:0] found_new;
-    logic          [    WL_W-1:0] probe_next;
-    scan_scratch_t                scratch_start;
-    logic          [  PAGE_W-1:0] found_page;
-    logic          [  PAGE_W-1:0] scratch_page;  // lower page of the word line last found
-    logic                         programmed;
-    logic          [      WL_W:0] pending_left;
-
-    scratch             = scan_scratch_t'(e_row.wear);
-    scratch_new         = scratch;
-    e_new               = e_row;
-    e_dirty             = 1'b0;
-    e_attach            = 1'b0;
-    e_request           = 1'b0;
-    e_pool              = 1'b0;
-    e_pool_window       = e_row.window;
-    e_final             = 1'b0;
-    e_probe             = 1'b0;
-    e_probe_kind        = OPK_SCAN_PAGE;
-    e_probe_page        = '0;
-    rp_now              = e_row.win_valid ? e_row.rp : e_row.wp[SECTOR_W-1:0];
-    probe_wl            = scratch.found | scratch.step;
-    programmed          = (e_req_q.cev.scan != SCAN_ERASED);
-    found_new           = programmed ? probe_wl : scratch.found;
-    found_page          = (PAGE_W'(found_new) << 1) + PAGE_W'(found_new);
-    scratch_page        = (PAGE_W'(scratch.found) << 1) + PAGE_W'(scratch.found);
-    probe_next          = found_new | (scratch.step >> 1);
-    scratch_start       = '0;
-    scratch_start.phase = SCAN_PHASE_MARKER;
-
-    e_rsp               = '0;
-    e_rsp.status        = ST_SUCCESS;
-    e_found_wl          = '0;
-    e_pad               = 1'b0;
-    e_found_bad         = 1'b0;
-    e_found_decoded     = 1'b0;
-    e_pending_fault     = 1'b0;
-    e_mark_free         = 1'b0;
-    pending_left        = e_row.pending - (WL_W + 1)'(e_row.pending != '0);
-
-    case (e_req_q.kind)
-      REQ_CHECK: begin
-        case (e_req_q.check.kind)
-          CHK_READ: begin
-            if (e_row.reset_pending || ((SECTOR_W + 1)'(e_req_q.check.sector) >= e_row.wp)) begin
-              e_rsp.status = ST_UNWRITTEN;
-            end
-          end
-          CHK_WRITE, CHK_COPY_DST: begin
-            if ((e_row.state == CHUNK_OFFLINE) || e_die_off_q) begin
-              e_rsp.status = ST_OFFLINE_CHUNK;
-            end else if (e_row.reset_pending || (e_row.state == CHUNK_CLOSED) || e_row.draining) begin
-              e_rsp.status = ST_WRITE_NEXT_UNIT;
-            end else if ((e_req_q.check.sector != rp_now) || !e_pre_q.run_ok) begin
-              e_rsp.status = ST_WRITE_NEXT_UNIT;
-            end else if (!e_row.win_valid && !can_alloc) begin
-              e_rsp.status = ST_TOO_MANY_OPEN;
-            end else begin
-              e_new.rp      = e_pre_q.run_end;
-              e_new.pending = e_row.pending + (WL_W + 1)'(e_pre_q.run_wls);
-              e_dirty       = 1'b1;
-              if (!e_row.win_valid) begin
-                e_new.win_valid = 1'b1;
-                e_new.win_kept  = 1'b0;
-                e_new.window    = free_window;
-                e_attach        = 1'b1;
-              end
-            end
-          end
-          CHK_RESET: begin
-            if (e_row.reset_pending || (e_row.state == CHUNK_OFFLINE) || e_die_off_q) begin
-              e_rsp.status = ST_INVALID_RESET;
-              // The reset of an offline chunk fails but gives up its window.
-              // Its unsafe sectors are read from NAND from now on.
-              if (!e_row.reset_pending && e_row.win_valid) begin
-                e_new.win_valid = 1'b0;
-                e_request       = 1'b1;
-                e_dirty         = 1'b1;
-              end
-            end else begin
-              e_new.reset_pending = 1'b1;
-              e_dirty             = 1'b1;
-            end
-          end
-          default: begin
-            e_rsp.status = ST_INTERNAL_ERROR;
-          end
-        endcase
-      end
-
-      REQ_EVENT: begin
-        e_dirty = 1'b1;
-        case (e_req_q.cev.kind)
-          CEV_PROGRAM_PASS: begin
-            if (e_pre_q.wl_end > e_row.wp) begin
-              e_new.wp = e_pre_q.wl_end;
-            end
-            if ((e_row.state == CHUNK_FREE) || (e_row.state == CHUNK_OPEN)) begin
-              e_new.state = (e_pre_q.wl_end == WP_FULL) ? CHUNK_CLOSED : CHUNK_OPEN;
-            end
-            e_new.pending   = pending_left;
-            e_pending_fault = (e_row.pending == '0);
-            if (e_row.draining && (pending_left == '0)) begin
-              e_new.rp       = e_new.wp[SECTOR_W-1:0];
-              e_new.draining = 1'b0;
-              e_mark_free    = 1'b1;
-            end
-          end
-          CEV_PROGRAM_FAIL: begin
-            e_new.state     = CHUNK_OFFLINE;
-            e_new.pending   = pending_left;
-            e_pending_fault = (e_row.pending == '0);
-            e_mark_free     = (pending_left == '0);
-            if (e_row.draining && (pending_left == '0)) begin
-              e_new.rp       = e_row.wp[SECTOR_W-1:0];
-              e_new.draining = 1'b0;
-            end
-          end
-          CEV_ERASE_START: begin
-            // sm_wbuf releases the window now; drop it from the row at once
-            // so a late release can never meet a window attached after the erase
-            e_new.win_valid = 1'b0;
-          end
-          CEV_ERASE_PASS: begin
-            e_new.state         = CHUNK_FREE;
-            e_new.wp            = '0;
-            e_new.rp            = '0;
-            e_new.pending       = '0;
-            e_new.draining      = 1'b0;
-            e_new.wear          = e_row.wear + 1'b1;
-            e_new.reset_pending = 1'b0;
-          end
-          CEV_ERASE_FAIL: begin
-            e_new.state         = CHUNK_OFFLINE;
-            e_new.reset_pending = 1'b0;
-          end
-          CEV_RESET_CANCEL: begin
-            e_new.reset_pending = 1'b0;
-          end
-          // A dropped word line starts the drain. RP stays where it is
-          // until every word line reserved before the drop has ended, and
-          // then equals WP. Moving RP back at each drop would overwrite a
-          // reservation accepted between two drops.
-          CEV_RP_RETURN: begin
-            e_new.pending   = pending_left;
-            e_pending_fault = (e_row.pending == '0);
-            if (pending_left == '0) begin
-              e_new.rp       = e_row.wp[SECTOR_W-1:0];
-              e_new.draining = 1'b0;
-              e_mark_free    = 1'b1;
-            end else begin
-              e_new.draining = 1'b1;
-            end
-            // A free chunk whose word lines all failed holds nothing in its
-            // window, so the window goes back.
-            if ((e_row.state == CHUNK_FREE) && e_row.win_valid && !e_row.reset_pending && (pending_left == '0)
-                && (e_row.wp == '0)) begin
-              e_new.win_valid = 1'b0;
-              e_request       = 1'b1;
-            end
-          end
-          CEV_SCAN_RESULT: begin
-            case (scratch.phase)
-              SCAN_PHASE_MARKER: begin
-                if (e_req_q.cev.scan == SCAN_MARKER_SET) begin
-                  e_new.state = CHUNK_OFFLINE;
-                  e_final     = 1'b1;
-                  e_found_bad = 1'b1;
-                end else if (e_req_q.cev.scan == SCAN_ERASED) begin
-                  e_new.state = CHUNK_FREE;
-                  e_final     = 1'b1;
-                end else begin
-                  scratch_new.phase = SCAN_PHASE_SEARCH;
-                  scratch_new.found = '0;
-                  scratch_new.step  = WL_W'(WORDLINES_PER_BLK / 2);
-                  e_probe           = 1'b1;
-                  e_probe_page      = PAGE_W'(PAGES_PER_BLK / 2);
-                end
-              end
-              SCAN_PHASE_SEARCH: begin
-                scratch_new.found = found_new;
-                scratch_new.step  = scratch.step >> 1;
-                if (scratch.step[0]) begin
-                  // Every probe is done and found_new + 1 word lines are
-                  // programmed. A full record block is still decoded.
-                  scratch_new.phase = e_record_chunk ? SCAN_PHASE_DECODE : SCAN_PHASE_PAD;
-                  scratch_new.pads  = '0;
-                  e_new.wp          = (WP_W'(found_page) << 2) + WP_W'(SECTORS_PER_WL);
-                  e_probe           = 1'b1;
-                  e_probe_kind      = e_record_chunk ? OPK_SCAN_DECODE : OPK_SCAN_PAD;
-                  e_probe_page      = found_page;
-                end else begin
-                  e_probe      = 1'b1;
-                  e_probe_page = (PAGE_W'(probe_next) << 1) + PAGE_W'(probe_next);
-                end
-              end
-              // Padding word lines sit only at the end, at most three. WP
-              // stops below them and the chunk is closed.
-              SCAN_PHASE_PAD: begin
-                if (e_req_q.cev.scan == SCAN_PROGRAMMED) begin
-                  scratch_new.pads = scratch.pads + 1'b1;
-                  e_new.wp         = WP_W'(scratch_page) << 2;
-                  if ((scratch.found == '0) || (scratch.pads == 2'd2)) begin
-                    e_new.state = CHUNK_CLOSED;
-                    e_final     = 1'b1;
-                  end else begin
-                    scratch_new.found = scratch.found - 1'b1;
-                    e_probe           = 1'b1;
-                    e_probe_kind      = OPK_SCAN_PAD;
-                    e_probe_page      = scratch_page - PAGE_W'(PAGES_PER_WL);
-                  end
-                end else if ((scratch.pads != '0) || (&scratch.found)) begin
-                  e_new.state = CHUNK_CLOSED;
-                  e_final     = 1'b1;
-                end else begin
-                  scratch_new.phase = SCAN_PHASE_DECODE;
-                  e_probe           = 1'b1;
-                  e_probe_kind      = OPK_SCAN_DECODE;
-                  e_probe_page      = scratch_page;
-                end
-              end
-              default: begin
-                // a word line that does not decode still counts as written
-                e_new.state = ((e_req_q.cev.scan == SCAN_GOOD) || (e_req_q.cev.scan == SCAN_PROGRAMMED))
-                            ? CHUNK_OPEN : CHUNK_CLOSED;
-                // A record program cut short leaves the copy below it.
-                if (e_record_chunk && (e_req_q.cev.scan != SCAN_GOOD) && (scratch.found != '0)
-                    && !scratch.pads[0]) begin
-                  scratch_new.found   = scratch.found - 1'b1;
-                  scratch_new.pads[0] = 1'b1;
-                  e_probe             = 1'b1;
-                  e_probe_kind        = OPK_SCAN_DECODE;
-                  e_probe_page        = scratch_page - PAGE_W'(PAGES_PER_WL);
-                end else begin
-                  e_final = 1'b1;
-                end
-                e_found_wl = (WL_W + 1)'(scratch.found) + (WL_W + 1)'(scratch.pads[0]) + 1'b1;
-                e_found_decoded = (e_req_q.cev.scan == SCAN_GOOD);
-              end
-            endcase
-            e_new.wear = 16'(scratch_new);
-            if (e_final && e_record_chunk) begin
-              e_new.state = CHUNK_OFFLINE;
-              e_new.wp    = '0;
-            end
-            // Chunks of a die that timed out during the rebuild are
-            // unknown. They are reported offline and full, so every read of
-            // them reports the media error rather than Unwritten.
-            if (e_final && e_die_off_q) begin
-              e_new.state = CHUNK_OFFLINE;
-              e_new.wp    = WP_FULL;
-            end
-            if (e_final) begin
-              e_new.pending       = '0;
-              e_new.draining      = 1'b0;
-              e_new.rp            = e_new.wp[SECTOR_W-1:0];
-              e_new.wear          = '0;
-              e_new.win_valid     = 1'b0;
-              e_new.win_kept      = 1'b0;
-              e_new.window        = '0;
-              e_new.reset_pending = 1'b0;
-            end
-          end
-          default: begin
-            e_dirty = 1'b0;
-          end
-        endcase
-
-        // A window kept for an erase goes back once the reset is over. When
-        // the erase passed or failed before its start's release came back,
-        // that release returns the window instead.
-        if ((e_req_q.cev.kind == CEV_ERASE_PASS) || (e_req_q.cev.kind == CEV_ERASE_FAIL)
-            || (e_req_q.cev.kind == CEV_RESET_CANCEL)) begin
-          if (e_row.win_valid && e_row.win_kept) begin
-            e_new.win_valid = 1'b0;
-            e_new.win_kept  = 1'b0;
-            e_pool          = 1'b1;
-          end else if (e_req_q.cev.kind != CEV_RESET_CANCEL) begin
-            e_new.win_valid = 1'b0;
-          end
-        end
-      end
-
-      // An erase names the window its chunk held at the reset check, so while
-      // the reset is pending the window stays out of the pool, even once
-      // sm_wbuf has released it, and the erase can never meet the window
-      // attached to another chunk. A release for a row that no longer holds
-      // the window answers a release request, and the pool takes it back
-      // only when the window is on its books for that unit.
-      REQ_RELEASE: begin
-        e_pool_window = e_req_q.window;
-        if (e_row.win_valid && (e_row.window == e_req_q.window)) begin
-          e_dirty = 1'b1;
-          if (e_row.reset_pending) begin
-            e_new.win_kept = 1'b1;
-          end else begin
-            e_new.win_valid = 1'b0;
-            e_pool          = 1'b1;
-          end
-        end else begin
-          e_pool = 1'b1;
-        end
-      end
-
-      // Every fetched command has ended, so an open chunk holds no reserved
-      // word line and its window only keeps sectors the padding makes safe.
-      // Chunks of an offline die take no programs.
-      REQ_PAD_WALK: begin
-        if ((e_row.state == CHUNK_OPEN) && !e_row.reset_pending && !e_die_off_q) begin
-          e_pad       = 1'b1;
-          e_dirty     = 1'b1;
-          e_new.state = CHUNK_CLOSED;
-          e_new.rp    = e_row.wp[SECTOR_W-1:0];
-        end
-      end
-
-      REQ_PAD_END: begin
-        e_dirty = 1'b1;
-        if (e_req_q.pad_failed) begin
-          e_new.state = CHUNK_OFFLINE;
-        end else if ((e_row.state == CHUNK_CLOSED) && e_row.win_valid && !e_row.reset_pending) begin
-          e_new.win_valid = 1'b0;
-          e_request       = 1'b1;
-        end
-      end
-
-      // Open chunks of a die gone offline, and free ones with word lines
-      // reserved, go offline. A chunk with a reset pending is left to its
-      // erase, which fails at the die.
-      REQ_OFFLINE: begin
-        if (!e_row.reset_pending
-            && ((e_row.state == CHUNK_OPEN) || ((e_row.state == CHUNK_FREE) && e_row.win_valid))) begin
-          e_new.state = CHUNK_OFFLINE;
-          e_dirty     = 1'b1;
-        end
-      end
-
-      REQ_SCAN_START: begin
-        e_new   = '0;
-        e_dirty = 1'b1;
-        if (e_req_q.scan_offline) begin
-          e_new.state = CHUNK_OFFLINE;
-          e_final     = 1'b1;
-        end else begin
-          e_new.state  = CHUNK_FREE;
-          e_new.wear   = 16'(scratch_start);
-          e_probe      = 1'b1;
-          e_probe_kind = OPK_SCAN_MARKER;
-          e_probe_page = '0;
-        end
-      end
-
-      default: begin
-      end
-    endcase
-
-    e_found = e_final && e_record_chunk && (e_req_q.kind == REQ_EVENT);
-    e_offline = (((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind != CEV_SCAN_RESULT))
-                 || ((e_req_q.kind == REQ_PAD_END) && e_req_q.pad_failed) || (e_req_q.kind == REQ_OFFLINE))
-             && (e_new.state == CHUNK_OFFLINE) && (e_row.state != CHUNK_OFFLINE);
-
-    // An open chunk rebuilt without a window is not in its unit's open set,
-    // so on an offline die it is shown offline without a row write.
-    e_seen_state = e_new.state;
-    if (e_die_off_q && (e_new.state == CHUNK_OPEN)) begin
-      e_seen_state = CHUNK_OFFLINE;
-    end
-
-    e_rsp.state     = e_seen_state;
-    e_rsp.wp        = e_new.wp;
-    e_rsp.win_valid = e_new.win_valid;
-    e_rsp.window    = e_new.window;
-    e_rsp.win_new   = e_attach;
-  end
+  sm_chunk_update u_update (
+      .e_req          (e_req_q),
+      .e_pre          (e_pre_q),
+      .e_row          (e_row),
+      .e_die_off      (e_die_off_q),
+      .can_alloc      (can_alloc),
+      .free_window    (free_window),
+      .e_new          (e_new),
+      .e_dirty        (e_dirty),
+      .e_rsp          (e_rsp),
+      .e_attach       (e_attach),
+      .e_request      (e_request),
+      .e_pool         (e_pool),
+      .e_pool_window  (e_pool_window),
+      .e_final        (e_final),
+      .e_probe        (e_probe),
+      .e_probe_kind   (e_probe_kind),
+      .e_probe_page   (e_probe_page),
+      .e_pending_fault(e_pending_fault),
+      .e_mark_free    (e_mark_free),
+      .e_found        (e_found),
+      .e_found_wl     (e_found_wl),
+      .e_found_bad    (e_found_bad),
+      .e_found_decoded(e_found_decoded),
+      .e_offline      (e_offline),
+      .e_pad          (e_pad)
+  );
 
   // WINDOW POOL
   sm_chunk_pool #(
@@ -961,7 +459,7 @@ module sm_chunk
       .alloc_valid    (e_valid_q && e_attach),
       .alloc_pu       (e_pu_q),
       .alloc_chunk    (e_req_q.chunk[CHUNK_W-1:0]),
-      .walk_pu        (walk_pu_q),
+      .walk_pu        (walk_pu),
       .walk_valid     (pool_walk_valid),
       .walk_chunk     (pool_walk_chunk),
       .release_valid  (e_valid_q && e_pool),
@@ -996,13 +494,13 @@ module sm_chunk
 
   always_ff @(posedge clk) begin
     if (e_valid_q) begin
-      w_kind_q       <= e_req_q.kind;
-      w_chunk_q      <= e_req_q.chunk;
-      w_pu_q         <= e_pu_q;
-      w_row_q        <= e_new;
-      w_rsp_q        <= e_rsp;
-      w_probe_kind_q <= e_probe_kind;
-      w_probe_page_q <= e_probe_page;
+      w_kind_q          <= e_req_q.kind;
+      w_chunk_q         <= e_req_q.chunk;
+      w_pu_q            <= e_pu_q;
+      w_row_q           <= e_new;
+      w_rsp_q           <= e_rsp;
+      w_probe_kind_q    <= e_probe_kind;
+      w_probe_page_q    <= e_probe_page;
       w_found_wl_q      <= e_found_wl;
       w_found_bad_q     <= e_found_bad;
       w_found_decoded_q <= e_found_decoded;
@@ -1050,22 +548,22 @@ module sm_chunk
   );
 
   // SCAN
-  logic                      lookup_valid;
-  logic [          PU_W-1:0] lookup_pu;
-  logic [       CHUNK_W-1:0] lookup_chunk;
-  logic                      lookup_ready;
-  logic                      answer_valid;
-  logic                      answer_offline;
-  logic [        NUM_PU-1:0] record_ready;
-  logic                      probe_op_valid;
-  sm_op_t                    probe_op;
-  logic                      probe_op_ready;
-  logic                      record_op_valid;
-  sm_op_t                    record_op;
-  logic                      record_op_ready;
-  logic                      record_end_ready;
-  logic                      record_idle;
-  logic                      end_record;
+  logic                 lookup_valid;
+  logic   [   PU_W-1:0] lookup_pu;
+  logic   [CHUNK_W-1:0] lookup_chunk;
+  logic                 lookup_ready;
+  logic                 answer_valid;
+  logic                 answer_offline;
+  logic   [ NUM_PU-1:0] record_ready;
+  logic                 probe_op_valid;
+  sm_op_t               probe_op;
+  logic                 probe_op_ready;
+  logic                 record_op_valid;
+  sm_op_t               record_op;
+  logic                 record_op_ready;
+  logic                 record_end_ready;
+  logic                 record_idle;
+  logic                 end_record;
 
   sm_chunk_scan #(
       .NUM_PU    (NUM_PU),
@@ -1149,35 +647,35 @@ module sm_chunk
       .NUM_PU(NUM_PU),
       .PU_W  (PU_W)
   ) u_pad (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pad_start (regs_all_ctrl.pad_start),
-      .walk_valid(pad_walk_valid),
-      .walk_chunk(pad_walk_chunk),
-      .walk_ready(pad_walk_ready),
-      .pad_valid (w_valid_q && w_pad_q),
-      .pad_chunk (w_chunk_q),
-      .pad_wp    (w_row_q.wp),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .pad_start  (regs_all_ctrl.pad_start),
+      .walk_valid (pad_walk_valid),
+      .walk_chunk (pad_walk_chunk),
+      .walk_ready (pad_walk_ready),
+      .pad_valid  (w_valid_q && w_pad_q),
+      .pad_chunk  (w_chunk_q),
+      .pad_wp     (w_row_q.wp),
       .done_valid (pad_done_valid),
       .done_chunk (pad_done_chunk),
       .done_failed(pad_done_failed),
       .done_ready (pad_done_ready),
-      .op_valid  (pad_op_valid),
-      .op        (pad_op),
-      .op_ready  (pad_op_ready),
-      .end_valid (sched_chunk_media_end_valid && !end_record),
-      .op_end    (sched_chunk_media_end),
-      .end_ready (pad_end_ready),
-      .idle      (pad_idle)
+      .op_valid   (pad_op_valid),
+      .op         (pad_op),
+      .op_ready   (pad_op_ready),
+      .end_valid  (sched_chunk_media_end_valid && !end_record),
+      .op_end     (sched_chunk_media_end),
+      .end_ready  (pad_end_ready),
+      .idle       (pad_idle)
   );
 
   // OPS TO THE SCHEDULER
   // Probes go ahead of media ops, which only run once the rebuild is over.
   assign chunk_sched_scan_valid = probe_op_valid || record_op_valid || pad_op_valid;
-  assign chunk_sched_scan       = probe_op_valid ? probe_op : (record_op_valid ? record_op : pad_op);
-  assign probe_op_ready         = sched_chunk_scan_ready && probe_op_valid;
-  assign record_op_ready        = sched_chunk_scan_ready && !probe_op_valid;
-  assign pad_op_ready           = sched_chunk_scan_ready && !probe_op_valid && !record_op_valid;
+  assign chunk_sched_scan = probe_op_valid ? probe_op : (record_op_valid ? record_op : pad_op);
+  assign probe_op_ready = sched_chunk_scan_ready && probe_op_valid;
+  assign record_op_ready = sched_chunk_scan_ready && !probe_op_valid;
+  assign pad_op_ready = sched_chunk_scan_ready && !probe_op_valid && !record_op_valid;
 
   // MEDIA OP ENDS
   assign end_record = (sched_chunk_media_end.op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
@@ -1185,11 +683,11 @@ module sm_chunk
   assign chunk_regs_media_idle = record_idle && pad_idle;
 
   // STUB: the chunk notification ring is not written yet
-  assign chunk_log_note_seq      = '0;
+  assign chunk_log_note_seq = '0;
   assign chunk_log_note_rd_ready = 1'b1;
   assign chunk_log_note_rd_valid = 1'b0;
-  assign chunk_log_note_rd       = '0;
-  assign chunk_log_die_offline   = 1'b0;
+  assign chunk_log_note_rd = '0;
+  assign chunk_log_die_offline = 1'b0;
   /* verilator lint_off UNUSEDSIGNAL */
   logic stub_note_unused;
   assign stub_note_unused = ^{log_chunk_note_rd_valid, log_chunk_note_rd_idx};

@@ -4,6 +4,7 @@ sm_chan_pkg.sv
 sm_dma_pkg.sv
 sm_vector_pkg.sv
 sm_wbuf_pkg.sv
+sm_chunk_pkg.sv
 common/sm_reset_sync.sv
 common/sm_ram_1r1w.sv
 common/sm_ram_sp.sv
@@ -42,6 +43,9 @@ sm_chunk_pool.sv
 sm_chunk_scan.sv
 sm_chunk_record.sv
 sm_chunk_pad.sv
+sm_chunk_offline.sv
+sm_chunk_table.sv
+sm_chunk_update.sv
 sm_chunk.sv
 sm_wbuf_copy.sv
 sm_wbuf_fill.sv

@@ -318,30 +318,30 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .recover_chunk_offline_die(recover_chunk_offline_die),
     .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .e_valid(e_valid_q),
-    .e_is_program_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_PROGRAM_PASS)),
-    .e_is_erase_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_ERASE_PASS)),
-    .e_row_offline(e_row.state == CHUNK_OFFLINE),
-    .e_is_scan               ((e_req_q.kind == REQ_SCAN_START)
-                            || ((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_SCAN_RESULT))),
+    .e_is_program_pass((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_PROGRAM_PASS)),
+    .e_is_erase_pass((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_ERASE_PASS)),
+    .e_row_offline(e_row.state == sm_pkg::CHUNK_OFFLINE),
+    .e_is_scan               ((e_req_q.kind == sm_chunk_pkg::REQ_SCAN_START)
+                            || ((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_SCAN_RESULT))),
     .e_wp_old(e_row.wp),
     .e_wp_new(e_new.wp),
     .e_rp_old(e_row.rp),
     .e_rp_new(e_new.rp),
     .e_pending_new(e_new.pending),
     .e_pending_fault(e_pending_fault),
-    .e_write_ok              ((e_req_q.kind == REQ_CHECK) && ((e_req_q.check.kind == CHK_WRITE)
-                            || (e_req_q.check.kind == CHK_COPY_DST)) && (e_rsp.status == ST_SUCCESS)),
+    .e_write_ok              ((e_req_q.kind == sm_chunk_pkg::REQ_CHECK) && ((e_req_q.check.kind == sm_pkg::CHK_WRITE)
+                            || (e_req_q.check.kind == sm_pkg::CHK_COPY_DST)) && (e_rsp.status == sm_pkg::ST_SUCCESS)),
     .e_draining(e_row.draining),
     .e_die_off(e_die_off_q),
     .e_alloc(e_attach),
     .e_can_alloc(can_alloc),
     .e_release(e_pool),
     .e_release_window(e_pool_window),
-    .e_reset_armed           ((e_req_q.kind == REQ_CHECK) && (e_req_q.check.kind == CHK_RESET)
-                            && (e_rsp.status == ST_SUCCESS) && e_new.win_valid),
+    .e_reset_armed           ((e_req_q.kind == sm_chunk_pkg::REQ_CHECK) && (e_req_q.check.kind == sm_pkg::CHK_RESET)
+                            && (e_rsp.status == sm_pkg::ST_SUCCESS) && e_new.win_valid),
     .e_armed_window(e_new.window),
-    .e_reset_end             ((e_req_q.kind == REQ_EVENT) && ((e_req_q.cev.kind == CEV_ERASE_PASS)
-                            || (e_req_q.cev.kind == CEV_ERASE_FAIL) || (e_req_q.cev.kind == CEV_RESET_CANCEL))),
+    .e_reset_end             ((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && ((e_req_q.cev.kind == sm_pkg::CEV_ERASE_PASS)
+                            || (e_req_q.cev.kind == sm_pkg::CEV_ERASE_FAIL) || (e_req_q.cev.kind == sm_pkg::CEV_RESET_CANCEL))),
     .e_chunk(e_req_q.chunk),
     .e_alloc_window(free_window),
     .attach_push(w_valid_q && w_to_wbuf_q),
