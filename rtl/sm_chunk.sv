@@ -234,6 +234,7 @@ module sm_chunk
   logic                                       w_pad_q;
 
   chunk_row_t                                 wb_row_q;
+  logic          [           TABLE_ROW_W-1:0] table_row;  // bank row read in S0
 
   // ARBITRATION
   // Events, the offline walk and releases free resources and go first. Admin
@@ -323,23 +324,6 @@ module sm_chunk
   assign scan_start_ready = s0_issue && (s0_req.kind == REQ_SCAN_START);
   assign pad_walk_ready   = s0_issue && (s0_req.kind == REQ_PAD_WALK);
   assign pad_done_ready   = s0_issue && (s0_req.kind == REQ_PAD_END);
-
-  // TABLE BANKS
-  logic [TABLE_ROW_W-1:0] table_row;
-
-  sm_chunk_table u_table (
-      .clk        (clk),
-      .read_valid (s0_issue),
-      .read_pu    (s0_pu),
-      .read_chunk (s0_req.chunk[CHUNK_W-1:0]),
-      .select_pu  (s1_pu_q),
-      .select_row (table_row),
-      .write_valid(w_valid_q && w_dirty_q),
-      .write_pu   (w_pu_q),
-      .write_chunk(w_chunk_q[CHUNK_W-1:0]),
-      .write_row  (w_row_q)
-  );
-
 
   // S1: BANK SELECT AND LOOKAHEAD
   chunk_pre_t s1_pre;
@@ -444,6 +428,22 @@ module sm_chunk
       .e_found_decoded(e_found_decoded),
       .e_offline      (e_offline),
       .e_pad          (e_pad)
+  );
+
+  // TABLE BANKS
+  sm_chunk_table u_table (
+      .clk        (clk),
+      .read_valid (s0_issue),
+      .read_pu    (s0_pu),
+      .read_chunk (s0_req.chunk[CHUNK_W-1:0]),
+      .select_pu  (s1_pu_q),
+      .select_row (table_row),
+      .load_valid (e_valid_q),
+      .load_pu    (e_pu_q),
+      .load_chunk (e_req_q.chunk[CHUNK_W-1:0]),
+      .load_row   (e_new),
+      .write_valid(w_valid_q && w_dirty_q),
+      .write_pu   (w_pu_q)
   );
 
   // WINDOW POOL

@@ -14,18 +14,34 @@ module sm_chunk_table
     input  logic [       PU_W-1:0] select_pu,
     output logic [TABLE_ROW_W-1:0] select_row,
 
+    // E row update, written back in the next cycle
+    input logic                   load_valid,
+    input logic [       PU_W-1:0] load_pu,
+    input logic [    CHUNK_W-1:0] load_chunk,
+    input logic [TABLE_ROW_W-1:0] load_row,
+
     // W write back
-    input logic                   write_valid,
-    input logic [       PU_W-1:0] write_pu,
-    input logic [    CHUNK_W-1:0] write_chunk,
-    input logic [TABLE_ROW_W-1:0] write_row
+    input logic            write_valid,
+    input logic [PU_W-1:0] write_pu
 );
 
   logic [NUM_PU-1:0][TABLE_ROW_W-1:0] bank_rdata;
 
+  // Every bank takes its own copy of the updated row and its address, so the
+  // write stage's row register drives no macro pins. A single copy driving
+  // the data pins of every bank missed the cycle on its load alone.
   for (genvar pu = 0; pu < NUM_PU; pu++) begin : g_bank
-    logic bank_read;
-    logic bank_write;
+    logic                   bank_read;
+    logic                   bank_write;
+    logic [    CHUNK_W-1:0] bank_chunk_q;
+    logic [TABLE_ROW_W-1:0] bank_row_q;
+
+    always_ff @(posedge clk) begin
+      if (load_valid && (load_pu == PU_W'(pu))) begin
+        bank_chunk_q <= load_chunk;
+        bank_row_q   <= load_row;
+      end
+    end
 
     assign bank_read  = read_valid && (read_pu == PU_W'(pu));
     assign bank_write = write_valid && (write_pu == PU_W'(pu));
@@ -37,8 +53,8 @@ module sm_chunk_table
         .clk  (clk),
         .en   (bank_read || bank_write),
         .we   (bank_write),
-        .addr (bank_write ? write_chunk : read_chunk),
-        .wdata(write_row),
+        .addr (bank_write ? bank_chunk_q : read_chunk),
+        .wdata(bank_row_q),
         .rdata(bank_rdata[pu])
     );
   end
