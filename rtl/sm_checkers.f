@@ -19,3 +19,4 @@ checkers/sm_chunk_record_checker.sv
 checkers/sm_chunk_pad_checker.sv
 checkers/sm_media_route_checker.sv
 checkers/sm_enc_source_checker.sv
+checkers/sm_chunk_note_checker.sv

@@ -173,6 +173,7 @@ module sm_chunk
       .offline_die    (recover_chunk_offline_die),
       .offline_ready  (chunk_recover_offline_ready),
       .die_offline    (die_offline_q),
+      .any_offline    (chunk_log_die_offline),
       .walk_valid     (walk_valid),
       .walk_chunk     (walk_chunk),
       .walk_issue     (walk_issue),
@@ -200,68 +201,70 @@ module sm_chunk
   // PIPELINE REGISTERS
   // S0 reads the row, S1 selects the bank, E updates the row, W writes it
   // back and answers. WB keeps the row written in the previous cycle.
-  logic                                       s1_valid_q;
-  chunk_req_t                                 s1_req_q;
-  logic          [                  PU_W-1:0] s1_pu_q;
+  logic                                        s1_valid_q;
+  chunk_req_t                                  s1_req_q;
+  logic           [                  PU_W-1:0] s1_pu_q;
 
-  logic                                       e_valid_q;
-  chunk_req_t                                 e_req_q;
-  chunk_pre_t                                 e_pre_q;
-  logic          [                  PU_W-1:0] e_pu_q;
-  chunk_row_t                                 e_ram_row_q;
-  logic                                       e_from_w_q;
-  logic                                       e_from_wb_q;
-  logic                                       e_die_off_q;  // the unit's die is offline
+  logic                                        e_valid_q;
+  chunk_req_t                                  e_req_q;
+  chunk_pre_t                                  e_pre_q;
+  logic           [                  PU_W-1:0] e_pu_q;
+  chunk_row_t                                  e_ram_row_q;
+  logic                                        e_from_w_q;
+  logic                                        e_from_wb_q;
+  logic                                        e_die_off_q;  // the unit's die is offline
 
-  logic                                       w_valid_q;
-  req_kind_e                                  w_kind_q;
-  logic          [           CHUNK_IDX_W-1:0] w_chunk_q;
-  logic          [                  PU_W-1:0] w_pu_q;
-  chunk_row_t                                 w_row_q;
-  logic                                       w_dirty_q;
-  sm_check_rsp_t                              w_rsp_q;
-  logic                                       w_to_wbuf_q;  // attach or release request
-  logic                                       w_final_q;
-  logic                                       w_mark_free_q;
-  logic                                       w_probe_q;
-  sm_op_kind_e                                w_probe_kind_q;
-  logic          [                PAGE_W-1:0] w_probe_page_q;
-  logic                                       w_found_q;
-  logic          [                    WL_W:0] w_found_wl_q;
-  logic                                       w_found_bad_q;
-  logic                                       w_found_decoded_q;
-  logic                                       w_offline_q;
-  logic                                       w_pad_q;
+  logic                                        w_valid_q;
+  req_kind_e                                   w_kind_q;
+  logic           [           CHUNK_IDX_W-1:0] w_chunk_q;
+  logic           [                  PU_W-1:0] w_pu_q;
+  chunk_row_t                                  w_row_q;
+  logic                                        w_dirty_q;
+  sm_check_rsp_t                               w_rsp_q;
+  logic                                        w_to_wbuf_q;  // attach or release request
+  logic                                        w_final_q;
+  logic                                        w_mark_free_q;
+  logic                                        w_probe_q;
+  sm_op_kind_e                                 w_probe_kind_q;
+  logic           [                PAGE_W-1:0] w_probe_page_q;
+  logic                                        w_found_q;
+  logic           [                    WL_W:0] w_found_wl_q;
+  logic                                        w_found_bad_q;
+  logic                                        w_found_decoded_q;
+  logic                                        w_offline_q;
+  logic                                        w_pad_q;
+  logic                                        w_note_q;
+  sm_note_cause_e                              w_note_cause_q;
 
-  chunk_row_t                                 wb_row_q;
-  logic          [           TABLE_ROW_W-1:0] table_row;  // bank row read in S0
+  chunk_row_t                                  wb_row_q;
+  logic           [           TABLE_ROW_W-1:0] table_row;  // bank row read in S0
 
   // ARBITRATION
   // Events, the offline walk and releases free resources and go first. Admin
   // reads are rare and go ahead of checks so a log read is never starved by a
   // long vector.
-  logic                                       attach_room;
-  logic                                       chk_eligible;
-  logic                                       scan_start_valid;
-  logic          [           CHUNK_IDX_W-1:0] scan_start_chunk;
-  logic                                       scan_start_ready;
-  logic                                       s0_valid;
-  chunk_req_t                                 s0_req;
-  logic          [                  PU_W-1:0] s0_pu;
-  logic                                       s0_blocked;
-  logic                                       s0_issue;
-  logic          [$clog2(ATTACH_DEPTH+1)-1:0] attach_count;
-  logic          [                       1:0] writes_in_flight;
-  logic                                       ev_eligible;
-  logic                                       record_room;
-  logic                                       scan_start_offline;
-  logic                                       pad_walk_valid;
-  logic          [           CHUNK_IDX_W-1:0] pad_walk_chunk;
-  logic                                       pad_walk_ready;
-  logic                                       pad_done_valid;
-  logic          [           CHUNK_IDX_W-1:0] pad_done_chunk;
-  logic                                       pad_done_failed;
-  logic                                       pad_done_ready;
+  logic                                        attach_room;
+  logic                                        chk_eligible;
+  logic                                        scan_start_valid;
+  logic           [           CHUNK_IDX_W-1:0] scan_start_chunk;
+  logic                                        scan_start_ready;
+  logic                                        s0_valid;
+  chunk_req_t                                  s0_req;
+  logic           [                  PU_W-1:0] s0_pu;
+  logic                                        s0_blocked;
+  logic                                        s0_issue;
+  logic           [$clog2(ATTACH_DEPTH+1)-1:0] attach_count;
+  logic           [                       1:0] writes_in_flight;
+  logic                                        ev_eligible;
+  logic                                        record_room;
+  logic                                        scan_start_offline;
+  logic                                        pad_walk_valid;
+  logic           [           CHUNK_IDX_W-1:0] pad_walk_chunk;
+  logic                                        pad_walk_ready;
+  logic                                        pad_done_valid;
+  logic           [           CHUNK_IDX_W-1:0] pad_done_chunk;
+  logic                                        pad_done_failed;
+  logic                                        pad_done_ready;
 
   // Write checks, resets of offline chunks and failed first word lines of
   // free chunks can each push one message to sm_wbuf, so they issue only
@@ -376,28 +379,30 @@ module sm_chunk
   end
 
   // E: ROW UPDATE
-  chunk_row_t                 e_row;
-  chunk_row_t                 e_new;
-  logic                       e_dirty;
-  sm_check_rsp_t              e_rsp;
-  logic                       e_attach;
-  logic                       e_request;  // ask sm_wbuf to release the row's window
-  logic                       e_pool;  // window back to the pool
-  logic          [ WIN_W-1:0] e_pool_window;
-  logic                       e_final;
-  logic                       e_probe;
-  sm_op_kind_e                e_probe_kind;
-  logic          [PAGE_W-1:0] e_probe_page;
-  logic                       can_alloc;
-  logic          [ WIN_W-1:0] free_window;
-  logic                       e_pending_fault;  // a program ended with no word line pending
-  logic                       e_mark_free;
-  logic                       e_found;  // a record chunk's probes ended
-  logic          [    WL_W:0] e_found_wl;
-  logic                       e_found_bad;
-  logic                       e_found_decoded;
-  logic                       e_offline;  // the row went offline at run time
-  logic                       e_pad;  // the row was closed for padding
+  chunk_row_t                  e_row;
+  chunk_row_t                  e_new;
+  logic                        e_dirty;
+  sm_check_rsp_t               e_rsp;
+  logic                        e_attach;
+  logic                        e_request;  // ask sm_wbuf to release the row's window
+  logic                        e_pool;  // window back to the pool
+  logic           [ WIN_W-1:0] e_pool_window;
+  logic                        e_final;
+  logic                        e_probe;
+  sm_op_kind_e                 e_probe_kind;
+  logic           [PAGE_W-1:0] e_probe_page;
+  logic                        can_alloc;
+  logic           [ WIN_W-1:0] free_window;
+  logic                        e_pending_fault;  // a program ended with no word line pending
+  logic                        e_mark_free;
+  logic                        e_found;  // a record chunk's probes ended
+  logic           [    WL_W:0] e_found_wl;
+  logic                        e_found_bad;
+  logic                        e_found_decoded;
+  logic                        e_offline;  // the row went offline at run time
+  logic                        e_pad;  // the row was closed for padding
+  logic                        e_note;
+  sm_note_cause_e              e_note_cause;
 
   // newest copy of the row: the write stage, then the row written last cycle
   assign e_row = e_from_w_q ? w_row_q : (e_from_wb_q ? wb_row_q : e_ram_row_q);
@@ -427,7 +432,9 @@ module sm_chunk
       .e_found_bad    (e_found_bad),
       .e_found_decoded(e_found_decoded),
       .e_offline      (e_offline),
-      .e_pad          (e_pad)
+      .e_pad          (e_pad),
+      .e_note         (e_note),
+      .e_note_cause   (e_note_cause)
   );
 
   // TABLE BANKS
@@ -479,8 +486,10 @@ module sm_chunk
       w_found_q <= 1'b0;
       w_offline_q <= 1'b0;
       w_pad_q <= 1'b0;
+      w_note_q <= 1'b0;
     end else begin
       w_pad_q <= e_valid_q && e_pad;
+      w_note_q <= e_valid_q && e_note;
       w_found_q <= e_valid_q && e_found;
       w_offline_q <= e_valid_q && e_offline;
       w_valid_q <= e_valid_q;
@@ -504,6 +513,7 @@ module sm_chunk
       w_found_wl_q      <= e_found_wl;
       w_found_bad_q     <= e_found_bad;
       w_found_decoded_q <= e_found_decoded;
+      w_note_cause_q    <= e_note_cause;
     end
     if (w_valid_q) begin
       wb_row_q <= w_row_q;
@@ -682,15 +692,20 @@ module sm_chunk
   assign chunk_sched_media_end_ready = end_record ? record_end_ready : pad_end_ready;
   assign chunk_regs_media_idle = record_idle && pad_idle;
 
-  // STUB: the chunk notification ring is not written yet
-  assign chunk_log_note_seq = '0;
-  assign chunk_log_note_rd_ready = 1'b1;
-  assign chunk_log_note_rd_valid = 1'b0;
-  assign chunk_log_note_rd = '0;
-  assign chunk_log_die_offline = 1'b0;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic stub_note_unused;
-  assign stub_note_unused = ^{log_chunk_note_rd_valid, log_chunk_note_rd_idx};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // CHUNK NOTIFICATION RING
+  sm_chunk_note u_note (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .live        (live_q),
+      .note_valid  (w_valid_q && w_note_q),
+      .note_chunk  (w_chunk_q),
+      .note_cause  (w_note_cause_q),
+      .note_seq    (chunk_log_note_seq),
+      .read_valid  (log_chunk_note_rd_valid),
+      .read_idx    (log_chunk_note_rd_idx),
+      .read_ready  (chunk_log_note_rd_ready),
+      .answer_valid(chunk_log_note_rd_valid),
+      .answer      (chunk_log_note_rd)
+  );
 
 endmodule

@@ -12,6 +12,7 @@ module sm_chunk_offline
     output logic             offline_ready,
 
     output logic [NUM_PU-1:0] die_offline,
+    output logic              any_offline,  // a die has gone offline since rst_n
 
     // walk through the pipeline
     output logic                   walk_valid,
@@ -25,15 +26,22 @@ module sm_chunk_offline
 );
 
   // DIE OFFLINE
-  // The unit's flag is set at once. The walk over its open set starts two
-  // cycles later, so a write check that passed S1 before the flag was set
-  // has attached its window by then and is walked too.
+  // The unit's flag is set in the cycle after the message, which is never
+  // held back. sm_recover sends the message no later than the chunk event of
+  // the op that timed out, so every chunk that goes offline from then on sees
+  // the flag. The walk over the open set starts two cycles after the flag,
+  // so a write check that passed S1 before the flag was set has attached
+  // its window by then and is walked too.
   localparam int WALK_W = $clog2(WINDOWS_PER_PU);
 
-  logic                                   off_valid;
-  logic [         DIE_W-1:0]              off_head;
-  logic                                   off_pop;
+  logic                                   offline_take;
+  logic [          PU_W-1:0]              offline_pu;
   logic [        NUM_PU-1:0]              die_offline_q;
+  logic                                   any_offline_q;
+  logic [        NUM_PU-1:0]              walk_pending_q;
+  logic                                   pending_valid;
+  logic [          PU_W-1:0]              pending_pu;
+  logic                                   pending_pop;
   logic [               1:0]              walk_settle_q;
   logic                                   walk_active_q;
   logic [         DIE_W-1:0]              walk_die_q;
@@ -41,29 +49,23 @@ module sm_chunk_offline
   logic [WINDOWS_PER_PU-1:0]              walk_mask_q;
   logic [WINDOWS_PER_PU-1:0][CHUNK_W-1:0] walk_chunk_q;
   logic [        WALK_W-1:0]              walk_index;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   off_in_ready;
-  logic [               1:0]              off_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign offline_ready = live && off_in_ready;
+  assign offline_ready = live;
+  assign offline_take  = offline_valid && live;
+  assign offline_pu    = die_pu(offline_die);
 
-  sm_fifo #(
-      .WIDTH(DIE_W),
-      .DEPTH(2)
-  ) u_off_in (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (offline_valid && live),
-      .in_ready (off_in_ready),
-      .in_data  (offline_die),
-      .out_valid(off_valid),
-      .out_ready(off_pop),
-      .out_data (off_head),
-      .count    (off_count)
-  );
+  // lowest unit waiting for its walk
+  always_comb begin
+    pending_pu = '0;
+    for (int i = NUM_PU - 1; i >= 0; i--) begin
+      if (walk_pending_q[i]) begin
+        pending_pu = PU_W'(i);
+      end
+    end
+  end
 
-  assign off_pop = off_valid && !walk_active_q && (walk_settle_q == '0);
+  assign pending_valid = (walk_pending_q != '0);
+  assign pending_pop   = pending_valid && !walk_active_q && (walk_settle_q == '0);
 
   always_comb begin
     walk_index = '0;
@@ -78,14 +80,29 @@ module sm_chunk_offline
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      die_offline_q <= '0;
+      die_offline_q  <= '0;
+      any_offline_q  <= 1'b0;
+      walk_pending_q <= '0;
+    end else begin
+      if (pending_pop) begin
+        walk_pending_q[pending_pu] <= 1'b0;
+      end
+      if (offline_take) begin
+        die_offline_q[offline_pu]  <= 1'b1;
+        any_offline_q              <= 1'b1;
+        walk_pending_q[offline_pu] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       walk_settle_q <= '0;
       walk_active_q <= 1'b0;
       walk_mask_q   <= '0;
     end else begin
-      if (off_pop) begin
-        die_offline_q[die_pu(off_head)] <= 1'b1;
-        walk_settle_q                   <= 2'd2;
+      if (pending_pop) begin
+        walk_settle_q <= 2'd2;
       end else if (walk_settle_q != '0) begin
         walk_settle_q <= walk_settle_q - 1'b1;
         if (walk_settle_q == 2'd1) begin
@@ -100,10 +117,15 @@ module sm_chunk_offline
     end
   end
 
+  // A unit is the die itself, or the channel when it has one die.
   always_ff @(posedge clk) begin
-    if (off_pop) begin
-      walk_die_q <= off_head;
-      walk_pu_q  <= die_pu(off_head);
+    if (pending_pop) begin
+      walk_pu_q <= pending_pu;
+      if (DIES_PER_CHANNEL == 1) begin
+        walk_die_q <= {pending_pu[CH_W-1:0], {LUN_W{1'b0}}};
+      end else begin
+        walk_die_q <= DIE_W'(pending_pu);
+      end
     end
     if (walk_settle_q == 2'd1) begin
       walk_chunk_q <= pool_walk_chunk;
@@ -111,6 +133,7 @@ module sm_chunk_offline
   end
 
   assign die_offline  = die_offline_q;
+  assign any_offline  = any_offline_q;
   assign walk_chunk   = {walk_die_q, walk_chunk_q[walk_index]};
   assign pool_walk_pu = walk_pu_q;
 

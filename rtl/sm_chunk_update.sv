@@ -28,11 +28,14 @@ module sm_chunk_update
     output logic e_found_bad,
     output logic e_found_decoded,
     output logic e_offline,  // the row went offline at run time
-    output logic e_pad  // the row was closed for padding
+    output logic e_pad,  // the row was closed for padding
+    output logic e_note,  // the row went offline without a host request
+    output sm_note_cause_e e_note_cause
 );
 
   logic            e_record_chunk;
   sm_chunk_state_e e_seen_state;  // state the host sees
+  logic            e_rebuilt_offline;
 
   assign e_record_chunk = (e_req.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
 
@@ -402,6 +405,21 @@ module sm_chunk_update
     e_offline = (((e_req.kind == REQ_EVENT) && (e_req.cev.kind != CEV_SCAN_RESULT))
                  || ((e_req.kind == REQ_PAD_END) && e_req.pad_failed) || (e_req.kind == REQ_OFFLINE))
              && (e_new.state == CHUNK_OFFLINE) && (e_row.state != CHUNK_OFFLINE);
+
+    // NOTIFICATION
+    // Factory bad blocks and the record chunks are left out. Once the die has
+    // timed out, every chunk it takes offline is put down to the timeout.
+    e_rebuilt_offline = e_final && (e_new.state == CHUNK_OFFLINE) && !e_found_bad && !e_record_chunk;
+    e_note = e_offline || e_rebuilt_offline;
+    if (e_rebuilt_offline) begin
+      e_note_cause = NOTE_REBUILD;
+    end else if (e_die_off || (e_req.kind == REQ_OFFLINE)) begin
+      e_note_cause = NOTE_DIE_TIMEOUT;
+    end else if ((e_req.kind == REQ_EVENT) && (e_req.cev.kind == CEV_ERASE_FAIL)) begin
+      e_note_cause = NOTE_ERASE_FAIL;
+    end else begin
+      e_note_cause = NOTE_PROGRAM_FAIL;
+    end
 
     // An open chunk rebuilt without a window is not in its unit's open set,
     // so on an offline die it is shown offline without a row write.

@@ -46,6 +46,7 @@ sm_chunk_pad.sv
 sm_chunk_offline.sv
 sm_chunk_table.sv
 sm_chunk_update.sv
+sm_chunk_note.sv
 sm_chunk.sv
 sm_wbuf_copy.sv
 sm_wbuf_fill.sv

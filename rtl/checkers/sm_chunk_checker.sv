@@ -62,7 +62,10 @@ module sm_chunk_checker
     input logic                   attach_push,
     input logic                   attach_room,
     input logic                   probe_push,
-    input logic                   probe_room
+    input logic                   probe_room,
+    input logic                   e_note,
+    input logic                   e_new_offline,
+    input logic                   e_went_offline      // a written row changed to offline
 );
 
   // HANDSHAKES
@@ -271,6 +274,13 @@ module sm_chunk_checker
   assert property (@(posedge clk) disable iff (!rst_n) probe_push |-> probe_room)
   else $error("scan probe queue overflow");
 
+  // NOTIFICATIONS
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_note |-> e_new_offline)
+  else $error("notification for chunk %0h, which is not offline", e_chunk);
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_went_offline && !e_is_scan |-> e_note)
+  else $error("chunk %0h taken offline without a notification", e_chunk);
+
   // SCAN
   assert property (@(posedge clk) disable iff (!rst_n) chunk_regs_scan_done |=> chunk_regs_scan_done)
   else $error("scan done dropped");
@@ -347,5 +357,8 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .attach_push(w_valid_q && w_to_wbuf_q),
     .attach_room(u_attach.in_ready),
     .probe_push(w_valid_q && w_probe_q),
-    .probe_room(u_scan.u_probe.in_ready)
+    .probe_room(u_scan.u_probe.in_ready),
+    .e_note(e_note),
+    .e_new_offline(e_new.state == sm_pkg::CHUNK_OFFLINE),
+    .e_went_offline(e_dirty && (e_new.state == sm_pkg::CHUNK_OFFLINE) && (e_row.state != sm_pkg::CHUNK_OFFLINE))
 );
