@@ -24,7 +24,7 @@ sm_dma      1              host AXI4 master, PRP walker and per-tag page
 sm_vector   1              command tags, LBA lists, admission, the check
                            pipeline, op formation and dispatch
 sm_chunk    1              chunk table, window pool and reservation pointers,
-                           open-chunk sets, media rebuild
+                           open-chunk sets, media rebuild, notification ring
 sm_wbuf     1              DRAM AXI4 master, slot free list, reference counts,
                            windows with their rings, fill tracking
 sm_sched    1              op table, per-die queues, read priority, erase
@@ -84,6 +84,21 @@ The chunk table has one row per chunk (32,768 in the default build) in
 single-port RAM banks: state, WP, wear index, window and the reset-pending
 mark. Only ``sm_chunk`` writes it, through one pipeline that serializes
 checks, completion events, window releases, admin reads and the rebuild.
+
+The pipeline takes one request a cycle through four stages:
+
+- S0 picks the request and reads its row from the bank of its unit.
+- S1 selects that bank's output and works out the run length and word line
+  end that E needs.
+- E updates the row (``sm_chunk_update``). The row comes from the request in
+  W or the one written a cycle earlier when they name the same chunk.
+- W writes the row back and answers.
+
+A read in S0 waits a cycle when W writes the same bank. Each bank
+(``sm_chunk_table``) keeps its own copy of the row and address that W
+writes, loaded from E together with the W registers. We added these copies
+because one row register driving the data pins of all 32 banks missed the
+clock by about 1 ns in synthesis.
 
 A chunk being written holds a window, one of 128, at most four per parallel
 unit. The window's reservation pointer lives in ``sm_chunk`` beside the
@@ -297,9 +312,12 @@ then on ends every op it takes for that die at once, without a bus cycle.
 The die's queues therefore drain through the normal end path, and every
 queued op fails with its kind's status.
 
-``sm_recover`` sends the die to ``sm_chunk`` on its first timeout end. The
-chunk table keeps one offline flag per unit. On the message it sets the
-flag and walks the unit's open set in the window pool, which records the
+``sm_recover`` queues the die for ``sm_chunk`` on its first timeout end, in
+the same cycle as it queues the chunk event of the op that timed out. The chunk table
+(``sm_chunk_offline``) keeps one offline flag per unit. It takes the message
+at once, so the flag is set before any chunk event of that die reaches the
+row update, and queues the unit for a walk. The walk goes through the
+unit's open set in the window pool, which records the
 chunk of each of the four windows a unit can hold. Each chunk of the set
 passes the table pipeline once and goes offline when it is open, or free
 with a window. A chunk with a reset pending is left to its erase, which
@@ -369,6 +387,30 @@ pass comes back into the pipeline as a pad end that releases the chunk's
 window, and a failed padding op comes back as one that takes the chunk
 offline and keeps the window. ``sm_regs`` reports SHST complete when the
 walk and every media op have ended and the units are idle again.
+
+Chunk notification ring
+-----------------------
+
+``sm_chunk_note`` keeps the last 64 chunks taken offline without a host
+request, for the chunk notification log that ``sm_admin_log`` builds. The
+row update flags every row it changes to offline from an event, a failed
+padding op or the offline walk, and every row the rebuild ends offline
+except factory bad blocks and the record chunks. It also picks the cause:
+
+- rebuild for the rebuild's rows;
+- busy timeout when the unit's offline flag is set, or for the walk;
+- erase failure for a failed erase event;
+- program failure otherwise.
+
+The flagged row is written into the ring from W, at most one a cycle. The
+ring is a 64-entry 1R1W register file of sequence number, chunk and cause,
+with a written bit per slot in flops, so no reset of the RAM is needed. The
+entry with sequence number n goes to slot (n - 1) mod 64, and the 64-bit
+counter of the newest number is the ``chunk_log_note_seq`` level. A read is
+taken in any cycle and answered in the next, with the word being written
+in the request's cycle forwarded past the RAM. An open chunk rebuilt
+without a window is only shown offline on a failed unit and its row does
+not change, so it gets no entry.
 
 Protocol models
 ---------------

@@ -779,7 +779,8 @@ A busy timeout makes cause 3 entries for the following chunks of its die:
   program or erase that ends with Write Fault because of the timeout.
 
 From the timeout on, every chunk of the die that goes offline gets cause 3,
-whatever the kind of its failed operation. An open chunk that has not been
+whatever the kind of its failed operation. A program or erase of the die
+that failed a few cycles before the timeout may also report cause 3. An open chunk that has not been
 written since ``rst_n`` is reported offline by the chunk information log
 from the timeout on, but it gets no entry.
 
