@@ -1,6 +1,7 @@
 // Completion hub: per-command unit counts, status merge and die operation events.
 module sm_recover
   import sm_pkg::*;
+  import sm_recover_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -69,44 +70,61 @@ module sm_recover
     output sm_io_stat_t recover_log_stat
 );
 
-  localparam int DELTA_W = 7;
-  localparam int MASK_W = SECTORS_PER_WL;
-
   // OPERATIONS
-  logic                       op_tag_valid;
-  logic        [   TAG_W-1:0] op_tag_tag;
-  logic        [ ENTRY_W-1:0] op_tag_entry;
-  logic signed [ DELTA_W-1:0] op_tag_units;
-  logic        [  MASK_W-1:0] op_tag_mask;
-  logic        [STATUS_W-1:0] op_tag_status;
-  logic                       op_tag_ready;
-  logic                       op_busy;
+  logic                          op_output_record_valid;
+  logic                          op_output_valid;
+  sm_op_outcome_t                op_output;
+  logic                          output_op_room;
+  logic                          output_tag_valid;
+  logic           [   TAG_W-1:0] output_tag_tag;
+  logic           [ ENTRY_W-1:0] output_tag_entry;
+  logic signed    [ DELTA_W-1:0] output_tag_units;
+  logic           [  MASK_W-1:0] output_tag_mask;
+  logic           [STATUS_W-1:0] output_tag_status;
+  logic                          output_tag_ready;
+  logic                          op_busy;
+  logic                          output_busy;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       op_done_stray;  // watched by the bound checker
-  logic                       op_cw_orphan;  // watched by the bound checker
+  logic                          op_done_stray;  // watched by the bound checker
+  logic                          op_cw_orphan;  // watched by the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
 
   sm_recover_op u_op (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cancel       (regs_all_ctrl.cancel),
+      .retry_levels (regs_all_vendor.retry_levels),
+      .start_valid  (sched_recover_start_valid),
+      .start        (sched_recover_start),
+      .start_ready  (recover_sched_start_ready),
+      .end_valid    (sched_recover_end_valid),
+      .op_end       (sched_recover_end),
+      .end_ready    (recover_sched_end_ready),
+      .cw_valid     (bch_recover_valid),
+      .cw           (bch_recover_status),
+      .cw_ready     (recover_bch_ready),
+      .record_valid (op_output_record_valid),
+      .outcome_valid(op_output_valid),
+      .outcome      (op_output),
+      .queue_room   (output_op_room),
+      .busy         (op_busy),
+      .cw_orphan    (op_cw_orphan)
+  );
+
+  sm_recover_output u_output (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cancel        (regs_all_ctrl.cancel),
-      .retry_levels  (regs_all_vendor.retry_levels),
-      .start_valid   (sched_recover_start_valid),
-      .start         (sched_recover_start),
-      .start_ready   (recover_sched_start_ready),
-      .end_valid     (sched_recover_end_valid),
-      .op_end        (sched_recover_end),
-      .end_ready     (recover_sched_end_ready),
-      .cw_valid      (bch_recover_valid),
-      .cw            (bch_recover_status),
-      .cw_ready      (recover_bch_ready),
-      .tag_valid     (op_tag_valid),
-      .tag_tag       (op_tag_tag),
-      .tag_entry     (op_tag_entry),
-      .tag_units     (op_tag_units),
-      .tag_mask      (op_tag_mask),
-      .tag_status    (op_tag_status),
-      .tag_ready     (op_tag_ready),
+      .record_valid  (op_output_record_valid),
+      .outcome_valid (op_output_valid),
+      .outcome       (op_output),
+      .queue_room    (output_op_room),
+      .tag_valid     (output_tag_valid),
+      .tag_tag       (output_tag_tag),
+      .tag_entry     (output_tag_entry),
+      .tag_units     (output_tag_units),
+      .tag_mask      (output_tag_mask),
+      .tag_status    (output_tag_status),
+      .tag_ready     (output_tag_ready),
       .chunk_ev_valid(recover_chunk_ev_valid),
       .chunk_ev      (recover_chunk_ev),
       .chunk_ev_ready(chunk_recover_ev_ready),
@@ -127,9 +145,8 @@ module sm_recover
       .copy_valid    (recover_dma_copy_fail_valid),
       .copy_fail     (recover_dma_copy_fail),
       .copy_ready    (dma_recover_copy_fail_ready),
-      .busy          (op_busy),
-      .op_done_stray (op_done_stray),
-      .cw_orphan     (op_cw_orphan)
+      .busy          (output_busy),
+      .op_done_stray (op_done_stray)
   );
 
   // COMMANDS
@@ -151,13 +168,13 @@ module sm_recover
       .done_valid(dma_recover_done_valid),
       .done      (dma_recover_done),
       .done_ready(recover_dma_done_ready),
-      .op_valid  (op_tag_valid),
-      .op_tag    (op_tag_tag),
-      .op_entry  (op_tag_entry),
-      .op_units  (op_tag_units),
-      .op_mask   (op_tag_mask),
-      .op_status (op_tag_status),
-      .op_ready  (op_tag_ready),
+      .op_valid  (output_tag_valid),
+      .op_tag    (output_tag_tag),
+      .op_entry  (output_tag_entry),
+      .op_units  (output_tag_units),
+      .op_mask   (output_tag_mask),
+      .op_status (output_tag_status),
+      .op_ready  (output_tag_ready),
       .cqe_valid (recover_queue_cqe_valid),
       .cqe       (recover_queue_cqe),
       .cqe_ready (queue_recover_cqe_ready),
@@ -171,7 +188,7 @@ module sm_recover
     if (!rst_n) begin
       recover_regs_idle <= 1'b0;
     end else begin
-      recover_regs_idle <= !op_busy && !tag_busy && !tag_active && !vector_recover_cmd_valid
+      recover_regs_idle <= !op_busy && !output_busy && !tag_busy && !tag_active && !vector_recover_cmd_valid
                         && !vector_recover_err_valid && !dma_recover_done_valid && !bch_recover_valid
                         && !sched_recover_start_valid && !sched_recover_end_valid;
     end

@@ -1,10 +1,8 @@
-// Die operation outcomes: codeword accounting, read retries and the events they cause.
+// Die operation records: codeword accounting, read retries and the outcome of each event.
 module sm_recover_op
   import sm_pkg::*;
-#(
-    localparam int DELTA_W = 7,
-    localparam int MASK_W  = SECTORS_PER_WL
-) (
+  import sm_recover_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
@@ -24,48 +22,17 @@ module sm_recover_op
     input  sm_cw_status_t cw,
     output logic          cw_ready,
 
-    // unit and status updates of a tag
-    output logic                       tag_valid,
-    output logic        [   TAG_W-1:0] tag_tag,
-    output logic        [ ENTRY_W-1:0] tag_entry,
-    output logic signed [ DELTA_W-1:0] tag_units,
-    output logic        [  MASK_W-1:0] tag_mask,
-    output logic        [STATUS_W-1:0] tag_status,
-    input  logic                       tag_ready,
-
-    output logic                        chunk_ev_valid,
-    output sm_chunk_event_t             chunk_ev,
-    input  logic                        chunk_ev_ready,
-    output logic                        wbuf_ev_valid,
-    output sm_wbuf_event_t              wbuf_ev,
-    input  logic                        wbuf_ev_ready,
-    input  logic                        op_done_valid,   // program op records read
-    input  logic            [ OP_W-1:0] op_done,
-    output logic                        free_valid,
-    output logic            [ OP_W-1:0] free_op,
-    input  logic                        free_ready,
-    output logic                        retry_valid,
-    output sm_op_t                      retry_op,
-    input  logic                        retry_ready,
-    output logic                        offline_valid,   // die missed its busy limit
-    output logic            [DIE_W-1:0] offline_die,
-    input  logic                        offline_ready,
-    output logic                        copy_valid,      // a copy source failed for good
-    output sm_copy_fail_t               copy_fail,
-    input  logic                        copy_ready,
+    // OUTPUT STAGE
+    output logic           record_valid,   // an event in the record stage
+    output logic           outcome_valid,
+    output sm_op_outcome_t outcome,
+    input  logic           queue_room,     // the output queues can take every event in flight
 
     output logic busy,
-    output logic op_done_stray,  // for the checker
-    output logic cw_orphan       // for the checker
+    output logic cw_orphan  // for the checker
 );
 
-  localparam int CW_SLOTS = SECTORS_PER_PAGE * CW_PER_SECTOR;  // codewords of one read op
   localparam int CW_IDX_W = $clog2(CW_SLOTS);
-  localparam int CW_CNT_W = $clog2(CW_SLOTS + 1);
-  localparam int OUT_DEPTH = 4;
-  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
-  localparam int HELD_DEPTH = 8;  // program ops whose free waits on sm_wbuf
-  localparam int HELD_CNT_W = $clog2(HELD_DEPTH + 1);
   localparam int WL_RECIP = 171;  // floor(p * 171 / 512) = p / 3 for p = 3w
   localparam int WL_RECIP_SHIFT = 9;
   localparam logic [RETRY_W-1:0] RETRY_TOP = '1;
@@ -88,14 +55,6 @@ module sm_recover_op
     sm_scan_result_e     scan;
     sm_op_t              op;
   } op_rec_t;
-
-  typedef enum logic [2:0] {
-    TAG_NONE,
-    TAG_FIXED,     // units, mask and status as given
-    TAG_ADD_BACK,  // delivered codewords come again on a retry
-    TAG_OWED,      // a started read ended before its data came
-    TAG_UNSETTLED  // a cut pass has delivered what it could
-  } tag_action_e;
 
   // INPUT SELECT
   // A start goes first, so a codeword or end never passes the start of its op.
@@ -245,7 +204,7 @@ module sm_recover_op
   logic                                        free_later;
   logic                                        do_retry;
   logic                                        do_requeue;
-  tag_action_e                                 tag_action;
+  sm_tag_action_e                              tag_action;
   logic            [                TAG_W-1:0] fixed_tag;
   logic            [              ENTRY_W-1:0] fixed_entry;
   logic signed     [              DELTA_W-1:0] fixed_units;
@@ -490,32 +449,8 @@ module sm_recover_op
                      & ~pass_rec.bad[CW_PER_SECTOR*pass_op.entry[1:0]+:CW_PER_SECTOR];
   assign copy_failed = do_free && (pass_op.kind == OPK_READ) && (pass_op.dest == DEST_COPY) && (copy_good != '1);
 
-  // STAGE 2: OUTPUTS
-  logic                                   out_valid_q;
-  logic            [            OP_W-1:0] out_id_q;
-  sm_op_t                                 out_op_q;
-  tag_action_e                            out_tag_action_q;
-  logic            [           TAG_W-1:0] out_tag_q;
-  logic            [         ENTRY_W-1:0] out_entry_q;
-  logic signed     [         DELTA_W-1:0] out_units_q;
-  logic            [          MASK_W-1:0] out_mask_q;
-  logic            [        STATUS_W-1:0] out_status_q;
-  logic            [        CW_SLOTS-1:0] out_settled_q;
-  logic            [        CW_SLOTS-1:0] out_open_q;  // present codewords not settled
-  logic            [SECTORS_PER_PAGE-1:0] out_open_entry_q;
-  logic                                   out_chunk_q;
-  sm_chunk_event_t                        out_chunk_ev_q;
-  logic                                   out_wbuf_q;
-  sm_wbuf_event_t                         out_wbuf_ev_q;
-  logic                                   out_free_q;
-  logic                                   out_free_later_q;
-  logic                                   out_retry_q;
-  logic                                   out_requeue_q;
-  logic                                   out_offline_q;
-  logic                                   out_copy_failed_q;
-  logic            [   CW_PER_SECTOR-1:0] out_copy_good_q;
-
-  logic            [SECTORS_PER_PAGE-1:0] open_entry;
+  // entries with codewords still open after this event
+  logic [SECTORS_PER_PAGE-1:0] open_entry;
 
   always_comb begin
     for (int e = 0; e < SECTORS_PER_PAGE; e++) begin
@@ -523,350 +458,52 @@ module sm_recover_op
     end
   end
 
+  // STAGE 2: OUTCOME
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
+      outcome_valid <= 1'b0;
     end else begin
-      out_valid_q <= modify_valid_q;
+      outcome_valid <= modify_valid_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (modify_valid_q) begin
-      out_id_q <= modify_id_q;
-      out_op_q <= pass_op;
-      out_tag_action_q <= tag_action;
-      out_tag_q <= fixed_tag;
-      out_entry_q <= fixed_entry;
-      out_units_q <= fixed_units;
-      out_mask_q <= fixed_mask;
-      out_status_q <= fixed_status;
-      out_settled_q <= pass_rec.settled & cw_present;
-      out_open_q <= cw_present & ~pass_rec.settled;
-      out_open_entry_q <= open_entry;
-      out_chunk_q <= chunk_valid;
-      out_chunk_ev_q <= '{
-          kind: chunk_kind,
-          chunk: {pass_op.die, pass_op.chunk},
-          wl: op_wl,
-          scan: chunk_scan
+      outcome <= '{
+          id: modify_id_q,
+          op: pass_op,
+          tag_action: tag_action,
+          tag: fixed_tag,
+          entry: fixed_entry,
+          completed: fixed_units,
+          mask: fixed_mask,
+          status: fixed_status,
+          settled: pass_rec.settled & cw_present,
+          open: cw_present & ~pass_rec.settled,
+          open_entry: open_entry,
+          chunk_valid: chunk_valid,
+          chunk_ev: '{
+              kind: chunk_kind,
+              chunk: {pass_op.die, pass_op.chunk},
+              wl: op_wl,
+              scan: chunk_scan
+          },
+          wbuf_valid: wbuf_valid,
+          wbuf_ev: '{kind: wbuf_kind, op: modify_id_q, window: pass_op.window},
+          free: do_free,
+          free_later: free_later,
+          retry: do_retry,
+          requeue: do_requeue,
+          die_timeout: die_timeout,
+          copy_failed: copy_failed,
+          copy_good: copy_good
       };
-      out_wbuf_q <= wbuf_valid;
-      out_wbuf_ev_q <= '{kind: wbuf_kind, op: modify_id_q, window: pass_op.window};
-      out_free_q <= do_free;
-      out_free_later_q <= free_later;
-      out_retry_q <= do_retry;
-      out_requeue_q <= do_requeue;
-      out_offline_q <= die_timeout;
-      out_copy_failed_q <= copy_failed;
-      out_copy_good_q <= copy_good;
     end
   end
 
-  // unit counts and entry masks that need the codeword masks
-  logic        [CW_CNT_W-1:0] settled_count;
-  logic        [CW_CNT_W-1:0] open_count;
-  logic        [  MASK_W-1:0] open_mask;
-  logic                       out_tag_valid;
-  logic signed [ DELTA_W-1:0] out_units;
-  logic        [  MASK_W-1:0] out_mask;
-  logic        [STATUS_W-1:0] out_status;
-
-  always_comb begin
-    settled_count = '0;
-    open_count = '0;
-    for (int i = 0; i < CW_SLOTS; i++) begin
-      settled_count += CW_CNT_W'(out_settled_q[i]);
-      open_count += CW_CNT_W'(out_open_q[i]);
-    end
-    open_mask = '0;
-    for (int j = 0; j < SECTORS_PER_PAGE; j++) begin
-      open_mask[j] = out_open_entry_q[out_op_q.entry[1:0]+2'(j)] && (3'(j) < out_op_q.nsectors);
-    end
-  end
-
-  always_comb begin
-    out_units  = out_units_q;
-    out_mask   = out_mask_q;
-    out_status = out_status_q;
-    case (out_tag_action_q)
-      TAG_ADD_BACK: out_units = out_units_q - DELTA_W'(settled_count);
-      // Codewords settled on earlier passes were counted back in at the
-      // retry and will not come again.
-      TAG_OWED: begin
-        out_units  = DELTA_W'(open_count) + DELTA_W'(settled_count);
-        out_mask   = open_mask;
-        out_status = ST_UNRECOVERED_READ;
-      end
-      TAG_UNSETTLED: begin
-        out_units  = out_units_q + DELTA_W'(open_count);
-        out_mask   = out_mask_q | open_mask;
-        out_status = ST_UNRECOVERED_READ;
-      end
-      default: ;
-    endcase
-  end
-
-  assign out_tag_valid = out_valid_q && (out_tag_action_q != TAG_NONE) && ((out_units != '0) || (out_mask != '0));
-
-  // OUTPUT QUEUES
-  // An event is taken only when every queue has room for it and for the
-  // events already in the two stages.
-  typedef struct packed {
-    logic [TAG_W-1:0]          tag;
-    logic [ENTRY_W-1:0]        entry;
-    logic signed [DELTA_W-1:0] completed;
-    logic [MASK_W-1:0]         mask;
-    logic [STATUS_W-1:0]       status;
-  } tag_update_t;
-
-  tag_update_t                 tag_in;
-  tag_update_t                 tag_head;
-  sm_op_t                      retry_in;
-  logic        [OUT_CNT_W-1:0] tag_count;
-  logic        [OUT_CNT_W-1:0] chunk_count;
-  logic        [OUT_CNT_W-1:0] wbuf_count;
-  logic        [OUT_CNT_W-1:0] free_count;
-  logic        [OUT_CNT_W-1:0] retry_count;
-  logic        [OUT_CNT_W-1:0] offline_count;
-  logic        [OUT_CNT_W-1:0] copy_count;
-  logic        [OUT_CNT_W-1:0] in_flight;
-  logic        [OUT_CNT_W-1:0] fullest;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic        [          6:0] out_in_ready;  // room is checked before an event is taken
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign tag_in = '{
-          tag: out_tag_q,
-          entry: out_entry_q,
-          completed: out_units,
-          mask: out_mask,
-          status: out_status
-      };
-  assign retry_in = '{
-          id: out_op_q.id,
-          kind: out_op_q.kind,
-          die: out_op_q.die,
-          chunk: out_op_q.chunk,
-          page: out_op_q.page,
-          sector: out_op_q.sector,
-          nsectors: out_op_q.nsectors,
-          tag: out_op_q.tag,
-          entry: out_op_q.entry,
-          dest: out_op_q.dest,
-          retry: out_requeue_q ? out_op_q.retry : out_op_q.retry + 1'b1,
-          win_valid: out_op_q.win_valid,
-          window: out_op_q.window
-      };
-
-  sm_fifo #(
-      .WIDTH($bits(tag_update_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_tag_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_tag_valid),
-      .in_ready (out_in_ready[0]),
-      .in_data  (tag_in),
-      .out_valid(tag_valid),
-      .out_ready(tag_ready),
-      .out_data (tag_head),
-      .count    (tag_count)
-  );
-
-  assign tag_tag    = tag_head.tag;
-  assign tag_entry  = tag_head.entry;
-  assign tag_units  = tag_head.completed;
-  assign tag_mask   = tag_head.mask;
-  assign tag_status = tag_head.status;
-
-  sm_fifo #(
-      .WIDTH($bits(sm_chunk_event_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_chunk_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_valid_q && out_chunk_q),
-      .in_ready (out_in_ready[1]),
-      .in_data  (out_chunk_ev_q),
-      .out_valid(chunk_ev_valid),
-      .out_ready(chunk_ev_ready),
-      .out_data (chunk_ev),
-      .count    (chunk_count)
-  );
-
-  sm_fifo #(
-      .WIDTH($bits(sm_wbuf_event_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_wbuf_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_valid_q && out_wbuf_q),
-      .in_ready (out_in_ready[2]),
-      .in_data  (out_wbuf_ev_q),
-      .out_valid(wbuf_ev_valid),
-      .out_ready(wbuf_ev_ready),
-      .out_data (wbuf_ev),
-      .count    (wbuf_count)
-  );
-
-  // Frees of reads, erases and scan probes leave in event order. A program's
-  // free waits for sm_wbuf's notice that it has read the op's records, and
-  // the notices go out ahead of the other frees.
-  logic                  other_free_valid;
-  logic [      OP_W-1:0] other_free_op;
-  logic                  other_free_pop;
-  logic                  held_free_valid;
-  logic [      OP_W-1:0] held_free_op;
-  logic                  held_free_pop;
-  logic                  held_in_ready;
-  logic [HELD_CNT_W-1:0] held_count;
-  logic [HELD_CNT_W-1:0] held_owed_q;  // program events sent, frees not yet given
-  logic                  pick_held;
-  logic                  free_wait_q;
-  logic                  free_wait_held_q;
-
-  sm_fifo #(
-      .WIDTH(OP_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_free_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_valid_q && out_free_q && !out_free_later_q),
-      .in_ready (out_in_ready[3]),
-      .in_data  (out_id_q),
-      .out_valid(other_free_valid),
-      .out_ready(other_free_pop),
-      .out_data (other_free_op),
-      .count    (free_count)
-  );
-
-  sm_fifo #(
-      .WIDTH(OP_W),
-      .DEPTH(HELD_DEPTH)
-  ) u_held_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (op_done_valid),
-      .in_ready (held_in_ready),
-      .in_data  (op_done),
-      .out_valid(held_free_valid),
-      .out_ready(held_free_pop),
-      .out_data (held_free_op),
-      .count    (held_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_owed_q <= '0;
-    end else begin
-      held_owed_q <= held_owed_q + HELD_CNT_W'(out_valid_q && out_free_later_q) - HELD_CNT_W'(held_free_pop);
-    end
-  end
-
-  // A free that waits keeps its source, so the payload holds until taken.
-  assign pick_held      = free_wait_q ? free_wait_held_q : held_free_valid;
-  assign free_valid     = pick_held ? held_free_valid : other_free_valid;
-  assign free_op        = pick_held ? held_free_op : other_free_op;
-  assign held_free_pop  = pick_held && held_free_valid && free_ready;
-  assign other_free_pop = !pick_held && other_free_valid && free_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_wait_q      <= 1'b0;
-      free_wait_held_q <= 1'b0;
-    end else begin
-      free_wait_q      <= free_valid && !free_ready;
-      free_wait_held_q <= pick_held;
-    end
-  end
-
-  // The notice has no ready. Every notice answers a program event counted in
-  // held_owed_q, and the queue is as deep as that count may grow.
-  assign op_done_stray = op_done_valid && (!held_in_ready || (held_count >= held_owed_q));
-
+  assign record_valid = modify_valid_q;
+  assign room = !init_active_q && queue_room;
   assign cw_orphan = modify_valid_q && (modify_kind_q == EV_CW) && !rec.started;
-
-  sm_fifo #(
-      .WIDTH($bits(sm_op_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_retry_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_valid_q && (out_retry_q || out_requeue_q)),
-      .in_ready (out_in_ready[4]),
-      .in_data  (retry_in),
-      .out_valid(retry_valid),
-      .out_ready(retry_ready),
-      .out_data (retry_op),
-      .count    (retry_count)
-  );
-
-  // DIE OFFLINE
-  // Only the first timeout of a die is sent. The die stays offline until
-  // rst_n, and every later op of it ends with timeout status too.
-  logic [NUM_DIE_IDS-1:0] offline_sent_q;
-  logic                   offline_push;
-
-  assign offline_push = out_valid_q && out_offline_q && !offline_sent_q[out_op_q.die];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      offline_sent_q <= '0;
-    end else if (offline_push) begin
-      offline_sent_q[out_op_q.die] <= 1'b1;
-    end
-  end
-
-  sm_fifo #(
-      .WIDTH(DIE_W),
-      .DEPTH(OUT_DEPTH)
-  ) u_offline_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (offline_push),
-      .in_ready (out_in_ready[5]),
-      .in_data  (out_op_q.die),
-      .out_valid(offline_valid),
-      .out_ready(offline_ready),
-      .out_data (offline_die),
-      .count    (offline_count)
-  );
-
-  sm_copy_fail_t copy_in;
-
-  assign copy_in = '{tag: out_op_q.tag, entry: out_op_q.entry, good: out_copy_good_q};
-
-  sm_fifo #(
-      .WIDTH($bits(sm_copy_fail_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_copy_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_valid_q && out_copy_failed_q),
-      .in_ready (out_in_ready[6]),
-      .in_data  (copy_in),
-      .out_valid(copy_valid),
-      .out_ready(copy_ready),
-      .out_data (copy_fail),
-      .count    (copy_count)
-  );
-
-  always_comb begin
-    fullest = tag_count;
-    if (offline_count > fullest) fullest = offline_count;
-    if (copy_count > fullest) fullest = copy_count;
-    if (chunk_count > fullest) fullest = chunk_count;
-    if (wbuf_count > fullest) fullest = wbuf_count;
-    if (free_count > fullest) fullest = free_count;
-    if (retry_count > fullest) fullest = retry_count;
-  end
-
-  assign in_flight = OUT_CNT_W'(modify_valid_q) + OUT_CNT_W'(out_valid_q);
-  assign room = !init_active_q && ((fullest + in_flight) < OUT_CNT_W'(OUT_DEPTH))
-             && ((held_owed_q + HELD_CNT_W'(in_flight)) < HELD_CNT_W'(HELD_DEPTH));
-
-  assign busy = init_active_q || modify_valid_q || out_valid_q || tag_valid || chunk_ev_valid || wbuf_ev_valid
-             || free_valid || retry_valid || offline_valid || copy_valid || (held_owed_q != '0);
+  assign busy = init_active_q || modify_valid_q || outcome_valid;
 
 endmodule

@@ -69,7 +69,9 @@ sm_bch_gf_mul.sv
 sm_bch_out.sv
 sm_bch_syndrome.sv
 sm_bch.sv
+sm_recover_pkg.sv
 sm_recover_op.sv
+sm_recover_output.sv
 sm_recover_tag.sv
 sm_recover.sv
 sm_enc_source.sv
