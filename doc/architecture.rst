@@ -77,6 +77,14 @@ completes when its erase ends. When the count reaches zero, ``sm_recover``
 asks ``sm_queue`` for the CQE, and the tag returns when the CQE write is
 acknowledged.
 
+Each CQE request carries a statistics record for the SMART log through the
+same queue: the command kind from its opcode, its entry count and a media
+error flag. The flag is set by any update that flags an entry with Write
+Fault or Unrecovered Read Error, whatever status the CQE ends with. The
+record goes to ``sm_admin_log`` in the cycle after ``sm_queue`` takes the
+CQE, so the counters see exactly one record per I/O completion and none for
+admin commands.
+
 Chunk table and windows
 -----------------------
 

@@ -178,6 +178,8 @@ module sm_recover
       .cqe_valid (recover_queue_cqe_valid),
       .cqe       (recover_queue_cqe),
       .cqe_ready (queue_recover_cqe_ready),
+      .stat_valid(recover_log_stat_valid),
+      .stat      (recover_log_stat),
       .busy      (tag_busy),
       .active    (tag_active),
       .unit_fault(tag_unit_fault)
@@ -193,9 +195,5 @@ module sm_recover
                         && !sched_recover_start_valid && !sched_recover_end_valid;
     end
   end
-
-  // STUB: completion statistics are not written yet
-  assign recover_log_stat_valid = 1'b0;
-  assign recover_log_stat       = '0;
 
 endmodule

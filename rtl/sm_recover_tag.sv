@@ -35,6 +35,10 @@ module sm_recover_tag
     output sm_cqe_req_t cqe,
     input  logic        cqe_ready,
 
+    // SM_ADMIN_LOG
+    output logic        stat_valid,  // one per completion taken by sm_queue
+    output sm_io_stat_t stat,
+
     output logic busy,
     output logic active,     // a command is open
     output logic unit_fault  // for the checker: count went below zero
@@ -45,12 +49,15 @@ module sm_recover_tag
   localparam int ACTIVE_W = $clog2(NUM_TAGS + 1);
 
   typedef struct packed {
-    logic [UNIT_W-1:0]      remaining;  // completion units still owed
+    logic [UNIT_W-1:0]      remaining;    // completion units still owed
     logic [MAX_ENTRIES-1:0] bitmap;
-    logic [STATUS_W-1:0]    status;     // status of the lowest failed entry
-    logic [ENTRY_W-1:0]     first;      // lowest failed entry
+    logic [STATUS_W-1:0]    status;       // status of the lowest failed entry
+    logic [ENTRY_W-1:0]     first;        // lowest failed entry
     logic [QID_W-1:0]       sqid;
     logic [15:0]            cid;
+    sm_io_kind_e            kind;
+    logic [ENTRY_W-1:0]     last;
+    logic                   media_error;  // Write Fault or Unrecovered Read Error seen
   } tag_state_t;
 
   typedef struct packed {
@@ -62,9 +69,7 @@ module sm_recover_tag
   } update_t;
 
   // INPUT QUEUES
-  /* verilator lint_off UNUSEDSIGNAL */
-  sm_cmd_hdr_t         cmd_head;  // four units an entry, eight for a copy
-  /* verilator lint_on UNUSEDSIGNAL */
+  sm_cmd_hdr_t         cmd_head;
   sm_entry_err_t       err_head;
   sm_xfer_done_t       done_head;
   logic                cmd_pending;
@@ -208,6 +213,21 @@ module sm_recover_tag
 
   assign issue_low = update.entry + ENTRY_W'(mask_low);
 
+  logic        issue_media;
+  sm_io_kind_e issue_kind;
+
+  assign issue_media = (update.mask != '0)
+                    && ((update.status == ST_WRITE_FAULT) || (update.status == ST_UNRECOVERED_READ));
+
+  always_comb begin
+    case (cmd_head.opcode)
+      OPC_IO_VEC_READ:  issue_kind = IO_READ;
+      OPC_IO_VEC_WRITE: issue_kind = IO_WRITE;
+      OPC_IO_VEC_COPY:  issue_kind = IO_COPY;
+      default:          issue_kind = IO_OTHER;
+    endcase
+  end
+
   // STAGE 1: MODIFY AND WRITE
   logic                          modify_valid_q;
   logic                          modify_init_q;
@@ -220,6 +240,8 @@ module sm_recover_tag
   logic        [           15:0] modify_cid_q;
   logic        [    ENTRY_W-1:0] modify_last_q;
   logic                          modify_copy_q;
+  logic                          modify_media_q;
+  sm_io_kind_e                   modify_kind_q;
   logic                          modify_forward_q;
   tag_state_t                    written_q;
   tag_state_t                    ram_state;
@@ -262,6 +284,8 @@ module sm_recover_tag
       modify_cid_q    <= cmd_head.cid;
       modify_last_q   <= cmd_head.last_entry;
       modify_copy_q   <= cmd_head.copy;
+      modify_media_q  <= issue_media;
+      modify_kind_q   <= issue_kind;
     end
     if (modify_valid_q) begin
       written_q <= new_state;
@@ -287,9 +311,12 @@ module sm_recover_tag
       new_state.status    = ST_SUCCESS;
       new_state.sqid      = modify_sqid_q;
       new_state.cid       = modify_cid_q;
+      new_state.kind      = modify_kind_q;
+      new_state.last      = modify_last_q;
     end else begin
       new_state.remaining = old_state.remaining - UNIT_W'(modify_units_q);
       new_state.bitmap = old_state.bitmap | modify_bits_q;
+      new_state.media_error = old_state.media_error || modify_media_q;
       if ((modify_bits_q != '0) && ((old_state.bitmap == '0) || (modify_low_q < old_state.first))) begin
         new_state.status = modify_status_q;
         new_state.first  = modify_low_q;
@@ -306,23 +333,33 @@ module sm_recover_tag
                                             : (new_state.remaining < old_state.remaining));
 
   // COMPLETIONS
-  // Room for every open tag, so a completion never waits for space.
-  sm_cqe_req_t                 cqe_in;
+  // Room for every open tag, so a completion never waits for space. The
+  // statistics of a command travel with its completion.
+  typedef struct packed {
+    sm_cqe_req_t cqe;
+    sm_io_stat_t stat;
+  } completion_t;
+
+  completion_t                 cqe_in;
+  completion_t                 cqe_head;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        cqe_in_ready;
   logic        [CQE_CNT_W-1:0] cqe_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cqe_in.sqid    = new_state.sqid;
-  assign cqe_in.cid     = new_state.cid;
-  assign cqe_in.status  = new_state.status;
-  assign cqe_in.dw0     = new_state.bitmap[31:0];
-  assign cqe_in.dw1     = new_state.bitmap[63:32];
-  assign cqe_in.has_tag = 1'b1;
-  assign cqe_in.tag     = modify_tag_q;
+  assign cqe_in.cqe.sqid         = new_state.sqid;
+  assign cqe_in.cqe.cid          = new_state.cid;
+  assign cqe_in.cqe.status       = new_state.status;
+  assign cqe_in.cqe.dw0          = new_state.bitmap[31:0];
+  assign cqe_in.cqe.dw1          = new_state.bitmap[63:32];
+  assign cqe_in.cqe.has_tag      = 1'b1;
+  assign cqe_in.cqe.tag          = modify_tag_q;
+  assign cqe_in.stat.kind        = new_state.kind;
+  assign cqe_in.stat.entries     = {1'b0, new_state.last} + 1'b1;
+  assign cqe_in.stat.media_error = new_state.media_error;
 
   sm_fifo_ram #(
-      .WIDTH($bits(sm_cqe_req_t)),
+      .WIDTH($bits(completion_t)),
       .DEPTH(NUM_TAGS)
   ) u_cqe_fifo (
       .clk      (clk),
@@ -332,9 +369,26 @@ module sm_recover_tag
       .in_data  (cqe_in),
       .out_valid(cqe_valid),
       .out_ready(cqe_ready),
-      .out_data (cqe),
+      .out_data (cqe_head),
       .count    (cqe_count)
   );
+
+  assign cqe = cqe_head.cqe;
+
+  // STATISTICS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_valid <= 1'b0;
+    end else begin
+      stat_valid <= cqe_valid && cqe_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cqe_valid && cqe_ready) begin
+      stat <= cqe_head.stat;
+    end
+  end
 
   // OPEN COMMANDS
   logic [ACTIVE_W-1:0] active_q;

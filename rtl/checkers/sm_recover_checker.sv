@@ -47,6 +47,8 @@ module sm_recover_checker
     input logic                        recover_queue_cqe_valid,
     input sm_cqe_req_t                 recover_queue_cqe,
     input logic                        queue_recover_cqe_ready,
+    input logic                        recover_log_stat_valid,
+    input sm_io_stat_t                 recover_log_stat,
     input logic                        tag_unit_fault,
     input logic                        op_done_stray,
     input logic                        op_cw_orphan
@@ -184,6 +186,66 @@ module sm_recover_checker
                    recover_queue_cqe_valid |-> ((recover_queue_cqe.status == ST_SUCCESS)
                                                == ({recover_queue_cqe.dw1, recover_queue_cqe.dw0} == '0)))
   else $error("recover: completion status and bitmap disagree");
+
+  // COMPLETION STATISTICS
+  // One statistics pulse follows every completion that sm_queue takes, and
+  // no other. Kind and entries must be those of the header that opened the
+  // tag, and a completion whose status is a media error must say so.
+  logic                      cqe_take;
+  logic                      cqe_taken_q;
+  sm_io_kind_e               header_kind;
+  sm_io_kind_e               tag_kind_q       [NUM_TAGS];
+  logic        [ENTRY_W-1:0] tag_last_q       [NUM_TAGS];
+  sm_io_kind_e               expect_kind_q;
+  logic        [  ENTRY_W:0] expect_entries_q;
+  logic                      expect_media_q;
+  logic                      expect_failed_q;
+
+  assign cqe_take = recover_queue_cqe_valid && queue_recover_cqe_ready;
+
+  always_comb begin
+    case (vector_recover_cmd.opcode)
+      OPC_IO_VEC_READ:  header_kind = IO_READ;
+      OPC_IO_VEC_WRITE: header_kind = IO_WRITE;
+      OPC_IO_VEC_COPY:  header_kind = IO_COPY;
+      default:          header_kind = IO_OTHER;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cqe_taken_q <= 1'b0;
+    end else begin
+      cqe_taken_q <= cqe_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (vector_recover_cmd_valid && recover_vector_cmd_ready) begin
+      tag_kind_q[vector_recover_cmd.tag] <= header_kind;
+      tag_last_q[vector_recover_cmd.tag] <= vector_recover_cmd.last_entry;
+    end
+    if (cqe_take) begin
+      expect_kind_q <= tag_kind_q[recover_queue_cqe.tag];
+      expect_entries_q <= {1'b0, tag_last_q[recover_queue_cqe.tag]} + 1'b1;
+      expect_media_q   <= (recover_queue_cqe.status == ST_WRITE_FAULT)
+                       || (recover_queue_cqe.status == ST_UNRECOVERED_READ);
+      expect_failed_q <= (recover_queue_cqe.status != ST_SUCCESS);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) recover_log_stat_valid == cqe_taken_q)
+  else $error("recover: statistics pulse without its completion, or a completion without one");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recover_log_stat_valid |-> (recover_log_stat.kind == expect_kind_q)
+                                           && (recover_log_stat.entries == expect_entries_q))
+  else $error("recover: statistics kind or entry count differ from the command header");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   recover_log_stat_valid |-> (!expect_media_q || recover_log_stat.media_error)
+                                           && (!recover_log_stat.media_error || expect_failed_q))
+  else $error("recover: media error flag disagrees with the completion status");
 
   // OP FREES
   // A program op is freed only after sm_wbuf has read its records, and a
@@ -337,6 +399,8 @@ bind sm_recover sm_recover_checker u_recover_checker (
     .recover_queue_cqe_valid    (recover_queue_cqe_valid),
     .recover_queue_cqe          (recover_queue_cqe),
     .queue_recover_cqe_ready    (queue_recover_cqe_ready),
+    .recover_log_stat_valid     (recover_log_stat_valid),
+    .recover_log_stat           (recover_log_stat),
     .tag_unit_fault             (tag_unit_fault),
     .op_done_stray              (op_done_stray),
     .op_cw_orphan               (op_cw_orphan)
