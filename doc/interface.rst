@@ -524,16 +524,20 @@ Unsafe Shutdowns
   CFS is not counted.
 
 Media and Data Integrity Errors
-  Completed I/O commands of any opcode with at least one entry that ended
-  with Write Fault (0x280) or Unrecovered Read Error (0x281).
+  Completed I/O commands of any opcode with at least one entry flagged with
+  Write Fault (0x280) or Unrecovered Read Error (0x281), whatever status the
+  completion reports. No other status counts here.
 
 Number of Error Information Log Entries
   The error count of the error information log.
 
-Every counter includes a command before its completion entry is posted to
-the host. Every counter is cleared by ``rst_n`` only. The page is read counter by
-counter as it is transferred, so a command that completes during a Get Log
-Page may show in one counter and not yet in another.
+A command is counted by its opcode alone, so a vector read or write that
+fails as a whole, or is aborted, still counts as a command and adds 8 units
+for each of its NLB + 1 entries. Every counter includes a command before its
+completion entry is posted to the host. Every counter is cleared by
+``rst_n`` only. The page is read counter by counter as it is transferred, so
+a command that completes during a Get Log Page may show in one counter and
+not yet in another.
 
 Chunk notification log
 ~~~~~~~~~~~~~~~~~~~~~~
