@@ -21,6 +21,10 @@ sm_queue_qop.sv
 sm_queue_rr.sv
 sm_queue.sv
 sm_admin_page.sv
+sm_admin_feat.sv
+sm_admin_aer.sv
+sm_admin_align.sv
+sm_admin_chunk.sv
 sm_admin_log_count.sv
 sm_admin_log_errors.sv
 sm_admin_log_smart.sv
