@@ -1,7 +1,9 @@
 import dataclasses
 import struct
 
-from .config import (CHUNK_OFFLINE, OPC_AER, OPC_CHUNK_RESET, OPC_GET_FEATURES, OPC_GET_LOG, OPC_SET_FEATURES,
+from cocotb.triggers import SimTimeoutError, with_timeout
+
+from .config import (CHUNK_OFFLINE, CLOCK_PERIOD_PS, OPC_AER, OPC_CHUNK_RESET, OPC_GET_FEATURES, OPC_GET_LOG, OPC_SET_FEATURES,
                      OPC_VECTOR_COPY, OPC_VECTOR_READ, OPC_VECTOR_WRITE, ST_ABORT_SQ_DELETED, ST_SUCCESS,
                      ST_UNRECOVERED_READ, ST_WRITE_FAULT, status_name)
 from .ticker import cycle_now
@@ -12,6 +14,7 @@ LID_SMART = 0x02
 LID_NOTE = 0xD0
 PAGE_BYTES = {LID_ERROR: 1024, LID_SMART: 512, LID_NOTE: 2080}
 LOG_LENGTH_MAX = 4096
+ADMIN_LIMIT = 100_000
 ERROR_ENTRIES = 16
 ERROR_ENTRY_BYTES = 64
 NOTE_HEADER_BYTES = 32
@@ -498,16 +501,22 @@ class LogAgent:
 
     # GET LOG PAGE
     async def get_log(self, lid, offset, length, rae=0, nsid=0, numd=None, pad=64):
+        self.env.log.info("Get Log Page 0x%02x at %d, %d bytes, RAE %d", lid, offset, length, rae)
         dwords = length // 4 - 1 if numd is None else numd
         cdw10 = lid | rae << 15 | (dwords & 0xFFFF) << 16
         command = await self.env.host.admin(OPC_GET_LOG, {10: cdw10, 11: dwords >> 16, 12: offset & 0xFFFFFFFF,
                                                           13: offset >> 32}, nsid=nsid,
-                                            data_length=min(length, LOG_LENGTH_MAX) + pad)
+                                            data_length=min(length, LOG_LENGTH_MAX) + pad, wait=False)
+        try:
+            await with_timeout(command.done.wait(), ADMIN_LIMIT * CLOCK_PERIOD_PS, "ps")
+        except SimTimeoutError:
+            self.env.fail(f"Get Log Page 0x{lid:02x} at {offset} of {length} bytes did not complete in "
+                          f"{ADMIN_LIMIT} cycles")
         data = command.data.read()
-        if command.status == ST_SUCCESS:
-            tail = data[length:]
-            if any(byte != 0xA5 for byte in tail):
-                self.env.fail(f"Get Log Page 0x{lid:02x} at {offset} of {length} bytes wrote past its length")
+        untouched = data[length:] if command.status == ST_SUCCESS else data
+        if any(byte != 0xA5 for byte in untouched):
+            self.env.fail(f"Get Log Page 0x{lid:02x} at {offset} of {length} bytes wrote host memory "
+                          + ("past its length" if command.status == ST_SUCCESS else "although it failed"))
         return command, data[:length]
 
     async def check_log(self, lid, offset=0, length=None, rae=1, nsid=0):

@@ -22,6 +22,7 @@ class AerTest(LogTest):
     async def doorbell_error(self, missing=True):
         """One ignored doorbell write, told to the model first."""
         env = self.env
+        env.log.info("doorbell error, %s", "missing queue" if missing else "value out of range")
         if missing:
             self.agent.logs.doorbell_error(self.missing_queue, True)
             await env.regs.write(REG_DOORBELL + 8 * self.missing_queue, 1)
@@ -260,7 +261,7 @@ class SmartEventTest(AerTest):
 
     config = 0
     fresh = True
-    watchdog_cycles = 3_000_000
+    watchdog_cycles = 1_500_000
 
     async def body(self):
         env = self.env

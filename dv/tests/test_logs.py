@@ -23,7 +23,7 @@ async def cycles(count):
 
 
 class LogTest(SmTest):
-    watchdog_cycles = 3_000_000
+    watchdog_cycles = 1_200_000
 
     def build_phase(self):
         super().build_phase()
