@@ -5,6 +5,7 @@ sm_dma_pkg.sv
 sm_vector_pkg.sv
 sm_wbuf_pkg.sv
 sm_admin_log_pkg.sv
+sm_chunk_pkg.sv
 common/sm_reset_sync.sv
 common/sm_ram_1r1w.sv
 common/sm_ram_sp.sv
@@ -16,6 +17,7 @@ sm_regs.sv
 sm_queue_arb.sv
 sm_queue_db.sv
 sm_queue_fetch.sv
+sm_queue_irq.sv
 sm_queue_post.sv
 sm_queue_qop.sv
 sm_queue_rr.sv
@@ -51,6 +53,9 @@ sm_chunk_pool.sv
 sm_chunk_scan.sv
 sm_chunk_record.sv
 sm_chunk_pad.sv
+sm_chunk_offline.sv
+sm_chunk_table.sv
+sm_chunk_update.sv
 sm_chunk.sv
 sm_wbuf_copy.sv
 sm_wbuf_fill.sv
@@ -78,7 +83,9 @@ sm_bch_gf_mul.sv
 sm_bch_out.sv
 sm_bch_syndrome.sv
 sm_bch.sv
+sm_recover_pkg.sv
 sm_recover_op.sv
+sm_recover_output.sv
 sm_recover_tag.sv
 sm_recover.sv
 sm_enc_source.sv
