@@ -65,19 +65,19 @@ module sm_admin_log_beats
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= 1'b0;
-      prep_q   <= '0;
-      lid_q    <= '0;
-      index_q   <= '0;
-      first_index_q  <= '0;
-      left_q   <= '0;
+      active_q      <= 1'b0;
+      prep_q        <= '0;
+      lid_q         <= '0;
+      index_q       <= '0;
+      first_index_q <= '0;
+      left_q        <= '0;
     end else if (accept) begin
-      active_q <= 1'b1;
-      prep_q   <= PREP_W'(PREP_CYCLES);
-      lid_q    <= page.lid;
-      index_q   <= LOG_BEAT_W'(page.first_beat);
-      first_index_q  <= LOG_BEAT_W'(page.first_beat);
-      left_q   <= page.beats;
+      active_q      <= 1'b1;
+      prep_q        <= PREP_W'(PREP_CYCLES);
+      lid_q         <= page.lid;
+      index_q       <= LOG_BEAT_W'(page.first_beat);
+      first_index_q <= LOG_BEAT_W'(page.first_beat);
+      left_q        <= page.beats;
     end else if (active_q) begin
       if (prep_q != '0) begin
         prep_q <= prep_q - 1'b1;
