@@ -393,6 +393,42 @@ admitted, which keeps it in step with the status the command gets. A marked
 command leaves admission without credits or slots and with the abort status
 on every entry.
 
+Logs and events
+---------------
+
+``sm_admin_log`` sits beside ``sm_admin`` and holds the error information
+log, the SMART counters and the beat stream of logs 0x01, 0x02 and 0xD0.
+``sm_admin`` asks for a run of 16-byte beats and realigns them to the
+host's dword offset.
+
+The error ring keeps 16 entries in flops with the newest in entry 0. Both
+error sources of ``sm_queue`` can log in the same cycle, so the ring shifts
+by up to two and no FIFO sits in front of it. An entry does not store its
+error count, because that is the total count minus the entry's position. A
+read of 0x01 copies the ring and the raw count into a shadow when its stream
+starts, which keeps the page consistent while new errors arrive.
+
+Every counter is 64 bits with the carry into the upper half registered, so
+no add is wider than 33 bits. Data units are kept as the rounded-up
+thousands together with a credit of 512-byte units left before the next
+thousand, which avoids a divider. A command adds at most 512 units, so it
+crosses at most one thousand. Busy time runs a 256-cycle prescaler into a
+28-bit down counter of 134,765,625 ticks a minute.
+
+The stream issues at most one beat a cycle into a four-entry descriptor
+FIFO. Beats of the error entries, the counters and the 0xD0 header come back
+from fixed two-stage pipelines. Entry beats of 0xD0 come from the read port
+of the notification ring in ``sm_chunk``, whose answers cannot be held back.
+One read serves both beats of an entry. A beat is issued only into a free
+descriptor slot and every answer belongs to a queued descriptor, so the
+answer FIFOs never overflow. The lost count of the header takes four
+cycles of 32-bit steps, which the stream waits out at its start.
+
+The error event is raised in the cycle after a doorbell error or a dropped
+completion enters the ring. The SMART event follows the first rise of the
+die-offline level of ``sm_chunk``, and the vendor event follows every change
+of the ring's sequence number.
+
 Protocol models
 ---------------
 
