@@ -32,8 +32,8 @@ module sm_admin_log_beats
     input  sm_chunk_note_t                  note_answer
 );
 
-  // The lost count needs four cycles after the header is taken.
-  localparam int PREP_CYCLES = 5;
+  // The lost count needs six cycles after the header is taken.
+  localparam int PREP_CYCLES = 8;
   localparam int PREP_W = $clog2(PREP_CYCLES + 1);
   localparam int COUNT_W = $clog2(LOG_BEAT_DEPTH + 1);
   localparam logic [31:0] NOTE_NSID = 32'd1;
@@ -44,6 +44,11 @@ module sm_admin_log_beats
     logic last;     // last beat of this entry in the stream: drop the answer
     logic written;  // slot held an entry when the read was issued
   } beat_desc_t;
+
+  typedef struct packed {
+    logic           never_written;  // sequence number 0
+    sm_chunk_note_t note;
+  } note_answer_t;
 
   // PAGE STATE
   logic                  accept;
@@ -114,45 +119,54 @@ module sm_admin_log_beats
     end
   end
 
-  // Lost entries, max(0, header - 64 - mark), in 32-bit steps. The mark
-  // never passes the header, because both only take values of one rising
-  // sequence number.
-  logic [32:0] lost_diff_low;
-  logic [31:0] lost_low_q;
-  logic        lost_borrow_q;
-  logic [31:0] lost_high_q;
-  logic [63:0] lost_diff_q;
-  logic [32:0] lost_less_low;
-  logic [31:0] lost_less_low_q;
-  logic        lost_less_borrow_q;
-  logic [31:0] lost_less_high_q;
-  logic        lost_none_q;
-  logic [63:0] lost_q;
+  // Lost entries, max(0, header - mark - 64), in 16-bit slices. Each slice
+  // takes the borrow that the slice below registered a cycle earlier, so the
+  // result settles six cycles after its operands, which stay still while the
+  // stream waits out its start. The mark never passes the header, because
+  // both take values of one rising sequence number.
+  localparam int SLICE_W = 16;
+  localparam int SLICES = 64 / SLICE_W;
 
-  assign lost_diff_low = {1'b0, header_seq_q[31:0]} - {1'b0, mark_q[31:0]};
-  assign lost_less_low = {1'b0, lost_diff_q[31:0]} - 33'(NOTE_DEPTH);
+  logic [      63:0] diff_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SLICES-1:0] diff_borrow_q;  // the top borrow stays clear
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [      63:0] less_q;
+  logic [SLICES-1:0] less_borrow_q;
+  logic [      63:0] lost_q;
+  logic [ SLICE_W:0] diff_slice                                   [SLICES];
+  logic [ SLICE_W:0] less_slice                                   [SLICES];
+
+  logic [SLICES-1:0] diff_borrow_in;
+  logic [SLICES-1:0] less_borrow_in;
+
+  assign diff_borrow_in = {diff_borrow_q[SLICES-2:0], 1'b0};
+  assign less_borrow_in = {less_borrow_q[SLICES-2:0], 1'b0};
+
+  always_comb begin
+    for (int k = 0; k < SLICES; k++) begin
+      diff_slice[k] = {1'b0, header_seq_q[k*SLICE_W+:SLICE_W]} - {1'b0, mark_q[k*SLICE_W+:SLICE_W]}
+                      - (SLICE_W + 1)'(diff_borrow_in[k]);
+      less_slice[k] = {1'b0, diff_q[k*SLICE_W+:SLICE_W]} - (SLICE_W + 1)'(less_borrow_in[k])
+                      - ((k == 0) ? (SLICE_W + 1)'(NOTE_DEPTH) : '0);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_low_q         <= '0;
-      lost_borrow_q      <= 1'b0;
-      lost_high_q        <= '0;
-      lost_diff_q        <= '0;
-      lost_less_low_q    <= '0;
-      lost_less_borrow_q <= 1'b0;
-      lost_less_high_q   <= '0;
-      lost_none_q        <= 1'b1;
-      lost_q             <= '0;
+      diff_q        <= '0;
+      diff_borrow_q <= '0;
+      less_q        <= '0;
+      less_borrow_q <= '0;
+      lost_q        <= '0;
     end else begin
-      lost_low_q <= lost_diff_low[31:0];
-      lost_borrow_q <= lost_diff_low[32];
-      lost_high_q <= header_seq_q[63:32] - mark_q[63:32];
-      lost_diff_q <= {lost_high_q - 32'(lost_borrow_q), lost_low_q};
-      lost_less_low_q <= lost_less_low[31:0];
-      lost_less_borrow_q <= lost_less_low[32];
-      lost_less_high_q <= lost_diff_q[63:32];
-      lost_none_q <= (lost_diff_q[63:32] == '0) && (lost_diff_q[31:0] <= 32'(NOTE_DEPTH));
-      lost_q <= lost_none_q ? '0 : {lost_less_high_q - 32'(lost_less_borrow_q), lost_less_low_q};
+      for (int k = 0; k < SLICES; k++) begin
+        diff_q[k*SLICE_W+:SLICE_W] <= diff_slice[k][SLICE_W-1:0];
+        diff_borrow_q[k]           <= diff_slice[k][SLICE_W];
+        less_q[k*SLICE_W+:SLICE_W] <= less_slice[k][SLICE_W-1:0];
+        less_borrow_q[k]           <= less_slice[k][SLICE_W];
+      end
+      lost_q <= less_borrow_q[SLICES-1] ? '0 : less_q;
     end
   end
 
@@ -246,22 +260,22 @@ module sm_admin_log_beats
   // A descriptor is queued at issue and every answer belongs to one still
   // queued, so the answer FIFOs never hold more than the descriptor FIFO
   // and never refuse a push.
-  logic                             desc_out_valid;
-  beat_desc_t                       desc_out;
-  logic                             advance;
-  logic                             local_out_valid;
-  logic           [HOST_DATA_W-1:0] local_out_data;
+  logic                           desc_out_valid;
+  beat_desc_t                     desc_out;
+  logic                           advance;
+  logic                           local_out_valid;
+  logic         [HOST_DATA_W-1:0] local_out_data;
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
-  logic                             local_in_ready;
-  logic           [    COUNT_W-1:0] local_count;
-  logic                             note_in_ready;
-  logic           [    COUNT_W-1:0] note_count;
+  logic                           local_in_ready;
+  logic         [    COUNT_W-1:0] local_count;
+  logic                           note_in_ready;
+  logic         [    COUNT_W-1:0] note_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             answer_valid_q;
-  sm_chunk_note_t                   answer_q;
-  logic                             note_out_valid;
-  sm_chunk_note_t                   note_out_data;
+  logic                           answer_valid_q;
+  note_answer_t                   answer_q;
+  logic                           note_out_valid;
+  note_answer_t                   note_out_data;
 
   sm_fifo #(
       .WIDTH($bits(beat_desc_t)),
@@ -303,12 +317,12 @@ module sm_admin_log_beats
 
   always_ff @(posedge clk) begin
     if (note_answer_valid) begin
-      answer_q <= note_answer;
+      answer_q <= '{never_written: note_answer.seq == '0, note: note_answer};
     end
   end
 
   sm_fifo #(
-      .WIDTH($bits(sm_chunk_note_t)),
+      .WIDTH($bits(note_answer_t)),
       .DEPTH(LOG_BEAT_DEPTH)
   ) u_note_fifo (
       .clk      (clk),
@@ -331,10 +345,10 @@ module sm_admin_log_beats
 
   assign source_ready = desc_out.note ? note_out_valid : local_out_valid;
   assign advance      = desc_out_valid && source_ready && (!beat_valid_q || beat_ready);
-  assign entry_empty  = !desc_out.written || (note_out_data.seq == '0);
+  assign entry_empty  = !desc_out.written || note_out_data.never_written;
 
   always_comb begin
-    case (note_out_data.state)
+    case (note_out_data.note.state)
       CHUNK_FREE:   entry_state = 8'h01;
       CHUNK_CLOSED: entry_state = 8'h02;
       CHUNK_OPEN:   entry_state = 8'h04;
@@ -346,11 +360,11 @@ module sm_admin_log_beats
     entry_data = '0;
     if (!entry_empty) begin
       if (!desc_out.half) begin
-        entry_data[63:0]   = note_out_data.seq;
-        entry_data[127:64] = 64'({note_out_data.chunk, SECTOR_W'(0)});
+        entry_data[63:0]   = note_out_data.note.seq;
+        entry_data[127:64] = 64'({note_out_data.note.chunk, SECTOR_W'(0)});
       end else begin
         entry_data[7:0]   = entry_state;
-        entry_data[15:8]  = 8'(note_out_data.cause);
+        entry_data[15:8]  = 8'(note_out_data.note.cause);
         entry_data[95:64] = NOTE_NSID;
       end
     end
@@ -366,8 +380,10 @@ module sm_admin_log_beats
     end
   end
 
+  // The data register loads whenever it is free, so its enable does not
+  // wait for the FIFO heads. A load without a beat is never shown.
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (!beat_valid_q || beat_ready) begin
       out_data_q <= desc_out.note ? entry_data : local_out_data;
     end
   end

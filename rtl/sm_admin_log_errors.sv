@@ -125,10 +125,10 @@ module sm_admin_log_errors
   // PAGE SNAPSHOT
   // The ring and the raw count are taken in the same cycle, so the counts
   // of the entries match the entries themselves.
-  sm_error_entry_t        shadow_q                          [ERROR_LOG_ENTRIES];
+  sm_error_entry_t        shadow_q                                [ERROR_LOG_ENTRIES];
   logic            [31:0] snap_low_q;
-  logic            [31:0] snap_high_q;
-  logic                   snap_carry_q;
+  logic            [31:0] snap_high_q;  // upper half of the count
+  logic            [31:0] snap_high_less_q;  // the same less one
   logic                   snap_small_q;  // count below 2^32
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -136,16 +136,16 @@ module sm_admin_log_errors
       for (int k = 0; k < ERROR_LOG_ENTRIES; k++) begin
         shadow_q[k] <= '0;
       end
-      snap_low_q   <= '0;
-      snap_high_q  <= '0;
-      snap_carry_q <= 1'b0;
-      snap_small_q <= 1'b1;
+      snap_low_q       <= '0;
+      snap_high_q      <= '0;
+      snap_high_less_q <= '1;
+      snap_small_q     <= 1'b1;
     end else if (snap) begin
-      shadow_q     <= ring_q;
-      snap_low_q   <= count_low;
-      snap_high_q  <= count_high;
-      snap_carry_q <= count_carry;
-      snap_small_q <= (count_high == '0) && !count_carry;
+      shadow_q         <= ring_q;
+      snap_low_q       <= count_low;
+      snap_high_q      <= count_high + 32'(count_carry);
+      snap_high_less_q <= count_high + 32'(count_carry) - 32'd1;
+      snap_small_q     <= (count_high == '0) && !count_carry;
     end
   end
 
@@ -187,7 +187,7 @@ module sm_admin_log_errors
   logic [           31:0] stage1_high;
   logic [HOST_DATA_W-1:0] stage1_data;
 
-  assign stage1_high = snap_high_q + 32'(snap_carry_q) - 32'(stage1_borrow_q);
+  assign stage1_high = stage1_borrow_q ? snap_high_less_q : snap_high_q;
 
   always_comb begin
     stage1_data = '0;

@@ -130,7 +130,8 @@ module sm_admin_log_smart
   } counter_e;
 
   logic [NUM_COUNTERS-1:0] counter_inc;
-  logic [            63:0] counter_value[NUM_COUNTERS];
+  logic [NUM_COUNTERS-1:0] counter_inc_q;
+  logic [            63:0] counter_value [NUM_COUNTERS];
 
   assign counter_inc[CNT_UNITS_READ]    = is_read && read_over;
   assign counter_inc[CNT_UNITS_WRITTEN] = is_write && write_over;
@@ -139,6 +140,14 @@ module sm_admin_log_smart
   assign counter_inc[CNT_BUSY_MINUTES]  = minute_q;
   assign counter_inc[CNT_UNSAFE]        = unsafe_q;
   assign counter_inc[CNT_MEDIA_ERRORS]  = stat_valid_q && stat_q.media_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_inc_q <= '0;
+    end else begin
+      counter_inc_q <= counter_inc;
+    end
+  end
 
   for (genvar c = 0; c < NUM_COUNTERS; c++) begin : g_counter
     /* verilator lint_off UNUSEDSIGNAL */
@@ -152,7 +161,7 @@ module sm_admin_log_smart
     ) u_count (
         .clk      (clk),
         .rst_n    (rst_n),
-        .inc      (counter_inc[c]),
+        .inc      (counter_inc_q[c]),
         .raw_low  (raw_low),
         .raw_high (raw_high),
         .raw_carry(raw_carry),
