@@ -7,7 +7,7 @@ from tb.ticker import cycle_now
 from test_logs import LogTest, cycles
 
 WL = SECTORS_PER_WORDLINE
-TIMEOUT = 200_000
+TIMEOUT = 100_000
 CREDIT_READS = 16        # 16 x 64 entries, more than the op credits admission holds
 FULL_CHUNK = 390
 SETTLED = 4_000          # a fetched command has its tag well within this

@@ -1,13 +1,13 @@
 import pyuvm
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, Timer
 
-from tb.config import (CHUNKS_PER_PU, CHUNK_OFFLINE, CHUNK_OPEN, FID_ARBITRATION, FID_NUMBER_OF_QUEUES, LID_CHUNK_INFO,
-                       OPC_GET_FEATURES, OPC_IDENTIFY, OPC_SET_FEATURES, REG_ACQ, REG_AQA, REG_ASQ, REG_CAP, REG_CC,
-                       REG_CHAN_BUSY, REG_CSTS, REG_DOORBELL, REG_INTMC, REG_INTMS, REG_MSIX_PBA, REG_MSIX_TABLE,
-                       REG_RETRY_OFFSET, REG_VS, SECTORS_PER_WORDLINE, ST_CQ_INVALID, ST_FEATURE_NOT_SAVEABLE,
-                       ST_INVALID_FIELD, ST_INVALID_NS, ST_INVALID_OPCODE, ST_INVALID_QDELETE, ST_INVALID_VECTOR,
-                       ST_QID_INVALID, ST_QSIZE_INVALID, ST_SUCCESS, ST_UNWRITTEN, VENDOR_FIELD_MASKS,
-                       VENDOR_RESET_VALUES, status_name)
+from tb.config import (CHUNKS_PER_PU, CHUNK_OFFLINE, CHUNK_OPEN, CLOCK_PERIOD_PS, FID_ARBITRATION,
+                       FID_NUMBER_OF_QUEUES, LID_CHUNK_INFO, OPC_ABORT, OPC_AER, OPC_GET_FEATURES, OPC_IDENTIFY,
+                       OPC_SET_FEATURES, REG_ACQ, REG_AQA, REG_ASQ, REG_CAP, REG_CC, REG_CHAN_BUSY, REG_CSTS,
+                       REG_DOORBELL, REG_INTMC, REG_INTMS, REG_MSIX_PBA, REG_MSIX_TABLE, REG_RETRY_OFFSET, REG_VS,
+                       SECTORS_PER_WORDLINE, ST_CQ_INVALID, ST_FEATURE_NOT_SAVEABLE, ST_INVALID_FIELD, ST_INVALID_NS,
+                       ST_INVALID_OPCODE, ST_INVALID_QDELETE, ST_INVALID_VECTOR, ST_QID_INVALID, ST_QSIZE_INVALID,
+                       ST_SUCCESS, ST_UNWRITTEN, VENDOR_FIELD_MASKS, VENDOR_RESET_VALUES, status_name)
 from tb.env import SmTest
 from tb.image import sector_pattern
 from tb.ticker import cycle_now
@@ -294,7 +294,8 @@ class AdminIdentify(BringupTest):
         command, data = await host.identify(1)
         env.expect_status(command, ST_SUCCESS)
         fields = {0: (2, 0x1D1D), 2: (2, 0x1D1D), 77: (1, 6), 78: (2, 0), 80: (4, VERSION), 256: (2, 0),
-                  258: (1, 3), 259: (1, 3), 261: (1, 0x02), 512: (1, 0x66), 513: (1, 0x44), 516: (4, 1)}
+                  258: (1, 0), 259: (1, 3), 261: (1, 0x04), 262: (1, 15), 512: (1, 0x66), 513: (1, 0x44),
+                  516: (4, 1)}
         strings = {4: (20, "SM0001"), 24: (40, "Saltmarsh-OCSSD"), 64: (8, "1.0")}
         covered = set()
         for offset, (size, value) in fields.items():
@@ -381,9 +382,19 @@ class AdminIdentify(BringupTest):
         env.expect_status(command, ST_INVALID_FIELD)
 
         # OPCODES THAT THE CONTROLLER DOES NOT HAVE, RESERVED FIELDS
-        for opcode in (0x08, 0x0C, 0x10, 0x11, 0x7F, 0x80, 0xC1):
+        for opcode in (0x10, 0x11, 0x7F, 0x80, 0xC1):
             command = await host.admin(opcode, {})
             env.expect_status(command, ST_INVALID_OPCODE)
+
+        # ABORT OF NOTHING, AND AN AER THAT WAITS
+        command = await host.admin(OPC_ABORT, {10: 1 | 0x1234 << 16})
+        env.expect_status(command, ST_SUCCESS)
+        if command.completion.dw0 & 1 != 1:
+            env.fail("Abort of an unknown command reports it aborted")
+        event_request = await host.admin(OPC_AER, {}, wait=False)
+        await Timer(2000 * CLOCK_PERIOD_PS, unit="ps")
+        if event_request.done.is_set():
+            env.fail(f"an AER with no event completed with {status_name(event_request.status)}")
         for flags, name in ((0x01, "FUSE"), (0x40, "PSDT")):
             command = await host.admin(OPC_IDENTIFY, {10: 1}, data_length=4096, flags=flags)
             if command.status != ST_INVALID_FIELD:
@@ -402,7 +413,10 @@ class AdminIdentify(BringupTest):
         if any(data[32:]):
             env.fail("the descriptor past the last chunk does not read zero")
         command, _ = await host.get_log(0x01, 0, 64)
-        env.expect_status(command, ST_INVALID_FIELD)
+        env.expect_status(command, ST_SUCCESS)
+        for lid in (0x03, 0x05, 0xCB):
+            command, _ = await host.get_log(lid, 0, 64)
+            env.expect_status(command, 0x109)
 
         # GEOMETRY PAGE
         command, page = await host.geometry()
@@ -421,6 +435,12 @@ class AdminIdentify(BringupTest):
         stray = [offset for offset in range(4096) if offset not in covered and page[offset]]
         if stray:
             env.fail(f"geometry page has nonzero bytes at {stray[:10]}")
+
+        # CLEARING CC.EN ENDS THE WAITING AER
+        await host.disable()
+        if not event_request.done.is_set() or event_request.status != 0x008:
+            env.fail("the waiting AER did not complete with Command Aborted due to SQ Deletion when CC.EN was cleared")
+        await env.bring_up(pairs=0, scan=False)
         await env.finish()
 
 
