@@ -19,7 +19,8 @@ SETTLE = 400             # counters may lag a completion by a few cycles
 
 
 async def cycles(count):
-    await Timer(count * CLOCK_PERIOD_PS, unit="ps")
+    if count > 0:
+        await Timer(count * CLOCK_PERIOD_PS, unit="ps")
 
 
 class LogTest(SmTest):
