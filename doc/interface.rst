@@ -476,11 +476,9 @@ FID  Feature                     Dword 11 of Set, DW0 of Get     Default
 ===  ==========================  ==============================  ==============
 
 Bits outside the listed fields are ignored on a Set and read 0 on a Get.
-Interrupt Coalescing applies to every I/O vector whose CD is 0. A TIME unit
-is 57,500 cycles. For Interrupt Vector Configuration the vector is taken from
-IV in dword 11 of the Get as well as of the Set, and IV not below
-NUM_IO_QUEUES + 1 fails with Invalid Field for both. DW0 of the Get carries
-the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
+For Interrupt Vector Configuration the vector is taken from IV in dword 11 of
+the Get as well as of the Set, and IV not below NUM_IO_QUEUES + 1 fails with
+Invalid Field for both. DW0 of the Get carries the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
 reads CD = 1 for every SEL from 0 to 2, and a Set of vector 0 succeeds and
 leaves CD = 1.
 
@@ -737,16 +735,20 @@ Unsafe Shutdowns
   CFS is not counted.
 
 Media and Data Integrity Errors
-  Completed I/O commands of any opcode with at least one entry that ended
-  with Write Fault (0x280) or Unrecovered Read Error (0x281).
+  Completed I/O commands of any opcode with at least one entry flagged with
+  Write Fault (0x280) or Unrecovered Read Error (0x281), whatever status the
+  completion reports. No other status counts here.
 
 Number of Error Information Log Entries
   The error count of the error information log.
 
-Every counter includes a command before its completion entry is posted to
-the host. Every counter is cleared by ``rst_n`` only. The page is read counter by
-counter as it is transferred, so a command that completes during a Get Log
-Page may show in one counter and not yet in another.
+A command is counted by its opcode alone, so a vector read or write that
+fails as a whole, or is aborted, still counts as a command and adds 8 units
+for each of its NLB + 1 entries. Every counter includes a command before its
+completion entry is posted to the host. Every counter is cleared by
+``rst_n`` only. The page is read counter by counter as it is transferred, so
+a command that completes during a Get Log Page may show in one counter and
+not yet in another.
 
 Chunk notification log
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1177,7 +1179,8 @@ A busy timeout makes cause 3 entries for the following chunks of its die:
   program or erase that ends with Write Fault because of the timeout.
 
 From the timeout on, every chunk of the die that goes offline gets cause 3,
-whatever the kind of its failed operation. An open chunk that has not been
+whatever the kind of its failed operation. A program or erase of the die
+that failed a few cycles before the timeout may also report cause 3. An open chunk that has not been
 written since ``rst_n`` is reported offline by the chunk information log
 from the timeout on, but it gets no entry.
 

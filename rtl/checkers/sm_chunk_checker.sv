@@ -62,7 +62,10 @@ module sm_chunk_checker
     input logic                   attach_push,
     input logic                   attach_room,
     input logic                   probe_push,
-    input logic                   probe_room
+    input logic                   probe_room,
+    input logic                   e_note,
+    input logic                   e_new_offline,
+    input logic                   e_went_offline      // a written row changed to offline
 );
 
   // HANDSHAKES
@@ -271,6 +274,13 @@ module sm_chunk_checker
   assert property (@(posedge clk) disable iff (!rst_n) probe_push |-> probe_room)
   else $error("scan probe queue overflow");
 
+  // NOTIFICATIONS
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_note |-> e_new_offline)
+  else $error("notification for chunk %0h, which is not offline", e_chunk);
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_went_offline && !e_is_scan |-> e_note)
+  else $error("chunk %0h taken offline without a notification", e_chunk);
+
   // SCAN
   assert property (@(posedge clk) disable iff (!rst_n) chunk_regs_scan_done |=> chunk_regs_scan_done)
   else $error("scan done dropped");
@@ -318,34 +328,37 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .recover_chunk_offline_die(recover_chunk_offline_die),
     .chunk_recover_offline_ready(chunk_recover_offline_ready),
     .e_valid(e_valid_q),
-    .e_is_program_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_PROGRAM_PASS)),
-    .e_is_erase_pass((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_ERASE_PASS)),
-    .e_row_offline(e_row.state == CHUNK_OFFLINE),
-    .e_is_scan               ((e_req_q.kind == REQ_SCAN_START)
-                            || ((e_req_q.kind == REQ_EVENT) && (e_req_q.cev.kind == CEV_SCAN_RESULT))),
+    .e_is_program_pass((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_PROGRAM_PASS)),
+    .e_is_erase_pass((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_ERASE_PASS)),
+    .e_row_offline(e_row.state == sm_pkg::CHUNK_OFFLINE),
+    .e_is_scan               ((e_req_q.kind == sm_chunk_pkg::REQ_SCAN_START)
+                            || ((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_SCAN_RESULT))),
     .e_wp_old(e_row.wp),
     .e_wp_new(e_new.wp),
     .e_rp_old(e_row.rp),
     .e_rp_new(e_new.rp),
     .e_pending_new(e_new.pending),
     .e_pending_fault(e_pending_fault),
-    .e_write_ok              ((e_req_q.kind == REQ_CHECK) && ((e_req_q.check.kind == CHK_WRITE)
-                            || (e_req_q.check.kind == CHK_COPY_DST)) && (e_rsp.status == ST_SUCCESS)),
+    .e_write_ok              ((e_req_q.kind == sm_chunk_pkg::REQ_CHECK) && ((e_req_q.check.kind == sm_pkg::CHK_WRITE)
+                            || (e_req_q.check.kind == sm_pkg::CHK_COPY_DST)) && (e_rsp.status == sm_pkg::ST_SUCCESS)),
     .e_draining(e_row.draining),
     .e_die_off(e_die_off_q),
     .e_alloc(e_attach),
     .e_can_alloc(can_alloc),
     .e_release(e_pool),
     .e_release_window(e_pool_window),
-    .e_reset_armed           ((e_req_q.kind == REQ_CHECK) && (e_req_q.check.kind == CHK_RESET)
-                            && (e_rsp.status == ST_SUCCESS) && e_new.win_valid),
+    .e_reset_armed           ((e_req_q.kind == sm_chunk_pkg::REQ_CHECK) && (e_req_q.check.kind == sm_pkg::CHK_RESET)
+                            && (e_rsp.status == sm_pkg::ST_SUCCESS) && e_new.win_valid),
     .e_armed_window(e_new.window),
-    .e_reset_end             ((e_req_q.kind == REQ_EVENT) && ((e_req_q.cev.kind == CEV_ERASE_PASS)
-                            || (e_req_q.cev.kind == CEV_ERASE_FAIL) || (e_req_q.cev.kind == CEV_RESET_CANCEL))),
+    .e_reset_end             ((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && ((e_req_q.cev.kind == sm_pkg::CEV_ERASE_PASS)
+                            || (e_req_q.cev.kind == sm_pkg::CEV_ERASE_FAIL) || (e_req_q.cev.kind == sm_pkg::CEV_RESET_CANCEL))),
     .e_chunk(e_req_q.chunk),
     .e_alloc_window(free_window),
     .attach_push(w_valid_q && w_to_wbuf_q),
     .attach_room(u_attach.in_ready),
     .probe_push(w_valid_q && w_probe_q),
-    .probe_room(u_scan.u_probe.in_ready)
+    .probe_room(u_scan.u_probe.in_ready),
+    .e_note(e_note),
+    .e_new_offline(e_new.state == sm_pkg::CHUNK_OFFLINE),
+    .e_went_offline(e_dirty && (e_new.state == sm_pkg::CHUNK_OFFLINE) && (e_row.state != sm_pkg::CHUNK_OFFLINE))
 );
