@@ -19,11 +19,12 @@ SETTLE = 400             # counters may lag a completion by a few cycles
 
 
 async def cycles(count):
-    await Timer(count * CLOCK_PERIOD_PS, unit="ps")
+    if count > 0:
+        await Timer(count * CLOCK_PERIOD_PS, unit="ps")
 
 
 class LogTest(SmTest):
-    watchdog_cycles = 3_000_000
+    watchdog_cycles = 1_200_000
 
     def build_phase(self):
         super().build_phase()
