@@ -495,26 +495,26 @@ class SmEnv(pyuvm.uvm_env):
         await self.quiesce()
 
     async def check_interrupts(self, limit=3000):
-        """One message for every CQE of a queue with interrupts, after its write."""
+        """A message after the last acknowledged CQE of every vector."""
+        # A completion acknowledged while a message of its vector is owed may
+        # be covered by that message, so a vector can send fewer messages than
+        # CQEs. Messages without a CQE before them fail in the host's capture.
         host = self.host
         start = cycle_now()
         while True:
             missing = []
             for vector in sorted(host.msi_table):
-                queues = [cq for cq in host.cqs.values() if cq.interrupts and cq.vector == vector]
-                acked = host.msi_credit.get(vector, 0) + sum(len(cq.ack_cycles) for cq in queues)
-                sent = sum(1 for message in host.msi_messages if message[0] == vector)
-                # A masked vector sends one message for everything left pending.
-                short = sent < acked if vector not in host.masked_ever else (
-                    any(cq.ack_cycles and not any(message[0] == vector and message[1] > cq.ack_cycles[-1]
-                                                  for message in host.msi_messages) for cq in queues))
-                if short:
-                    missing.append((vector, sent, acked))
+                acks = [cq.ack_cycles[-1] for cq in host.cqs.values()
+                        if cq.interrupts and cq.vector == vector and cq.ack_cycles]
+                if acks and not any(message[0] == vector and message[1] > max(acks)
+                                    for message in host.msi_messages):
+                    missing.append((vector, max(acks)))
             if not missing:
                 return
             if cycle_now() - start > limit:
-                vector, sent, acked = missing[0]
-                self.fail(f"vector {vector}: {sent} MSI-X messages for {acked} CQEs, {limit} cycles after the last")
+                vector, last = missing[0]
+                self.fail(f"vector {vector}: no MSI-X message after the CQE acknowledged at cycle {last}, "
+                          f"{limit} cycles later")
             await Timer(100 * CLOCK_PERIOD_PS, unit="ps")
 
     def export_coverage(self):

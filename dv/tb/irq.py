@@ -40,7 +40,12 @@ class VectorState:
     timer_messages: int = 0
 
     def key(self):
-        return (self.count, self.first, self.timer, self.pending, self.masked, self.owed, self.phase)
+        return (self.count, self.first, self.timer, self.pending, self.masked, len(self.owed), self.phase)
+
+    def merge(self, other):
+        """Take the looser deadline of each owed message, so the merged outcome allows what either did."""
+        owed = tuple(max(mine, theirs, key=lambda entry: entry[1]) for mine, theirs in zip(self.owed, other.owed))
+        return dataclasses.replace(self, owed=owed, covered=max(self.covered, other.covered))
 
 
 class InterruptModel:
@@ -51,9 +56,10 @@ class InterruptModel:
     once (a threshold reached, coalescing off, an unmask with the pending
     bit set) or by the aggregation time, and every owed message must come
     within MESSAGE_LATENCY cycles. A completion acknowledged while a message
-    of its vector is owed is covered by that message. In the last
-    COVER_WINDOW cycles before the message write it may also be counted, and
-    the model follows both outcomes until later messages rule one out.
+    of its vector is owed is covered by that message. On a coalesced vector
+    it may also be counted in the last COVER_WINDOW cycles before the
+    message write, and on any other vector at any time. The model follows
+    both outcomes until later messages rule one out.
     """
 
     # Ranks: a message and an acknowledgement in one cycle are never linked.
@@ -126,7 +132,8 @@ class InterruptModel:
             good = [state for state, _ in results]
         unique = {}
         for state in good:
-            unique.setdefault(state.key(), state)
+            key = state.key()
+            unique[key] = unique[key].merge(state) if key in unique else state
         if len(unique) > self.MAX_OUTCOMES:
             self.truncated = True
         return list(unique.values())[:self.MAX_OUTCOMES]
@@ -145,7 +152,7 @@ class InterruptModel:
         if state.owed:
             covered = dataclasses.replace(state, covered=state.covered + 1)
             outcomes.append((covered, None))
-            if not free:
+            if coalesced and not free:
                 return outcomes
         if not coalesced:
             self._owe(state, cycle)
