@@ -60,12 +60,13 @@ module sm_queue_irq
   // Each vector decides alone, so no lookup by vector number sits on the
   // path. A completion of a coalesced vector that meets a request not yet
   // sent is covered by it. Other vectors keep the older, shorter cover of a
-  // request still waiting here, so that a burst of completions on them gets
-  // about one message each.
+  // request that stays here past the cycle, so that a burst of completions
+  // on them gets about one message each.
   logic [NUM_VECTORS-1:0]              pending_q;  // request waiting for the MSI-X logic
   logic [NUM_VECTORS-1:0][COUNT_W-1:0] count_q;
   logic [NUM_VECTORS-1:0][COUNT_W-1:0] ticks_q;  // ticks left before the timer fires
   logic [NUM_VECTORS-1:0]              unsent;
+  logic [NUM_VECTORS-1:0]              waiting;  // request stays here past this cycle
   logic [NUM_VECTORS-1:0]              coalesced;
   logic [NUM_VECTORS-1:0]              counted;
   logic [NUM_VECTORS-1:0]              fire;
@@ -77,7 +78,7 @@ module sm_queue_irq
   always_comb begin
     for (int v = 0; v < NUM_VECTORS; v++) begin
       coalesced[v] = (v != 0) && !coal_off[v] && !time_off && !flush;
-      counted[v] = done_hit_q[v] && !(coalesced[v] ? unsent[v] : pending_q[v]);
+      counted[v] = done_hit_q[v] && !(coalesced[v] ? unsent[v] : waiting[v]);
       timer_fire[v] = tick_q && (count_q[v] != '0) && (ticks_q[v] == COUNT_W'(1));
       fire[v] = (counted[v] && (!coalesced[v] || (count_q[v] >= coal.threshold)))
              || timer_fire[v]
@@ -186,6 +187,7 @@ module sm_queue_irq
 
   always_comb begin
     for (int v = 0; v < NUM_VECTORS; v++) begin
+      waiting[v] = pending_q[v] && !(irq_load && (irq_pick == VEC_W'(v)));
       unsent[v] = pending_q[v]
                || (irq_valid_q && (irq_vector_q == VEC_W'(v)))
                || (check_q && (check_vector_q == VEC_W'(v)))
