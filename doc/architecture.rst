@@ -18,7 +18,7 @@ sm_regs     1              register file, MSI-X table and PBA, enable and
 sm_queue    1              queue contexts, SQ fetch arbitration, CQ posting,
                            tag and CQ-entry credits, MSI-X requests
 sm_admin    1              admin command processor, Identify, geometry and
-                           chunk log pages, features
+                           log pages, features, Abort, event requests
 sm_dma      1              host AXI4 master, PRP walker and per-tag page
                            tables, read landing buffer, write engine
 sm_vector   1              command tags, LBA lists, admission, the check
@@ -478,6 +478,32 @@ The error event is raised in the cycle after a doorbell error or a dropped
 completion enters the ring. The SMART event follows the first rise of the
 die-offline level of ``sm_chunk``, and the vendor event follows every change
 of the ring's sequence number.
+
+Admin commands
+--------------
+
+``sm_admin`` takes one admin command at a time through a decode state and
+one of three actions: a queue operation for ``sm_queue``, a page transfer to
+``sm_dma``, or an Abort for ``sm_vector``. Every other command completes
+from the decode. The feature registers and their Set and Get decode sit in
+``sm_admin_feat``, and the chunk information rows in ``sm_admin_chunk``.
+
+An Asynchronous Event Request leaves the sequence at the decode and waits in
+``sm_admin_aer``, a four-entry CID FIFO with one completion register, so the
+sequence goes on with the next command. Each event type has a pending bit
+with its info byte and a mask bit. A pending event loads the completion
+register with the oldest CID and sets the mask of its type. While
+``cancel`` is set the register is loaded with status 0x008 instead. The
+sequence and the event requests share the completion port, and the side
+that offers first keeps the port until its entry is taken, so no offer is
+ever withdrawn.
+
+A log page read asks ``sm_admin_log`` for the beats that cover the dword
+range, one more when the offset is not a multiple of 16. ``sm_admin_align``
+holds the previous beat and shifts each pair by the offset's dword count.
+The admin write lane of ``sm_dma`` takes the length's last four bits as the
+byte count of its last beat and clears the strobes above it, so a transfer
+ends on any dword.
 
 Protocol models
 ---------------
