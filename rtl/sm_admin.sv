@@ -604,12 +604,13 @@ module sm_admin
       };
 
   // Parked requests keep the unit busy only in a drain, where they must
-  // complete before the queues go.
+  // complete before the queues go. One that is completing counts as busy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admin_regs_idle <= 1'b0;
     end else begin
-      admin_regs_idle <= (state_q == AD_IDLE) && !accept && !(aer_parked && regs_all_ctrl.cancel);
+      admin_regs_idle <= (state_q == AD_IDLE) && !accept && !aer_cqe_valid
+                      && !(aer_parked && regs_all_ctrl.cancel);
     end
   end
 
