@@ -765,7 +765,7 @@ Cause  Name             Chunks that get an entry
                         shutdown padding) that ends with FAIL set
 2      erase failure    the chunk of a reset whose erase ends with FAIL set
 3      busy timeout     every chunk of a die that goes offline from the die's
-                        busy timeout on, as listed below
+                        busy timeout on, outside the rebuild, as listed below
 4      rebuild          every chunk that the rebuild after ``rst_n`` leaves
                         offline, except the record chunks (1022 and 1023) and
                         chunks with a factory marker
@@ -780,9 +780,9 @@ A busy timeout makes cause 3 entries for the following chunks of its die:
 
 From the timeout on, every chunk of the die that goes offline gets cause 3,
 whatever the kind of its failed operation. A program or erase of the die
-that failed a few cycles before the timeout may also report cause 3. An open chunk that has not been
-written since ``rst_n`` is reported offline by the chunk information log
-from the timeout on, but it gets no entry.
+that failed a few cycles before the timeout may also report cause 3. An
+open chunk that has not been written since ``rst_n`` is reported offline by
+the chunk information log from the timeout on, but it gets no entry.
 
 The rebuild makes cause 4 entries for the chunks whose bit is set in their
 die's offline record and, when a die times out during the rebuild, for each
