@@ -18,7 +18,7 @@ sm_regs     1              register file, MSI-X table and PBA, enable and
 sm_queue    1              queue contexts, SQ fetch arbitration, CQ posting,
                            tag and CQ-entry credits, MSI-X requests
 sm_admin    1              admin command processor, Identify, geometry and
-                           chunk log pages, features
+                           log pages, features, Abort, event requests
 sm_dma      1              host AXI4 master, PRP walker and per-tag page
                            tables, read landing buffer, write engine
 sm_vector   1              command tags, LBA lists, admission, the check
@@ -396,6 +396,29 @@ window, and a failed padding op comes back as one that takes the chunk
 offline and keeps the window. ``sm_regs`` reports SHST complete when the
 walk and every media op have ended and the units are idle again.
 
+Interrupts and Abort
+--------------------
+
+``sm_queue_post`` reports each acknowledged CQE write of a queue with
+interrupts to ``sm_queue_irq``, which keeps one request bit, one count and
+one timer per vector. The acknowledgement is decoded to one bit per vector
+and registered, so every vector decides on its own whether to request a
+message: at once when it is not coalesced, at the threshold, or when its
+timer runs out. One counter makes the 57,500-cycle tick for all the timers.
+Requests go round robin to the MSI-X logic in ``sm_regs``, which sets the
+pending bit of a masked vector instead of sending. Tags return at the CQE
+acknowledgement as before, so coalescing never holds a tag.
+
+An Abort reaches ``sm_vector_front``, which keeps the SQ ID and CID of every
+tag in flops. The request is compared with all 128 tags in one cycle, and
+the matches not yet admitted are marked in the next, in the same per-tag
+flags that an SQ deletion sets. Admission registers the flags of its queue
+heads, so a tag it takes in the marking cycle is admitted unmarked. The
+answer is therefore formed a cycle later from the marked tags still not
+admitted, which keeps it in step with the status the command gets. A marked
+command leaves admission without credits or slots and with the abort status
+on every entry.
+
 Chunk notification ring
 -----------------------
 
@@ -419,6 +442,68 @@ taken in any cycle and answered in the next, with the word being written
 in the request's cycle forwarded past the RAM. An open chunk rebuilt
 without a window is only shown offline on a failed unit and its row does
 not change, so it gets no entry.
+
+Logs and events
+---------------
+
+``sm_admin_log`` sits beside ``sm_admin`` and holds the error information
+log, the SMART counters and the beat stream of logs 0x01, 0x02 and 0xD0.
+``sm_admin`` asks for a run of 16-byte beats and realigns them to the
+host's dword offset.
+
+The error ring keeps 16 entries in flops with the newest in entry 0. Both
+error sources of ``sm_queue`` can log in the same cycle, so the ring shifts
+by up to two and no FIFO sits in front of it. An entry does not store its
+error count, because that is the total count minus the entry's position. A
+read of 0x01 copies the ring and the raw count into a shadow when its stream
+starts, which keeps the page consistent while new errors arrive.
+
+Every counter is 64 bits with the carry into the upper half registered, so
+no add is wider than 33 bits. Data units are kept as the rounded-up
+thousands together with a credit of 512-byte units left before the next
+thousand, which avoids a divider. A command adds at most 512 units, so it
+crosses at most one thousand. Busy time runs a 256-cycle prescaler into a
+28-bit down counter of 134,765,625 ticks a minute.
+
+The stream issues at most one beat a cycle into a four-entry descriptor
+FIFO. Beats of the error entries, the counters and the 0xD0 header come back
+from fixed two-stage pipelines. Entry beats of 0xD0 come from the read port
+of the notification ring in ``sm_chunk``, whose answers cannot be held back.
+One read serves both beats of an entry. A beat is issued only into a free
+descriptor slot and every answer belongs to a queued descriptor, so the
+answer FIFOs never overflow. The lost count of the header takes four
+cycles of 32-bit steps, which the stream waits out at its start.
+
+The error event is raised in the cycle after a doorbell error or a dropped
+completion enters the ring. The SMART event follows the first rise of the
+die-offline level of ``sm_chunk``, and the vendor event follows every change
+of the ring's sequence number.
+
+Admin commands
+--------------
+
+``sm_admin`` takes one admin command at a time through a decode state and
+one of three actions: a queue operation for ``sm_queue``, a page transfer to
+``sm_dma``, or an Abort for ``sm_vector``. Every other command completes
+from the decode. The feature registers and their Set and Get decode sit in
+``sm_admin_feat``, and the chunk information rows in ``sm_admin_chunk``.
+
+An Asynchronous Event Request leaves the sequence at the decode and waits in
+``sm_admin_aer``, a four-entry CID FIFO with one completion register, so the
+sequence goes on with the next command. Each event type has a pending bit
+with its info byte and a mask bit. A pending event loads the completion
+register with the oldest CID and sets the mask of its type. While
+``cancel`` is set the register is loaded with status 0x008 instead. The
+sequence and the event requests share the completion port, and the side
+that offers first keeps the port until its entry is taken, so no offer is
+ever withdrawn.
+
+A log page read asks ``sm_admin_log`` for the beats that cover the dword
+range, one more when the offset is not a multiple of 16. ``sm_admin_align``
+holds the previous beat and shifts each pair by the offset's dword count.
+The admin write lane of ``sm_dma`` takes the length's last four bits as the
+byte count of its last beat and clears the strobes above it, so a transfer
+ends on any dword.
 
 Protocol models
 ---------------

@@ -203,12 +203,32 @@ Doorbells start at 0x1000 with a stride of 4 bytes. The tail doorbell of
 submission queue ``y`` is at ``0x1000 + 8*y`` and the head doorbell of
 completion queue ``y`` at ``0x1004 + 8*y``. They are write only and read zero.
 A doorbell write to a queue that does not exist, or with a value not below the
-queue's size, is ignored and raises an error event, which is reported through
-an asynchronous event once AER is built. A completion queue head doorbell must
-also stay within the entries already posted, so the new head lies between the
-old head and the tail; otherwise it is ignored with an error event. Doorbell
-addresses of queue IDs above NUM_IO_QUEUES are unmapped. Doorbells written
-while CSTS.RDY is 0 are ignored.
+queue's size, is ignored and raises an error event (see `Asynchronous
+events`_). A completion queue head doorbell must also stay within the
+entries already posted, so the new head lies between the old head and the
+tail; otherwise it is ignored with an error event. Doorbell addresses of
+queue IDs above NUM_IO_QUEUES are unmapped. Doorbells written while CSTS.RDY
+is 0 are ignored.
+
+Every ignored doorbell write of queue IDs 0 to NUM_IO_QUEUES, while CC.EN and
+CSTS.RDY are 1, is one error. It takes one entry of the error information log
+and raises an Error asynchronous event with one of two kinds:
+
+==================================  ====  =====================================
+Kind                                Info  Write
+==================================  ====  =====================================
+Invalid doorbell register           00h   tail doorbell of a submission queue,
+                                          or head doorbell of a completion
+                                          queue, that does not exist
+Invalid doorbell write value        01h   the queue exists, but bits [15:10]
+                                          of the value are not zero, the value
+                                          is not below the queue's size, or a
+                                          head moves past the entries posted
+==================================  ====  =====================================
+
+Bits [31:16] of a doorbell write are ignored. A queue being deleted exists
+until its Delete command completes. Doorbell writes ignored because CC.EN or
+CSTS.RDY is 0, or because the write strobes are not all set, raise no error.
 
 MSI-X table and PBA
 ~~~~~~~~~~~~~~~~~~~
@@ -225,6 +245,57 @@ one message to its vector, written only after that entry's write is
 acknowledged on the host port. While the vector is masked its pending bit is
 set instead, and one message is written when the vector is unmasked, which
 clears the bit. The admin completion queue uses vector 0.
+
+Interrupt coalescing
+~~~~~~~~~~~~~~~~~~~~
+
+The Interrupt Coalescing feature sets the aggregation threshold THR (zero
+based) and the aggregation time TIME in units of 100 us, and the Interrupt
+Vector Configuration feature sets the coalescing disable bit CD of each
+vector. A vector is coalesced when it is not vector 0, its CD is 0 and TIME
+is not 0. With the defaults (THR = 0, TIME = 0, CD = 0) no vector is
+coalesced, and every vector that is not coalesced follows the rules above.
+
+Each coalesced vector keeps a count of completions not yet signalled and a
+timer. Time is measured in ticks of one free-running counter shared by every
+vector, one tick every 57,500 cycles (100 us) counted from ``rst_n``.
+
+- A completion is counted when its entry's write is acknowledged on the host
+  port. A completion acknowledged while a message of its vector is owed and
+  not yet written is covered by that message and is not counted. This holds
+  for every vector, coalesced or not. A completion acknowledged in the 16
+  cycles before the message's write address handshake, or while the host
+  port holds that write back, may be covered or counted, and which one is
+  free.
+- A message is requested when a completion brings the count to THR + 1, or
+  at the TIME-th tick after the completion that made the count leave 0.
+- The message write follows the request within 40 cycles when no other
+  vector's message is waiting and the host port takes writes without delay.
+  When the completion that starts the count has its write response accepted
+  in cycle ``t0`` and the threshold is not reached first, the message write
+  therefore starts in a cycle after ``t0 + (TIME - 1) * 57,500`` and no later
+  than ``t0 + TIME * 57,500 + 40``.
+- A request clears the count and stops the timer. On a masked vector the
+  request sets the pending bit instead of writing a message, and one message
+  is written on unmask as above. The count and timer do not depend on the
+  mask.
+
+THR, TIME and CD are read when a completion is counted, so a change takes
+effect from the next completion of each vector:
+
+- A completion that finds CD = 1 or TIME = 0 for its vector requests a
+  message at once. That message covers every completion counted before it.
+- A completion that brings the count to the new THR + 1 or above requests
+  the message, even when the count was already above it.
+- A timer already running keeps the ticks it had left when TIME changes.
+
+Deleting a completion queue leaves the counts alone, since a vector may be
+shared. Completions of that queue already counted are signalled with the
+vector's next message. Once CC.EN is cleared, or an abrupt shutdown starts,
+every vector with a count requests its message at once, and every completion
+is signalled at once until the drain has ended. A disabled controller
+coalesces nothing until it is enabled again. ``rst_n`` clears every count
+and timer. The pending bits follow the rules above.
 
 Vendor registers
 ~~~~~~~~~~~~~~~~
@@ -330,7 +401,15 @@ Commands in flight from every submission queue sharing that completion queue
 count against it. A full completion queue therefore never stops the fetch of
 queues bound to other completion queues.
 
-Admin commands run one at a time.
+Admin commands run one at a time, except that up to four Asynchronous Event
+Requests wait beside them (see `Asynchronous events`_).
+
+Every completion entry posted with a status other than Successful, on the
+admin queue or an I/O queue, is one error. It takes one entry of the error
+information log with its SQID, CID and status, in the order the entries are
+written to the host. An Error asynchronous event is not raised for it.
+Since no completion is ever dropped (see `Enable, disable and shutdown`_),
+the error for a dropped completion is never raised.
 
 ==============  ======  ======================================================
 Command         Opcode  Notes
@@ -339,23 +418,25 @@ Delete I/O SQ   0x00    completes the queue's commands that have not passed
                         admission with status 0x008, waits for the others,
                         then deletes
 Create I/O SQ   0x01    needs an existing CQ
-Get Log Page    0x02    LID 0xCA chunk information
+Get Log Page    0x02    LID 0x01 error information, 0x02 SMART / Health,
+                        0xCA chunk information, 0xD0 chunk notification
 Delete I/O CQ   0x04    fails while an SQ uses it
 Create I/O CQ   0x05
 Identify        0x06    CNS 00 namespace, 01 controller, 02 active namespace list
-Set Features    0x09    FID 01 Arbitration, FID 07 Number of Queues
-Get Features    0x0A    FID 01, FID 07
+Abort           0x08    see `Abort`_
+Set Features    0x09    FID 01 Arbitration, 07 Number of Queues, 08 Interrupt
+                        Coalescing, 09 Interrupt Vector Configuration, 0B
+                        Asynchronous Event Configuration
+Get Features    0x0A    the same FIDs
+Async Event     0x0C    see `Asynchronous events`_
 Geometry        0xE2    vendor, returns the 4 KiB geometry page
 ==============  ======  ======================================================
 
-Abort (0x08) and Asynchronous Event Request (0x0C) return Invalid Opcode until
-they are built. Other opcodes return Invalid Opcode, and an unsupported FID,
-LID or CNS returns Invalid Field, as does FUSE or PSDT not zero on a known
-opcode. Set Features with SV = 1 fails with Feature Identifier Not Saveable
-(0x10D), and Number of Queues with NSQR or NCQR of 0xFFFF with Invalid Field.
-Get Features returns the current value for SEL 0, the default for SEL 1 and 2
-(Arbitration 0), and 0x4 (changeable) for SEL 3. The Arbitration value
-returns to 0 when the controller is disabled. Identify CNS 02 lists namespace
+Other opcodes return Invalid Opcode. An unsupported FID or CNS returns
+Invalid Field, as does FUSE or PSDT not zero on a known opcode. An
+unsupported LID returns Invalid Log Page (0x109). Set Features with SV = 1
+fails with Feature Identifier Not Saveable (0x10D), and Number of Queues with
+NSQR or NCQR of 0xFFFF with Invalid Field. Identify CNS 02 lists namespace
 1 for NSID 0, returns an empty list for NSID 1 to 0xFFFFFFFD and fails with
 Invalid Namespace for the two highest values. Queue commands check, in this
 order: PC = 0 or CC.IOSQES/IOCQES not 6/4 (Invalid Field), queue ID 0, above
@@ -367,14 +448,141 @@ completion queue (Completion Queue Invalid), and for a completion queue
 deletion a submission queue still bound to it (Invalid Queue Deletion). Number of Queues
 returns NUM_IO_QUEUES - 1 in both halves of DW0, whatever was asked.
 
+Features
+~~~~~~~~
+
+Get Features returns the current value for SEL 0, the default for SEL 1 and
+2, and 0x4 (changeable) for SEL 3. SEL 4 to 7 fail with Invalid Field. Every
+feature returns to its default when the controller is disabled (CSTS.RDY
+falls after CC.EN is cleared). A Set takes effect for the next operation that
+uses the feature.
+
+===  ==========================  ==============================  ==============
+FID  Feature                     Dword 11 of Set, DW0 of Get     Default
+===  ==========================  ==============================  ==============
+01   Arbitration                 AB [2:0], LPW [15:8],           0
+                                 MPW [23:16], HPW [31:24]
+07   Number of Queues            NUM_IO_QUEUES - 1 in [15:0]     as the value
+                                 and [31:16], whatever was set
+08   Interrupt Coalescing        THR [7:0] zero based,           0
+                                 TIME [15:8] in 100 us units
+09   Interrupt Vector            IV [15:0], CD [16]              CD 0, vector
+     Configuration                                               0 CD 1
+0B   Asynchronous Event          SMART critical warning          0
+     Configuration               enables [7:0]
+===  ==========================  ==============================  ==============
+
+Bits outside the listed fields are ignored on a Set and read 0 on a Get.
+For Interrupt Vector Configuration the vector is taken from IV in dword 11 of
+the Get as well as of the Set, and IV not below NUM_IO_QUEUES + 1 fails with
+Invalid Field for both. DW0 of the Get carries the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
+reads CD = 1 for every SEL from 0 to 2, and a Set of vector 0 succeeds and
+leaves CD = 1.
+
+Get Log Page
+~~~~~~~~~~~~
+
+Dword 10 holds LID [7:0], RAE [15] and NUMDL [31:16], dword 11 NUMDU [15:0],
+and dwords 12 and 13 the byte offset (LPOL, LPOU). The length is
+(NUMDU:NUMDL) + 1 dwords. NSID is ignored for every log.
+
+=====  ======================  ==========  =========================
+LID    Log                     Size        Asynchronous event type
+=====  ======================  ==========  =========================
+0x01   Error Information       1,024       0 (error)
+0x02   SMART / Health          512         1 (SMART / health status)
+0xCA   Chunk information       see below   none
+0xD0   Chunk notification      2,080       7 (vendor specific)
+=====  ======================  ==========  =========================
+
+For LIDs 0x01, 0x02 and 0xD0 the offset must be a multiple of 4 and below
+the log's size, and the length at most 1,024 dwords (4 KiB). Otherwise the
+command fails with Invalid Field and transfers nothing. The transfer moves
+exactly four bytes per dword of the length, starting at the given byte of the
+log, and ends on that dword. Host memory past the last dword is not written.
+Bytes past the end of the log read as zero.
+
+A Get Log Page of 0x01, 0x02 or 0xD0 with RAE = 0 that completes successfully
+(the data write acknowledged without error) ends the masking of that log's
+asynchronous event type. For 0xD0 it also sets the notification read mark. A
+read with RAE = 1, or one that fails, changes nothing. The chunk information
+log ignores RAE. The unsupported LIDs changed from Invalid Field to Invalid
+Log Page (0x109) when the other logs were added.
+
+Abort
+~~~~~
+
+Dword 10 holds SQID [15:0] and CID [31:16]. Abort always completes with
+status Success, and bit 0 of DW0 tells the outcome:
+
+- DW0 = 0 when the command was found in the controller before admission and
+  was aborted. That command then completes with Command Abort Requested
+  (0x007) on every entry, with every entry's bit set in its bitmap, and
+  nothing of it reaches the media.
+- DW0 = 1 in every other case: SQID 0, SQID above NUM_IO_QUEUES, a CID that
+  is not outstanding, a command already past admission, or a command that is
+  not yet fetched.
+
+The completions of the Abort and of the aborted command can come in either
+order. Asynchronous Event Requests waiting in the controller are never
+aborted (SQID 0). One Abort runs at a time because admin commands do, so ACL
+is 0.
+
+Asynchronous events
+~~~~~~~~~~~~~~~~~~~
+
+Up to four Asynchronous Event Requests (AERL = 3, zero based) wait in the
+controller. A fifth completes at once with Asynchronous Event Request Limit
+Exceeded (0x105). Waiting requests take no part in the one-at-a-time command
+sequence, so other admin commands run while they wait.
+
+=====  =======================  ====  ====================================
+Type   Meaning                  Info  Raised when
+=====  =======================  ====  ====================================
+0      error                    0x00  a doorbell write to a queue that does
+                                      not exist
+0      error                    0x01  a doorbell write with a value out of
+                                      range
+0      error                    0x03  a completion dropped at the drain
+                                      limit (persistent internal error)
+1      SMART / health status    0x00  Critical Warning bit 2 (reliability
+                                      degraded) first sets, and only if bit
+                                      2 of Asynchronous Event Configuration
+                                      is set at that moment
+7      vendor specific          0x00  an entry is added to the chunk
+                                      notification log (always enabled)
+=====  =======================  ====  ====================================
+
+Each type holds at most one pending event. An event of a type that is
+already pending, or masked, is merged into it and not queued. A pending event
+of an unmasked type completes the oldest waiting request with status Success
+and DW0 = type [2:0], info [15:8] and log page identifier [23:16]. When
+several types are pending, error goes first, then SMART / health, then
+vendor specific. The type is then masked until its log is read successfully
+with RAE = 0 (see `Get Log Page`_). An event merged while its type was masked
+is not reported after the read, because the log already holds it. Reading a
+log with RAE = 0 while its type is pending and not yet masked leaves the event
+pending.
+
+An event can be raised in the cycle in which a request is taken or a read
+ends the masking. The outcome is as if the event came after them.
+
+When CC.EN is cleared, or an abrupt shutdown starts, every waiting request
+completes with Command Aborted due to SQ Deletion (0x008) during the drain,
+as does a request taken during the drain. Pending events and masks are
+cleared, and Asynchronous Event Configuration returns to 0, when the
+controller is disabled. The logs, the error count and the notification ring
+survive. A normal shutdown leaves the waiting requests in place.
+
 Identify data
 ~~~~~~~~~~~~~
 
 The controller data structure has VID and SSVID 0x1D1D, SN ``SM0001``, MN
 ``Saltmarsh-OCSSD`` and FR ``1.0`` (space padded), MDTS 6, CNTLID 0, VER
-0x0001_0400, ACL 3, AERL 3, LPA 0x02, SQES 0x66, CQES 0x44, NN 1, and zero
-elsewhere. Namespace 1 reports NSZE, NCAP and NUSE as the number of LBAs the
-address format can name, ``2^(LBA width)``, with one LBA format of 4 KiB
+0x0001_0400, ACL 0, AERL 3, LPA 0x04 (extended data for Get Log Page), ELPE
+15, SQES 0x66, CQES 0x44, NN 1, and zero elsewhere (OAES included).
+Namespace 1 reports NSZE, NCAP and NUSE as the number of LBAs the address
+format can name, ``2^(LBA width)``, with one LBA format of 4 KiB
 (LBADS 12). Any other NSID fails with Invalid Namespace or Format (0x00B).
 
 Geometry page
@@ -428,6 +636,159 @@ Offset  Size  Value
 0x10    8     sectors, 768
 0x18    8     write pointer as an LBA: start LBA + WP
 ======  ====  =====================================================
+
+Error information log
+~~~~~~~~~~~~~~~~~~~~~
+
+Log page 0x01 holds the 16 newest errors as 64-byte entries, 1,024 bytes in
+all, entry 0 being the newest (ELPE = 15). An error is any of the following,
+and each one takes exactly one entry:
+
+- a completion entry posted with a status other than Successful, for an
+  admin or an I/O command;
+- a completion dropped at the drain limit after CC.EN was cleared;
+- an ignored doorbell write that counts as an error (see `Doorbells`_).
+
+Every error also increments the error count, which starts at 0 after
+``rst_n``, so the n-th error since ``rst_n`` carries Error Count n. The count
+and the entries survive CC.EN and are cleared by ``rst_n`` only. An entry that
+no error has filled yet reads as 64 zero bytes.
+
+======  ====  ===============================================================
+Offset  Size  Value
+======  ====  ===============================================================
+0x00    8     Error Count of this error
+0x08    2     SQID: the command's submission queue, or for a doorbell the
+              queue ID written (submission or completion queue)
+0x0A    2     CID: the command's CID, 0xFFFF for a doorbell
+0x0C    2     Status Field: bit 0 reads 0, bits 15:1 hold status as in
+              bits 31:17 of completion dword 3 (SC in [8:1], SCT in [11:9]);
+              0 for a doorbell
+0x0E    2     Parameter Error Location, 0xFFFF
+0x10    8     LBA, 0
+0x18    4     NSID: 1 for a command of an I/O queue, 0 for an admin command
+              or a doorbell
+0x1C    1     Vendor Specific Information Available, 0
+0x1D    1     Transport Type, 0
+======  ====  ===============================================================
+
+The rest of each entry reads 0. A dropped completion carries the SQID, CID
+and status of the completion that was dropped.
+
+A completion error and a doorbell error that reach the log in the same cycle
+are both kept, the completion error taking the lower count. Which of two
+errors within a few cycles of each other gets the lower count is free. An
+error is in the log within 16 cycles of its completion entry's write, its
+drop, or the doorbell write, and before the asynchronous event it raises is
+sent. The page returned by one Get Log Page is the log as it stood when the
+command's data transfer started.
+
+SMART / Health log
+~~~~~~~~~~~~~~~~~~
+
+Log page 0x02 is 512 bytes, little endian, zero where not listed. Each
+counter is 128 bits wide, and its upper 64 bits always read 0.
+
+======  ====  ===============================================================
+Offset  Size  Value
+======  ====  ===============================================================
+0       1     Critical Warning: bit 2 (reliability degraded) is set once a
+              die has gone offline since ``rst_n``, other bits 0
+1       2     Composite Temperature, 0 (not measured)
+3       1     Available Spare, 0 (not measured)
+4       1     Available Spare Threshold, 0
+5       1     Percentage Used, 0 (not measured)
+32      16    Data Units Read
+48      16    Data Units Written
+64      16    Host Read Commands
+80      16    Host Write Commands
+96      16    Controller Busy Time, in minutes
+112     16    Power Cycles, 0
+128     16    Power On Hours, 0
+144     16    Unsafe Shutdowns
+160     16    Media and Data Integrity Errors
+176     16    Number of Error Information Log Entries
+======  ====  ===============================================================
+
+The counters count the following.
+
+Data Units Read and Data Units Written
+  Thousands of 512-byte units, rounded up. Every entry of a completed vector
+  read (or vector write) adds 8 units, whatever its status, so the field
+  reads ``ceil(8 * entries / 1000)`` over all such commands since ``rst_n``.
+  Copies and chunk resets add nothing.
+
+Host Read Commands and Host Write Commands
+  Completed vector reads and vector writes, whatever their status.
+
+Controller Busy Time
+  Whole minutes of cycles in which at least one I/O command holds a command
+  tag, a minute being 34,500,000,000 cycles. Partial minutes are not shown.
+
+Unsafe Shutdowns
+  Times CC.EN was cleared while the controller was enabled or in a normal
+  shutdown. Clearing CC.EN after a normal shutdown completed (SHST = 10),
+  during or after an abrupt shutdown, or after an enable that failed with
+  CFS is not counted.
+
+Media and Data Integrity Errors
+  Completed I/O commands of any opcode with at least one entry flagged with
+  Write Fault (0x280) or Unrecovered Read Error (0x281), whatever status the
+  completion reports. No other status counts here.
+
+Number of Error Information Log Entries
+  The error count of the error information log.
+
+A command is counted by its opcode alone, so a vector read or write that
+fails as a whole, or is aborted, still counts as a command and adds 8 units
+for each of its NLB + 1 entries. Every counter includes a command before its
+completion entry is posted to the host. Every counter is cleared by
+``rst_n`` only. The page is read counter by counter as it is transferred, so
+a command that completes during a Get Log Page may show in one counter and
+not yet in another.
+
+Chunk notification log
+~~~~~~~~~~~~~~~~~~~~~~
+
+Log page 0xD0 reports chunk state changes the host did not ask for (which
+changes make an entry is given under `Failures`_). It is 2,080 bytes: a 32-byte
+header and then 64 entries of 32 bytes. Entries are numbered by a sequence
+number that starts at 1 after ``rst_n`` and rises by one per entry. The entry
+with sequence number ``n`` sits in slot ``(n - 1) mod 64``, at byte
+``32 + 32 * slot``, and a newer entry overwrites the one 64 before it.
+
+======  ====  ===============================================================
+Offset  Size  Header
+======  ====  ===============================================================
+0x00    8     sequence number of the newest entry, 0 when there is none
+0x08    8     lost entries: ``max(0, newest - 64 - mark)``
+======  ====  ===============================================================
+
+======  ====  ===============================================================
+Offset  Size  Entry
+======  ====  ===============================================================
+0x00    8     sequence number
+0x08    8     LBA of the chunk's first sector, as the start LBA of the chunk
+              information log
+0x10    1     chunk state after the change, coded as in the chunk
+              information log (0x08 offline)
+0x11    1     cause: 1 program failure, 2 erase failure, 3 busy timeout of
+              the die, 4 taken offline by the rebuild at enable
+0x18    4     NSID, 1
+======  ====  ===============================================================
+
+Bytes not listed read 0, and a slot never written reads as 32 zero bytes. The
+mark is the newest sequence number that the header held when the data
+transfer of the last successful Get Log Page of 0xD0 with RAE = 0 started,
+whether or not that read covered the header, and 0 after ``rst_n``. Lost
+entries therefore count the entries overwritten before that host read them.
+The ring, its sequence number and the mark survive CC.EN and are cleared by
+``rst_n`` only.
+
+The header is taken when the command's data transfer starts, and each entry
+is read from the ring as it is transferred. An entry added during the
+transfer may already show in its slot, with a sequence number above the
+header's. An entry is in the ring before its asynchronous event is sent.
 
 Vector I/O commands
 -------------------
@@ -491,6 +852,8 @@ Code    Name                        Returned when
                                     host port, its LBA or PRP list could not be
                                     read, or its word line was dropped after a
                                     transfer error (see `Failures`_)
+0x007   Abort Requested             the command was aborted by an Abort command
+                                    before admission
 0x008   Aborted, SQ Deletion        CC.EN cleared or the SQ deleted before the
                                     entry finished
 0x080   LBA Out of Range            an address field is out of range
@@ -629,6 +992,40 @@ parallel unit reach the die in check order.
   seen. A doorbell naming entries already fetched changes nothing.
 - Completion queue entries of one queue are posted in the order the commands
   completed, which is free between commands.
+
+Aborted commands
+~~~~~~~~~~~~~~~~
+
+An Abort names a command by SQID and CID. It can stop an I/O command only
+while that command waits at admission, which holds from the moment the
+command takes a tag after its fetch until it is admitted with its op credits
+and, for a write or a copy, its buffer slots. A command that fails as a whole
+also waits at admission until it leaves with its failure status.
+
+- A command found waiting at admission is aborted. It completes with Command
+  Abort Requested (0x007) on every entry, with bits 0 to NLB set in the
+  bitmap, whatever status it would have had. None of its entries is checked,
+  so nothing of it reaches the media and no data moves to or from the host.
+  Its PRP list and LBA list may still be read from host memory.
+- The Abort reports the command as not aborted when no command with that
+  SQID and CID holds a tag and waits at admission: SQID 0 or above
+  NUM_IO_QUEUES, an unknown CID, a command already admitted, and a command
+  fetched but not yet given a tag. Such a command completes as it would have
+  without the Abort.
+- A command admitted in the same cycle as the Abort looks it up is not
+  aborted. The Abort's answer always agrees with the command's completion:
+  the command completes with 0x007 exactly when the Abort reports it aborted.
+- When two commands of one SQ that hold tags share a CID, every one of them
+  still waiting at admission is aborted.
+- The order of the Abort's completion and the aborted command's completion is
+  free.
+
+Admin commands run one at a time, and a Delete I/O SQ completes only after
+every command of its queue has completed, so an Abort never meets the
+deletion of its queue. A command that an Abort has reported aborted
+completes with 0x007 even when CC.EN is cleared before its completion is
+posted. A command that an Abort reaches after CC.EN was cleared, and that
+still waits at admission, is aborted too, with status 0x007.
 
 Host transfer errors
 ~~~~~~~~~~~~~~~~~~~~
@@ -1096,4 +1493,5 @@ Known gaps
 
 These rules are specified for builds to come and are not implemented yet.
 
-- Abort, asynchronous events, interrupt coalescing and the other log pages.
+- Interrupt coalescing and the contents of the error information, SMART /
+  Health and chunk notification logs.
