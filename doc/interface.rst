@@ -261,8 +261,12 @@ timer. Time is measured in ticks of one free-running counter shared by every
 vector, one tick every 57,500 cycles (100 us) counted from ``rst_n``.
 
 - A completion is counted when its entry's write is acknowledged on the host
-  port. A completion whose vector already has a message request waiting in
-  the controller is covered by that message and is not counted.
+  port. A completion acknowledged while a message of its vector is owed and
+  not yet written is covered by that message and is not counted. This holds
+  for every vector, coalesced or not. A completion acknowledged in the 16
+  cycles before the message's write address handshake, or while the host
+  port holds that write back, may be covered or counted, and which one is
+  free.
 - A message is requested when a completion brings the count to THR + 1, or
   at the TIME-th tick after the completion that made the count leave 0.
 - The message write follows the request within 40 cycles when no other
@@ -469,11 +473,9 @@ FID  Feature                     Dword 11 of Set, DW0 of Get     Default
 ===  ==========================  ==============================  ==============
 
 Bits outside the listed fields are ignored on a Set and read 0 on a Get.
-Interrupt Coalescing applies to every I/O vector whose CD is 0. A TIME unit
-is 57,500 cycles. For Interrupt Vector Configuration the vector is taken from
-IV in dword 11 of the Get as well as of the Set, and IV not below
-NUM_IO_QUEUES + 1 fails with Invalid Field for both. DW0 of the Get carries
-the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
+For Interrupt Vector Configuration the vector is taken from IV in dword 11 of
+the Get as well as of the Set, and IV not below NUM_IO_QUEUES + 1 fails with
+Invalid Field for both. DW0 of the Get carries the IV that was asked. Vector 0 (the admin queue) is never coalesced, so it
 reads CD = 1 for every SEL from 0 to 2, and a Set of vector 0 succeeds and
 leaves CD = 1.
 
