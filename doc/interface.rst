@@ -1493,5 +1493,4 @@ Known gaps
 
 These rules are specified for builds to come and are not implemented yet.
 
-- Interrupt coalescing and the contents of the error information, SMART /
-  Health and chunk notification logs.
+- Interrupt coalescing.
