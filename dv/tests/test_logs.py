@@ -294,7 +294,7 @@ class SmartCounters(LogTest):
         copied = (2 % build.channels, 0, 332)
         self.expect(await env.write(env.lbas(*first, 0, 2 * WL), env.payload(2 * WL)), ST_SUCCESS, 0)
         self.expect(await env.write(env.lbas(*second, 0, WL), env.payload(WL), sqid=2), ST_SUCCESS, 0)
-        self.expect(await env.read(env.lbas(*first, 0, 30)), ST_SUCCESS, 0)
+        self.expect(await env.read(env.lbas(*first, 0, 2 * WL) + env.lbas(*second, 0, 6)), ST_SUCCESS, 0)
         self.expect(await env.read([build.lba(*second, 3)]), ST_SUCCESS, 0)
         self.expect(await env.copy(env.lbas(*first, 0, WL), env.lbas(*copied, 0, WL)), ST_SUCCESS, 0)
         self.expect(await env.chunk_reset([build.lba(*second, 0)]), ST_SUCCESS, 0)
