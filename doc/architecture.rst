@@ -471,8 +471,9 @@ from fixed two-stage pipelines. Entry beats of 0xD0 come from the read port
 of the notification ring in ``sm_chunk``, whose answers cannot be held back.
 One read serves both beats of an entry. A beat is issued only into a free
 descriptor slot and every answer belongs to a queued descriptor, so the
-answer FIFOs never overflow. The lost count of the header takes four
-cycles of 32-bit steps, which the stream waits out at its start.
+answer FIFOs never overflow. The lost count of the header is subtracted in
+16-bit slices that pass their borrows on a cycle apart, which the stream
+waits out at its start.
 
 The error event is raised in the cycle after a doorbell error or a dropped
 completion enters the ring. The SMART event follows the first rise of the
