@@ -271,10 +271,11 @@ class LogModel:
             page[offset:offset + (1 if offset == 0 else 16)] = low.to_bytes(1 if offset == 0 else 16, "little")
         return bytes(page)
 
-    def note_page(self):
+    def note_page(self, mark=None):
         page = bytearray(PAGE_BYTES[LID_NOTE])
         newest = self.note_newest()
-        struct.pack_into("<QQ", page, 0, newest, max(0, newest - NOTE_DEPTH - self.note_mark))
+        mark = self.note_mark if mark is None else mark
+        struct.pack_into("<QQ", page, 0, newest, max(0, newest - NOTE_DEPTH - mark))
         for note in self.notes[-NOTE_DEPTH:]:
             offset = NOTE_HEADER_BYTES + NOTE_ENTRY_BYTES * ((note.seq - 1) % NOTE_DEPTH)
             page[offset:offset + NOTE_ENTRY_BYTES] = note_entry(self.build, note)
@@ -424,13 +425,13 @@ def note_entry(build, note):
     return struct.pack("<QQBB6xI4x", note.seq, build.lba(group, pu, number, 0), note.state, note.cause, 1)
 
 
-def note_differences(logs, offset, seen):
+def note_differences(logs, offset, seen, mark=None):
     """Header and slots of the notification page that differ from the model.
 
     Chunks that changed state in one event may take their sequence numbers
     in any order, so a slot may hold another chunk of its batch.
     """
-    page = logs.note_page()
+    page = logs.note_page(mark)
     differences = []
     end = offset + len(seen)
     low, high = offset, min(end, NOTE_HEADER_BYTES)
@@ -472,7 +473,7 @@ def note_differences(logs, offset, seen):
     return differences
 
 
-def page_differences(logs, lid, offset, seen, before=None):
+def page_differences(logs, lid, offset, seen, before=None, mark=None):
     if lid == LID_ERROR:
         differences = error_differences(logs, offset, seen[:max(0, PAGE_BYTES[LID_ERROR] - offset)])
         tail = seen[max(0, PAGE_BYTES[LID_ERROR] - offset):]
@@ -481,7 +482,7 @@ def page_differences(logs, lid, offset, seen, before=None):
         return differences
     if lid == LID_SMART:
         return smart_differences(logs, offset, seen, before)
-    return note_differences(logs, offset, seen)
+    return note_differences(logs, offset, seen, mark)
 
 
 # HOST SIDE
@@ -521,12 +522,14 @@ class LogAgent:
 
     async def check_log(self, lid, offset=0, length=None, rae=1, nsid=0):
         length = PAGE_BYTES[lid] if length is None else length
+        # The read that moves the notification mark reports the mark before it.
         before = smart_fields(self.logs)
+        mark = self.logs.note_mark
         command, data = await self.get_log(lid, offset, length, rae, nsid)
         if command.status != ST_SUCCESS:
             self.env.fail(f"Get Log Page 0x{lid:02x} at {offset} of {length} bytes failed with "
                           f"{status_name(command.status)}")
-        differences = page_differences(self.logs, lid, offset, data, before)
+        differences = page_differences(self.logs, lid, offset, data, before, mark)
         if differences:
             self.env.fail(f"Get Log Page 0x{lid:02x} at {offset} of {length} bytes: " + "; ".join(differences))
         return data
