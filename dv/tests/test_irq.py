@@ -1,12 +1,14 @@
 import pyuvm
 
-from tb.config import ST_FEATURE_NOT_SAVEABLE, ST_INVALID_FIELD, ST_SUCCESS
-from tb.irq import (FID_INTERRUPT_COALESCING, FID_INTERRUPT_VECTOR_CONFIG, MESSAGE_LATENCY, IrqTest, cycles)
+from tb.config import SECTORS_PER_WORDLINE, ST_FEATURE_NOT_SAVEABLE, ST_INVALID_FIELD, ST_SUCCESS
+from tb.irq import (COALESCING_TICK, FID_INTERRUPT_COALESCING, FID_INTERRUPT_VECTOR_CONFIG, MESSAGE_LATENCY,
+                    IrqTest, cycles)
 from tb.ticker import cycle_now
 
 CHANGEABLE = 0x4
 LONG_TIME = 255                     # 25.5 ms, never reached in these tests
 CD = 1 << 16
+WL = SECTORS_PER_WORDLINE
 
 
 @pyuvm.test()
@@ -34,7 +36,7 @@ class DefaultOneMessagePerCompletion(IrqTest):
         monitor.expect_count(1, 6, since=start)
         await self.burst(1, 10)
         await cycles(4 * MESSAGE_LATENCY)
-        monitor.expect_every(1)
+        monitor.check()
 
         # NO INTERRUPTS ON THE QUEUE CREATED WITHOUT THEM
         await self.burst(2, 4)
@@ -107,7 +109,7 @@ class TimeZeroSignalsEvery(IrqTest):
         monitor.expect_count(1, 5, since=start)
         await self.burst(1, 6)
         await cycles(4 * MESSAGE_LATENCY)
-        monitor.expect_every(1)
+        monitor.check()
         await self.close()
 
 
@@ -200,6 +202,68 @@ class SharedVector(IrqTest):
         monitor.check()
         monitor.expect_count(1, 2, since=start)
         monitor.expect_count(3, 1, since=start)
+
+        # A DELETED CQ LEAVES ITS COMPLETIONS COUNTED ON THE VECTOR
+        host = self.env.host
+        await self.complete(1, 2)
+        for command in (await host.delete_sq(1), await host.delete_cq(1)):
+            self.expect(command, ST_SUCCESS, f"{command}")
+        await self.complete(2, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 2, since=start, what="with three of four counted")
+        await self.complete(2, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 3, since=start)
+        await self.close()
+
+
+@pyuvm.test()
+class ChangesTakeEffectAtNextCompletion(IrqTest):
+    async def body(self):
+        monitor = await self.open({1: 1, 2: 2})
+        command = await monitor.set_coalescing(7, LONG_TIME)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+
+        # A LOWER THRESHOLD UNDER A COUNT OF FIVE
+        start = cycle_now()
+        await self.complete(1, 5)
+        command = await monitor.set_coalescing(1, LONG_TIME)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 0, since=start, what="before the next completion")
+        await self.complete(1, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 1, since=start, what="at the completion after the change")
+        await self.complete(1, 2)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 2, since=start)
+
+        # CD SET UNDER A COUNT: THE NEXT COMPLETION SENDS FOR ALL
+        await self.complete(2, 1)
+        command = await monitor.set_vector(2, True)
+        self.expect(command, ST_SUCCESS, "Set Features 0x09")
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.expect_count(2, 0, since=start, what="before the next completion")
+        await self.complete(2, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(2, 1, since=start)
+
+        # TIME CLEARED UNDER A COUNT
+        await self.complete(1, 1)
+        command = await monitor.set_coalescing(1, 0)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.expect_count(1, 2, since=start, what="before the next completion")
+        await self.complete(1, 1)
+        await cycles(4 * MESSAGE_LATENCY)
+        monitor.check()
+        monitor.expect_count(1, 3, since=start)
         await self.close()
 
 
@@ -216,6 +280,12 @@ class VectorConfigInvalidVector(IrqTest):
             command = await monitor.set_vector(vector, True)
             self.expect(command, ST_INVALID_FIELD, f"Set Features 0x09 for IV {vector}")
 
+        # SELECT VALUES PAST 3
+        for fid in (FID_INTERRUPT_COALESCING, FID_INTERRUPT_VECTOR_CONFIG):
+            for select in (4, 7):
+                command = await monitor.get_feature(fid, select, 1)
+                self.expect(command, ST_INVALID_FIELD, f"Get Features 0x{fid:02x} SEL {select}")
+
         # THE LAST VECTOR IS VALID
         command = await monitor.set_vector(vectors - 1, True)
         self.expect(command, ST_SUCCESS, f"Set Features 0x09 for IV {vectors - 1}")
@@ -225,4 +295,38 @@ class VectorConfigInvalidVector(IrqTest):
         await self.complete(1, 2)
         await cycles(4 * MESSAGE_LATENCY)
         monitor.check()
+        await self.close()
+
+
+@pyuvm.test()
+class CoalescingUnderTraffic(IrqTest):
+    async def body(self):
+        env = self.env
+        build = env.build
+        monitor = await self.open({1: 1, 2: 2, 3: 3, 4: 3})
+        command = await monitor.set_coalescing(3, 1)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        command = await monitor.set_vector(2, True)
+        self.expect(command, ST_SUCCESS, "Set Features 0x09")
+
+        # WRITES AND READS ON FOUR QUEUES, THREE VECTORS
+        targets = [(number % build.channels, (number // build.channels) % build.dies, 300 + number)
+                   for number in range(8)]
+        commands = []
+        for number, target in enumerate(targets):
+            start = env.model.chunk(env.index(*target)).rp
+            commands.append(await env.write(env.lbas(*target, start, WL), env.payload(WL), sqid=1 + number % 4,
+                                            wait=False))
+            commands.append(await env.read([self.unwritten_lba(number)], sqid=1 + (number + 1) % 4, wait=False))
+        await env.host.wait_all(commands)
+        for number, target in enumerate(targets):
+            commands.append(await env.read(env.lbas(*target, 0, 4), sqid=1 + (number + 2) % 4, wait=False))
+        await env.host.wait_all(commands)
+
+        # EVERY COUNT ENDS BY THRESHOLD OR TIME
+        await cycles(COALESCING_TICK + 1000)
+        states = monitor.check()
+        timed = sum(state.timer_messages for vector in (1, 3) for state in states[vector][:1])
+        env.log.info("messages by vector: %s, %d by the aggregation time",
+                     {vector: len(monitor.messages(vector)) for vector in (1, 2, 3)}, timed)
         await self.close()
