@@ -488,30 +488,6 @@ completion enters the ring. The SMART event follows the first rise of the
 die-offline level of ``sm_chunk``, and the vendor event follows every change
 of the ring's sequence number.
 
-Chunk notification ring
------------------------
-
-``sm_chunk_note`` keeps the last 64 chunks taken offline without a host
-request, for the chunk notification log that ``sm_admin_log`` builds. The
-row update flags every row it changes to offline from an event, a failed
-padding op or the offline walk, and every row the rebuild ends offline
-except factory bad blocks and the record chunks. It also picks the cause:
-
-- rebuild for the rebuild's rows;
-- busy timeout when the unit's offline flag is set, or for the walk;
-- erase failure for a failed erase event;
-- program failure otherwise.
-
-The flagged row is written into the ring from W, at most one a cycle. The
-ring is a 64-entry 1R1W register file of sequence number, chunk and cause,
-with a written bit per slot in flops, so no reset of the RAM is needed. The
-entry with sequence number n goes to slot (n - 1) mod 64, and the 64-bit
-counter of the newest number is the ``chunk_log_note_seq`` level. A read is
-taken in any cycle and answered in the next, with the word being written
-in the request's cycle forwarded past the RAM. An open chunk rebuilt
-without a window is only shown offline on a failed unit and its row does
-not change, so it gets no entry.
-
 Protocol models
 ---------------
 
