@@ -409,6 +409,14 @@ Requests go round robin to the MSI-X logic in ``sm_regs``, which sets the
 pending bit of a masked vector instead of sending. Tags return at the CQE
 acknowledgement as before, so coalescing never holds a tag.
 
+On a coalesced vector a request covers later completions until its message
+leaves for the host port. ``sm_queue_irq`` cannot see the mask, so it takes
+a request as being sent when the MSI-X logic stays busy in the cycle after
+taking it, and as sent when the next message leaves. Vectors that are not
+coalesced cover only while the request still waits in ``sm_queue_irq``, so
+a burst on them gets about one message a completion, as before coalescing
+was added.
+
 An Abort reaches ``sm_vector_front``, which keeps the SQ ID and CID of every
 tag in flops. The request is compared with all 128 tags in one cycle, and
 the matches not yet admitted are marked in the next, in the same per-tag
@@ -471,8 +479,9 @@ from fixed two-stage pipelines. Entry beats of 0xD0 come from the read port
 of the notification ring in ``sm_chunk``, whose answers cannot be held back.
 One read serves both beats of an entry. A beat is issued only into a free
 descriptor slot and every answer belongs to a queued descriptor, so the
-answer FIFOs never overflow. The lost count of the header takes four
-cycles of 32-bit steps, which the stream waits out at its start.
+answer FIFOs never overflow. The lost count of the header is subtracted in
+16-bit slices that pass their borrows on a cycle apart, which the stream
+waits out at its start.
 
 The error event is raised in the cycle after a doorbell error or a dropped
 completion enters the ring. The SMART event follows the first rise of the
