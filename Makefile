@@ -8,7 +8,10 @@ BUILDS  := default min max
 
 .PHONY: ci lint test model mutants format format-check clean
 
-ci: lint test elab mutants formal
+# The mutant runs and the longest suites are started first, because make
+# starts prerequisites in the order they are listed and a long job started
+# last would hold up the end of the run.
+ci: mutants test formal elab lint
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
@@ -37,7 +40,7 @@ lint-slang-%:
 # Every suite comes from a fragment under dv/. The summary fails on any
 # failure that dv/known_failures.txt does not list, and when no test ran.
 .SECONDEXPANSION:
-test: $$(SUITE_RESULTS)
+test: $$(foreach suite,$$(SUITES_FIRST),$(BUILD)/$$(suite)/results.xml) $$(SUITE_RESULTS)
 	$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS)
 
 # MODELS

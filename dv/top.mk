@@ -14,6 +14,10 @@ TOP_DEFAULT_SUITES += top_kills
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
+# make test starts these first, longest first, so that none of them is
+# left to run alone at the end.
+SUITES_FIRST := top_max top_copy_credit top_copy top_kills top_plane_fail top_copy_paths top_copy_load top_review
+
 top_bringup_MODULES  := test_bringup
 top_io_MODULES       := test_io
 top_traffic_MODULES  := test_traffic
@@ -68,5 +72,5 @@ $(foreach suite,$(TOP_SUITES),$(eval $(suite)_TIMEOUT := 2400))
 top_review_TIMEOUT := 3600
 
 .PHONY: test-top
-test-top: $(foreach suite,$(TOP_SUITES),$(BUILD)/$(suite)/results.xml)
+test-top: $(foreach suite,$(filter $(TOP_SUITES),$(SUITES_FIRST)) $(TOP_SUITES),$(BUILD)/$(suite)/results.xml)
 	$(PYTHON) dv/scripts/check_results.py $^

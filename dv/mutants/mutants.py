@@ -349,6 +349,22 @@ def read_waivers(wanted="Waivers"):
     return waived
 
 
+def read_seconds():
+    """Seconds of each row in the Results table of the README, by row number."""
+    seconds = {}
+    section = ""
+    lines = README.read_text().splitlines() if README.exists() else []
+    for number, line in enumerate(lines):
+        following = lines[number + 1] if number + 1 < len(lines) else ""
+        if line.strip() and re.fullmatch(r"-{3,}", following.strip()):
+            section = line.strip()
+            continue
+        match = re.match(r"^(\d+)\s{2,}[a-z][a-z ]*?\s{2,}([\d,]+)(\s|$)", line)
+        if section == "Results" and match:
+            seconds[match.group(1)] = int(match.group(2).replace(",", ""))
+    return seconds
+
+
 def command_run(args):
     rows = read_table()
     if args.ids:
@@ -370,15 +386,29 @@ def command_run(args):
     # on the clean RTL can kill nothing.
     proved = {path.stem for path in EQUIV.glob("*.eqy")}
     tests = sorted({row["test"] for row in rows if row["id"] not in waived | proved})
+
+    # Runs start longest first, so that a long row never starts last and
+    # holds up the end. A row is expected to take the seconds recorded for
+    # it in the README, and a clean run as long as its longest row. Runs
+    # with no record start first, since they may be the longest.
+    recorded = read_seconds()
+    unknown = float("inf")
+    jobs = [(recorded.get(row["id"], unknown), "row", row) for row in rows]
+    if not args.no_baseline:
+        for test in tests:
+            times = [recorded.get(row["id"], unknown) for row in rows if row["test"] == test]
+            jobs.append((max(times), "clean", test))
+    jobs.sort(key=lambda job: -job[0])
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         clean = {}
-        if not args.no_baseline:
-            for test in tests:
-                build = out / "baseline" / re.sub(r"\W+", "_", test)
-                clean[test] = pool.submit(timed, run_test, test, build, ROOT / "rtl", args.timeout)
-        mutant = {
-            row["id"]: pool.submit(timed, run_row, row, out, args.timeout, row["id"] in waived) for row in rows
-        }
+        mutant = {}
+        for _, kind, item in jobs:
+            if kind == "clean":
+                build = out / "baseline" / re.sub(r"\W+", "_", item)
+                clean[item] = pool.submit(timed, run_test, item, build, ROOT / "rtl", args.timeout)
+            else:
+                mutant[item["id"]] = pool.submit(timed, run_row, item, out, args.timeout, item["id"] in waived)
 
         baseline = {}
         for test in tests:
