@@ -39,8 +39,9 @@ lint-slang-%:
 # TESTS
 # Every suite comes from a fragment under dv/. The summary fails on any
 # failure that dv/known_failures.txt does not list, and when no test ran.
+# The suites that a fragment lists in SUITES_FIRST start before the others.
 .SECONDEXPANSION:
-test: $$(foreach suite,$$(SUITES_FIRST),$(BUILD)/$$(suite)/results.xml) $$(SUITE_RESULTS)
+test: $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) $$(SUITE_RESULTS)
 	$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS)
 
 # MODELS
