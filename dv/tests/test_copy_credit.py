@@ -8,18 +8,21 @@ CREDIT_CHUNKS = (500, 501, 502, 503)
 OP_CREDITS = 1024
 
 
-def credit_die(build):
-    return 1 % build.channels, 0
+def credit_dies(build):
+    return [(channel, 0) for channel in range(build.channels)]
 
 
 def suite_media(env):
-    # Every source of the credit test lies on one die, in full chunks.
-    return env.preload([(*credit_die(env.build), chunk, WORDLINES_PER_BLOCK) for chunk in CREDIT_CHUNKS])
+    # The sources lie in full chunks on the first die of every channel. Each
+    # source is read alone, so spreading them over the channels shortens the
+    # run, while the credits still run out long before the reads end.
+    return env.preload([(*die, chunk, WORDLINES_PER_BLOCK) for die in credit_dies(env.build)
+                        for chunk in CREDIT_CHUNKS])
 
 
 @pyuvm.test()
 class CopyOpCredits(CopyTest):
-    """85 copies of 12 scattered sources on one die in flight together."""
+    """85 copies of 12 sources scattered over one die of each channel, in flight together."""
 
     copies = 85
     watchdog_cycles = 5_000_000
@@ -34,10 +37,10 @@ class CopyOpCredits(CopyTest):
         demand = self.copies * (WL + 1)
         if demand <= OP_CREDITS or self.copies * WL > OP_CREDITS:
             env.fail(f"{self.copies} copies of {WL} need {demand} credits, which does not test the word-line credit")
-        source_die = credit_die(build)
-        units = [unit for unit in self.units() if unit != source_die]
-        sectors = rng.sample([(chunk, sector) for chunk in CREDIT_CHUNKS for sector in range(SECTORS_PER_CHUNK)],
-                             self.copies * WL)
+        source_dies = credit_dies(build)
+        units = [unit for unit in self.units() if unit not in source_dies]
+        sectors = rng.sample([(die, chunk, sector) for die in source_dies for chunk in CREDIT_CHUNKS
+                              for sector in range(SECTORS_PER_CHUNK)], self.copies * WL)
 
         # ONE SQ, RUNG ONCE
         self.mark_fetches()
@@ -45,12 +48,12 @@ class CopyOpCredits(CopyTest):
         expected = {}
         for number in range(self.copies):
             picks = sectors[number * WL:(number + 1) * WL]
-            sources = [build.lba(*source_die, chunk, sector) for chunk, sector in picks]
+            sources = [build.lba(*die, chunk, sector) for die, chunk, sector in picks]
             channel, lun = units[number % len(units)]
             start = WL * (number // len(units))
             command = await env.copy(sources, env.lbas(channel, lun, 530, start, WL), ring=False, wait=False)
             commands.append(command)
-            expected[command] = [env.model.image.sector_data(*source_die, chunk, sector) for chunk, sector in picks]
+            expected[command] = [env.model.image.sector_data(*die, chunk, sector) for die, chunk, sector in picks]
         await host.ring(1)
         await host.wait_all(commands)
 
