@@ -11,12 +11,30 @@ TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_pe
 TOP_DEFAULT_SUITES += top_plane top_plane_fail top_plane_perf
 TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
 TOP_DEFAULT_SUITES += top_kills
+
+# SUITES IN PARTS
+# A long suite hands some of its tests to a part, a suite of its own over the
+# same test modules, so that make -j runs the two side by side. Each part
+# names the suite it came from and its tests.
+TOP_PARTS := top_copy_more top_kills_more top_plane_fail_more
+
+top_copy_more_FROM        := top_copy
+top_copy_more_TESTS       := CopyAndResetOfSource CopySourceReleasedWhileCopied CopyDisableUnderTraffic
+top_kills_more_FROM       := top_kills
+top_kills_more_TESTS      := HostBackpressure ProgramBehindQueuedReads
+top_plane_fail_more_FROM  := top_plane_fail
+top_plane_fail_more_TESTS := DisableDuringPairProgram RandomPairTraffic
+
+TOP_DEFAULT_SUITES += $(TOP_PARTS)
+$(foreach part,$(TOP_PARTS),$(eval $(part)_MODULES = $$($($(part)_FROM)_MODULES)))
+
 TOP_BUILD_SUITES   := top_min top_max
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
 # make test starts these first, longest first, so that none of them is
 # left to run alone at the end.
-SUITES_FIRST := top_max top_copy_credit top_copy top_kills top_plane_fail top_copy_paths top_copy_load top_review
+SUITES_FIRST := top_max top_copy top_kills_more top_copy_credit top_copy_more top_kills top_plane_fail \
+                top_plane_fail_more top_copy_paths top_copy_load top_review
 
 top_bringup_MODULES  := test_bringup
 top_io_MODULES       := test_io
@@ -58,6 +76,16 @@ TOP_PLUSARGS_max     := +channels=16 +dies=8 +io_queues=64
 
 $(foreach suite,$(TOP_SUITES),$(eval \
   $(call cocotb_suite,$(suite),$(RTL_DIR)/build_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),,$(TOP_HARNESS))))
+
+# A part runs the tests that its filter picks from the modules of the suite
+# it came from, and that suite runs the others. A filter given on the command
+# line replaces both.
+top_test_names = \.($(call sim_join,$(1),|))\Z
+$(foreach part,$(TOP_PARTS),$(eval \
+  $(BUILD)/$(part)/results.xml: TEST_FILTER = $(call top_test_names,$($(part)_TESTS))))
+$(foreach suite,$(sort $(foreach part,$(TOP_PARTS),$($(part)_FROM))),$(eval \
+  $(BUILD)/$(suite)/results.xml: TEST_FILTER = ^(?!.*$(call top_test_names,$(foreach part,$(TOP_PARTS),$(if \
+    $(filter $(suite),$($(part)_FROM)),$($(part)_TESTS)))))))
 
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_DUT := sm_top))
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_PLUSARGS := $(TOP_PLUSARGS_$($(suite)_BUILD))))
