@@ -155,8 +155,8 @@ First review
        die ops, overflowing the op table.
      - A copy takes one credit per entry plus one per destination word line,
        and returns unused credits after the check.
-     - ``top_copy_credit::CopyOpCredits`` (85 copies of 12 sources on one
-       die)
+     - ``top_copy_credit::CopyOpCredits`` (85 copies of 12 sources on the
+       first die of each channel)
    * - S2
      - high
      - The rebuild took an undecodable word line for a torn program, cut the
