@@ -1,3 +1,4 @@
+import bisect
 import dataclasses
 
 from cocotb.triggers import Timer
@@ -14,6 +15,7 @@ MESSAGE_LATENCY = 48                # cycles from the event that owes a message 
 SET_SAVE = 1 << 31
 DISABLE_SLACK = 100                 # cycles of the CC read and write behind a disable
 TICK_SLACK = 16                     # cycles between rst_n rising and the tick counter starting
+COVER_WINDOW = 16                   # cycles before a message write in which covering a completion is free
 
 
 @dataclasses.dataclass
@@ -32,9 +34,13 @@ class VectorState:
     timer: int = 0                  # aggregation time taken when the count left 0
     pending: bool = False
     masked: bool = False
-    owed: list = dataclasses.field(default_factory=list)
+    owed: tuple = ()                # (cycle of the event, deadline) of each message still owed
+    phase: frozenset = None         # tick phases that the timer messages so far allow
     covered: int = 0                # completions taken by a request already waiting
     timer_messages: int = 0
+
+    def key(self):
+        return (self.count, self.first, self.timer, self.pending, self.masked, self.owed, self.phase)
 
 
 class InterruptModel:
@@ -45,11 +51,14 @@ class InterruptModel:
     once (a threshold reached, coalescing off, an unmask with the pending
     bit set) or by the aggregation time, and every owed message must come
     within MESSAGE_LATENCY cycles. A completion acknowledged while a message
-    of its vector is still owed is covered by that message.
+    of its vector is owed is covered by that message. In the last
+    COVER_WINDOW cycles before the message write it may also be counted, and
+    the model follows both outcomes until later messages rule one out.
     """
 
     # Ranks: a message and an acknowledgement in one cycle are never linked.
     RANK = {"message": 0, "config": 1, "cd": 1, "disable": 1, "mask": 2, "ack": 3}
+    MAX_OUTCOMES = 256
 
     def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None):
         self.vectors = vectors
@@ -57,22 +66,25 @@ class InterruptModel:
         self.start_phase = None
         if reset_release is not None:
             # The tick counter runs from rst_n.
-            self.start_phase = {(reset_release + offset) % COALESCING_TICK
-                                for offset in range(-TICK_SLACK, TICK_SLACK + 1)}
-        self.phase = None             # tick phases that every timer message so far allows
+            self.start_phase = frozenset((reset_release + offset) % COALESCING_TICK
+                                         for offset in range(-TICK_SLACK, TICK_SLACK + 1))
         self.errors = []
         self.worst_delay = 0          # longest wait of a message owed at once
+        self.truncated = False
 
     def replay(self, events, now):
+        """Return, per vector, the outcomes that every event so far allows."""
         self.errors = []
         self.worst_delay = 0
-        self.phase = self.start_phase
-        states = {vector: VectorState() for vector in range(self.vectors)}
+        self.truncated = False
+        outcomes = {vector: [VectorState(phase=self.start_phase)] for vector in range(self.vectors)}
         threshold, time = 0, 0
         disabled = {0}
+        messages = {vector: sorted(event.cycle for event in events if event.kind == "message"
+                                   and event.vector == vector) for vector in outcomes}
         for event in sorted(events, key=lambda item: (item.cycle, item.rank)):
-            for vector, state in states.items():
-                self._expire(vector, state, event.cycle)
+            for vector in outcomes:
+                outcomes[vector] = self._step(vector, outcomes[vector], self._expire, event.cycle)
             if event.kind == "config":
                 threshold, time = event.value
             elif event.kind == "cd":
@@ -82,98 +94,152 @@ class InterruptModel:
                 # Every count is signalled at once, and the features are back at their defaults.
                 threshold, time = 0, 0
                 disabled = {0}
-                for state in states.values():
-                    if state.count:
-                        self._owe(state, event.cycle + event.value)
+                for vector in outcomes:
+                    outcomes[vector] = self._step(vector, outcomes[vector], self._flush, event.cycle + event.value)
             elif event.kind == "mask":
-                self._mask(event.vector, states[event.vector], event.value, event.cycle)
+                outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._mask, event.cycle,
+                                                    event.value)
             elif event.kind == "ack":
-                state = states[event.vector]
-                if state.owed:
-                    # A request still waiting covers this completion.
-                    state.covered += 1
-                elif event.vector in disabled or time == 0:
-                    self._owe(state, event.cycle)
-                else:
-                    state.count += 1
-                    if state.count == 1:
-                        state.first = event.cycle
-                        state.timer = time
-                    if state.count >= threshold + 1:
-                        self._owe(state, event.cycle)
+                coalesced = event.vector not in disabled and time != 0
+                following = messages[event.vector]
+                position = bisect.bisect_right(following, event.cycle)
+                free = position < len(following) and following[position] - COVER_WINDOW <= event.cycle
+                outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._ack, event.cycle,
+                                                    coalesced, threshold, time, free)
             elif event.kind == "message":
-                self._message(event.vector, states[event.vector], event.cycle)
-        for vector, state in states.items():
-            self._expire(vector, state, now)
-        return states
+                outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._message,
+                                                    event.cycle)
+        for vector in outcomes:
+            outcomes[vector] = self._step(vector, outcomes[vector], self._expire, now)
+        self._check_phase(outcomes)
+        return outcomes
 
+    def _step(self, vector, states, action, *arguments):
+        """Apply one event to every outcome, keep those without an error, and record an error when none is left."""
+        results = []
+        for state in states:
+            results += action(dataclasses.replace(state), *arguments)
+        good = [state for state, error in results if error is None]
+        if not good:
+            self.errors.append(f"vector {vector}: {results[0][1]}")
+            good = [state for state, _ in results]
+        unique = {}
+        for state in good:
+            unique.setdefault(state.key(), state)
+        if len(unique) > self.MAX_OUTCOMES:
+            self.truncated = True
+        return list(unique.values())[:self.MAX_OUTCOMES]
+
+    # EVENTS
     def _owe(self, state, cycle):
         state.count = 0
         state.first = None
         if state.masked:
             state.pending = True
         else:
-            state.owed.append((cycle, cycle + self.latency * (1 + len(state.owed))))
+            state.owed = state.owed + ((cycle, cycle + self.latency * (1 + len(state.owed))),)
 
-    def _mask(self, vector, state, masked, cycle):
+    def _ack(self, state, cycle, coalesced, threshold, time, free):
+        outcomes = []
+        if state.owed:
+            covered = dataclasses.replace(state, covered=state.covered + 1)
+            outcomes.append((covered, None))
+            if not free:
+                return outcomes
+        if not coalesced:
+            self._owe(state, cycle)
+        else:
+            state.count += 1
+            if state.count == 1:
+                state.first = cycle
+                state.timer = time
+            if state.count >= threshold + 1:
+                self._owe(state, cycle)
+        outcomes.append((state, None))
+        return outcomes
+
+    def _flush(self, state, cycle):
+        if state.count:
+            self._owe(state, cycle)
+        return [(state, None)]
+
+    def _mask(self, state, cycle, masked):
         state.masked = masked
         if not masked and state.pending:
             state.pending = False
-            state.owed.append((cycle, cycle + self.latency))
+            state.owed = state.owed + ((cycle, cycle + self.latency),)
+        return [(state, None)]
 
-    def _timer_window(self, state):
-        low = state.first + (state.timer - 1) * COALESCING_TICK
-        high = state.first + state.timer * COALESCING_TICK
-        return low, high
+    @staticmethod
+    def _timer_window(state):
+        """Earliest and latest cycle of the tick that ends the aggregation time, for the phases still possible."""
+        if state.phase is None:
+            return (state.first + (state.timer - 1) * COALESCING_TICK + 1,
+                    state.first + state.timer * COALESCING_TICK)
+        ticks = [state.first + ((phase - state.first - 1) % COALESCING_TICK) + 1
+                 + (state.timer - 1) * COALESCING_TICK for phase in state.phase]
+        return min(ticks), max(ticks)
 
-    def _expire(self, vector, state, cycle):
+    def _expire(self, state, cycle):
+        error = None
         if state.owed and state.owed[0][1] < cycle:
-            origin, deadline = state.owed.pop(0)
-            self.errors.append(f"vector {vector}: no MSI-X message by cycle {deadline} for the event of cycle "
-                               f"{origin}")
-        if state.count:
-            low, high = self._timer_window(state)
-            if state.masked and cycle > high + self.latency:
-                # The tick set the pending bit instead of sending.
-                state.pending = True
+            (origin, deadline), state.owed = state.owed[0], state.owed[1:]
+            error = f"no MSI-X message by cycle {deadline} for the event of cycle {origin}"
+        if not state.count:
+            return [(state, error)]
+        earliest, latest = self._timer_window(state)
+        if not state.masked:
+            if cycle > latest + self.latency:
+                error = error or (f"{state.count} completions from cycle {state.first} not signalled by cycle "
+                                  f"{latest + self.latency} (aggregation time {state.timer})")
                 state.count = 0
                 state.first = None
-            elif cycle > high + self.latency:
-                self.errors.append(f"vector {vector}: {state.count} completions from cycle {state.first} "
-                                   f"not signalled by cycle {high + self.latency} (aggregation time {state.timer})")
-                state.count = 0
-                state.first = None
+            return [(state, error)]
+        if cycle <= earliest:
+            return [(state, error)]
 
-    def _message(self, vector, state, cycle):
+        # The tick set the pending bit instead of sending, or may have.
+        fired = dataclasses.replace(state, count=0, first=None, pending=True)
+        if cycle > latest + self.latency:
+            return [(fired, error)]
+        return [(fired, error), (state, error)]
+
+    def _message(self, state, cycle):
         if state.masked:
-            self.errors.append(f"vector {vector}: MSI-X message at cycle {cycle} while the vector is masked")
-            return
+            return [(state, f"MSI-X message at cycle {cycle} while the vector is masked")]
         if state.owed:
-            origin, _ = state.owed.pop(0)
+            (origin, _), state.owed = state.owed[0], state.owed[1:]
             self.worst_delay = max(self.worst_delay, cycle - origin)
-            return
+            return [(state, None)]
         if state.count:
-            low, high = self._timer_window(state)
-            if low < cycle <= high + self.latency:
-                self._tick(vector, max(low + 1, cycle - self.latency), min(high, cycle - 1))
-                state.timer_messages += 1
-                state.count = 0
-                state.first = None
-                return
-            self.errors.append(f"vector {vector}: message at cycle {cycle} for {state.count} completions from "
-                               f"cycle {state.first}, outside the aggregation time window ({low}, "
-                               f"{high + self.latency}]")
-            return
-        self.errors.append(f"vector {vector}: MSI-X message at cycle {cycle} that no completion owes")
+            earliest, latest = self._timer_window(state)
+            if not earliest < cycle <= latest + self.latency:
+                return [(state, f"message at cycle {cycle} for {state.count} completions from cycle {state.first}, "
+                                f"outside the aggregation time window [{earliest + 1}, {latest + self.latency}]")]
+            # The tick runs free, so every timer message must agree on its phase.
+            phases = frozenset(tick % COALESCING_TICK for tick in range(max(earliest, cycle - self.latency),
+                                                                         min(latest, cycle - 1) + 1))
+            state.phase = phases if state.phase is None else state.phase & phases
+            state.timer_messages += 1
+            state.count = 0
+            state.first = None
+            if not state.phase:
+                return [(state, f"timer message at cycle {cycle} fits no tick phase of rst_n and the earlier timer "
+                                f"messages (ticks every {COALESCING_TICK} cycles)")]
+            return [(state, None)]
+        return [(state, f"MSI-X message at cycle {cycle} that no completion owes")]
 
-    def _tick(self, vector, low, high):
-        # The tick runs free, so every timer message must agree on its phase.
-        phases = {cycle % COALESCING_TICK for cycle in range(low, high + 1)}
-        self.phase = phases if self.phase is None else self.phase & phases
-        if not self.phase:
-            self.errors.append(f"vector {vector}: timer message with its tick in cycles {low} to {high} fits no "
-                               f"tick phase of rst_n and the earlier timer messages (ticks every {COALESCING_TICK} "
-                               f"cycles)")
+    def _check_phase(self, outcomes):
+        phase = self.start_phase
+        for states in outcomes.values():
+            allowed = [state.phase for state in states if state.phase is not None]
+            if not allowed or any(state.phase is None for state in states):
+                continue
+            union = frozenset().union(*allowed)
+            phase = union if phase is None else phase & union
+        if phase is not None and not phase:
+            self.errors.append(f"the timer messages of different vectors fit no common tick phase (ticks every "
+                               f"{COALESCING_TICK} cycles)")
 
 
 class InterruptMonitor:
@@ -258,6 +324,8 @@ class InterruptMonitor:
         self.states = self.model.replay(self.timeline(), now)
         if self.model.errors:
             self.env.fail("; ".join(self.model.errors[:4]))
+        if self.model.truncated:
+            self.env.fail(f"test setup: more than {self.model.MAX_OUTCOMES} outcomes of covered completions")
         return self.states
 
     def messages(self, vector, since=None):
@@ -278,19 +346,16 @@ class InterruptMonitor:
             self.env.fail(f"vector {vector}: {seen} MSI-X messages for {acks} completions{' ' + what if what else ''}, "
                           f"expected {expected}")
 
-    def expect_every(self, vector):
-        """Every completion since the start signalled on its own, but for those a waiting request covered."""
-        states = self.check()
-        acks = len(self.acks(vector))
-        expected = acks - states[vector].covered
-        seen = len(self.messages(vector))
-        if seen != expected:
-            self.env.fail(f"vector {vector}: {seen} MSI-X messages for {acks} completions, "
-                          f"{states[vector].covered} of them covered by a waiting request, expected {expected}")
+    def settled(self, vector, field):
+        """A field of the model's state of a vector, the same in every outcome the events allow."""
+        values = {getattr(state, field) for state in self.check()[vector]}
+        if len(values) != 1:
+            self.env.fail(f"test setup: vector {vector} has {field} {sorted(values)} depending on whether a waiting "
+                          f"request covered a completion")
+        return values.pop()
 
     def expected_pending(self):
-        states = self.check()
-        return sum(1 << vector for vector, state in states.items() if state.pending)
+        return sum(1 << vector for vector in range(self.vectors) if self.settled(vector, "pending"))
 
     async def check_pending(self, vectors=None):
         """Compare the PBA with the model's pending bits of the given vectors."""
@@ -307,13 +372,13 @@ class InterruptMonitor:
 
     def counted(self, vector):
         """Completions the model holds uncovered on a vector."""
-        return self.check()[vector].count
+        return self.settled(vector, "count")
 
     def settle(self):
         """Check, then tell the host that no message is owed for what the model has accounted for."""
-        states = self.check()
-        for vector, state in states.items():
-            if state.count or state.pending or state.owed:
+        for vector, states in self.check().items():
+            if not any(not state.count and not state.pending and not state.owed for state in states):
+                state = states[0]
                 self.env.fail(f"vector {vector} ends the test with {state.count} completions counted, pending bit "
                               f"{int(state.pending)} and {len(state.owed)} messages owed")
         host = self.host
@@ -326,7 +391,8 @@ class InterruptMonitor:
 
 
 async def cycles(count):
-    await Timer(count * CLOCK_PERIOD_PS, unit="ps")
+    if count > 0:
+        await Timer(count * CLOCK_PERIOD_PS, unit="ps")
 
 
 class IrqTest(SmTest):
@@ -407,6 +473,13 @@ class IrqTest(SmTest):
         while len(self.monitor.messages(vector, since)) < count and cycle_now() - start < limit:
             await cycles(min(500, max(1, limit // 20)))
         return self.monitor.messages(vector, since)
+
+    async def after_tick(self, offset):
+        """Wait until the given number of cycles after a tick of the coalescing time."""
+        release = SESSION.get("reset_release")
+        if release is None:
+            self.env.fail("test setup: the cycle of rst_n is not known")
+        await cycles((offset - (cycle_now() - release)) % COALESCING_TICK)
 
     async def close(self):
         """Features back to their defaults, the model settled, then the usual end checks."""
