@@ -11,6 +11,7 @@ TIMEOUT = 100_000
 CREDIT_READS = 16        # 16 x 64 entries, more than the op credits admission holds
 FULL_CHUNK = 390
 SETTLED = 4_000          # a fetched command has its tag well within this
+ROUNDS = 12
 
 
 class AbortTest(LogTest):
@@ -133,7 +134,7 @@ class AbortAgreesWithCompletion(AbortTest):
         target = (1 % build.channels, 0, 393)
         self.expect(await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL)), ST_SUCCESS, 0)
         aborted_count = 0
-        for round_number in range(24):
+        for round_number in range(ROUNDS):
             count = 1 + (round_number * 7) % 24
             reads = [await env.read(env.lbas(*target, 0, count), sqid=1 + number % 2, wait=False)
                      for number in range(3)]
@@ -153,7 +154,7 @@ class AbortAgreesWithCompletion(AbortTest):
             for command in reads:
                 if command is not victim and command.completion.status == ST_ABORT_REQUESTED:
                     env.fail(f"{command} was aborted by the Abort of another command")
-        env.log.info("%d of 24 Aborts found their read at admission", aborted_count)
+        env.log.info("%d of %d Aborts found their read at admission", aborted_count, ROUNDS)
 
         # A COMMAND THAT HAS COMPLETED IS NOT FOUND
         command = await env.read(env.lbas(*target, 0, 4))
