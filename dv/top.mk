@@ -13,7 +13,7 @@ TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
 TOP_DEFAULT_SUITES += top_kills
 TOP_DEFAULT_SUITES += top_irq_quick
 TOP_DEFAULT_SUITES += top_admin_quick
-TOP_DEFAULT_SUITES += top_logs top_smart top_notes top_aer top_abort
+TOP_DEFAULT_SUITES += top_logs top_smart top_notes top_aer top_aer_smart top_abort
 TOP_DEFAULT_SUITES += top_irq top_irq_mask top_irq_time
 
 # SUITES IN PARTS
@@ -71,6 +71,7 @@ top_logs_MODULES     := test_logs
 top_smart_MODULES    := test_smart
 top_notes_MODULES    := test_notes
 top_aer_MODULES      := test_aer
+top_aer_smart_MODULES := test_aer_smart
 top_abort_MODULES    := test_abort
 top_irq_MODULES      := test_irq
 top_irq_mask_MODULES := test_irq_mask
