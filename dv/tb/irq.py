@@ -40,7 +40,12 @@ class VectorState:
     timer_messages: int = 0
 
     def key(self):
-        return (self.count, self.first, self.timer, self.pending, self.masked, self.owed, self.phase)
+        return (self.count, self.first, self.timer, self.pending, self.masked, len(self.owed), self.phase)
+
+    def merge(self, other):
+        """Take the looser deadline of each owed message, so the merged outcome allows what either did."""
+        owed = tuple(max(mine, theirs, key=lambda entry: entry[1]) for mine, theirs in zip(self.owed, other.owed))
+        return dataclasses.replace(self, owed=owed, covered=max(self.covered, other.covered))
 
 
 class InterruptModel:
@@ -51,18 +56,20 @@ class InterruptModel:
     once (a threshold reached, coalescing off, an unmask with the pending
     bit set) or by the aggregation time, and every owed message must come
     within MESSAGE_LATENCY cycles. A completion acknowledged while a message
-    of its vector is owed is covered by that message. In the last
-    COVER_WINDOW cycles before the message write it may also be counted, and
-    the model follows both outcomes until later messages rule one out.
+    of its vector is owed is covered by that message. On a coalesced vector
+    it may also be counted in the last COVER_WINDOW cycles before the
+    message write, and on any other vector at any time. The model follows
+    both outcomes until later messages rule one out.
     """
 
     # Ranks: a message and an acknowledgement in one cycle are never linked.
     RANK = {"message": 0, "config": 1, "cd": 1, "disable": 1, "mask": 2, "ack": 3}
     MAX_OUTCOMES = 256
 
-    def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None):
+    def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None, cover_window=COVER_WINDOW):
         self.vectors = vectors
         self.latency = latency
+        self.cover_window = cover_window
         self.start_phase = None
         if reset_release is not None:
             # The tick counter runs from rst_n.
@@ -103,7 +110,7 @@ class InterruptModel:
                 coalesced = event.vector not in disabled and time != 0
                 following = messages[event.vector]
                 position = bisect.bisect_right(following, event.cycle)
-                free = position < len(following) and following[position] - COVER_WINDOW <= event.cycle
+                free = position < len(following) and following[position] - self.cover_window <= event.cycle
                 outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._ack, event.cycle,
                                                     coalesced, threshold, time, free)
             elif event.kind == "message":
@@ -125,7 +132,8 @@ class InterruptModel:
             good = [state for state, _ in results]
         unique = {}
         for state in good:
-            unique.setdefault(state.key(), state)
+            key = state.key()
+            unique[key] = unique[key].merge(state) if key in unique else state
         if len(unique) > self.MAX_OUTCOMES:
             self.truncated = True
         return list(unique.values())[:self.MAX_OUTCOMES]
@@ -144,7 +152,7 @@ class InterruptModel:
         if state.owed:
             covered = dataclasses.replace(state, covered=state.covered + 1)
             outcomes.append((covered, None))
-            if not free:
+            if coalesced and not free:
                 return outcomes
         if not coalesced:
             self._owe(state, cycle)
@@ -245,12 +253,12 @@ class InterruptModel:
 class InterruptMonitor:
     """Records CQE acknowledgements, MSI-X messages, features and masks, and checks them against the model."""
 
-    def __init__(self, env, latency=MESSAGE_LATENCY):
+    def __init__(self, env, latency=MESSAGE_LATENCY, cover_window=COVER_WINDOW):
         self.env = env
         self.host = env.host
         self.start = cycle_now()
         self.vectors = env.build.io_queues + 1
-        self.model = InterruptModel(self.vectors, latency, SESSION.get("reset_release"))
+        self.model = InterruptModel(self.vectors, latency, SESSION.get("reset_release"), cover_window)
         self.queues = {}
         self.ack_marks = {}
         self.message_mark = len(self.host.msi_messages)
@@ -404,7 +412,7 @@ class IrqTest(SmTest):
         build = self.env.build
         return build.lba(number % build.channels, (number // build.channels) % build.dies, 600 + number % 50, 0)
 
-    async def open(self, queues, size=64, sq_size=None):
+    async def open(self, queues, size=64, sq_size=None, **monitor_options):
         """Bring the controller up with one SQ per CQ, each CQ on the vector the map gives (None: no interrupts)."""
         env = self.env
         host = env.host
@@ -419,7 +427,7 @@ class IrqTest(SmTest):
         self.serial = 0
         # Let the messages of the queue commands go out before the model starts.
         await cycles(300)
-        self.monitor = InterruptMonitor(self.env)
+        self.monitor = InterruptMonitor(self.env, **monitor_options)
         return self.monitor
 
     def expect(self, command, status, what=""):
