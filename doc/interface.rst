@@ -1490,10 +1490,3 @@ A chunk closed by padding reads back closed after ``rst_n`` with the same WP,
 because the rebuild excludes padding word lines from WP. Reads below WP are
 served as before. Writes fail with Write Next Unit, and the chunk must be
 reset before it is written again.
-
-Known gaps
-----------
-
-These rules are specified for builds to come and are not implemented yet.
-
-- Interrupt coalescing.
