@@ -607,11 +607,14 @@ module sm_queue
   assign receive_cq = sq_cqid_q[receive_sq];
 
   // IDLE
+  // Admin commands are left out, because parked event requests stay in
+  // flight through a normal shutdown. sm_admin reports its own idle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= (sq_inflight_q == '0) && fetch_quiet && post_idle && irq_idle && !regs_queue_msi_valid;
+      idle_q <= (sq_inflight_q[NUM_QUEUES-1:1] == '0) && fetch_quiet && post_idle && irq_idle
+             && !regs_queue_msi_valid;
     end
   end
 

@@ -346,7 +346,8 @@ module sm_queue_checker
   else $error("queue: queues cleared with commands in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   (queue_regs_idle && !fetch) |-> (sq_inflight == '0) && !queue_dma_rd_valid && !queue_dma_wr_valid)
+                   (queue_regs_idle && !fetch)
+                   |-> (sq_inflight[NUM_QUEUES-1:1] == '0) && !queue_dma_rd_valid && !queue_dma_wr_valid)
   else $error("queue: idle with work outstanding");
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_admin_qop_done_valid |-> $past(
