@@ -5,7 +5,7 @@ module sm_queue
     input logic                clk,
     input logic                rst_n,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Cancel and scan start are for other units. Completions are never
+    // Scan and pad start are for other units. Completions are never
     // dropped, because every fetched command holds a free entry of its CQ.
     // CC.MPS is ignored because CAP allows 4 KiB pages only.
     input sm_ctrl_t            regs_all_ctrl,
@@ -607,14 +607,15 @@ module sm_queue
   assign receive_cq = sq_cqid_q[receive_sq];
 
   // IDLE
-  // Admin commands are left out, because parked event requests stay in
-  // flight through a normal shutdown. sm_admin reports its own idle.
+  // Admin commands count only during a drain, because parked event requests
+  // stay in flight through a normal shutdown. A drain completes them, and
+  // their entries must be posted before the queues are cleared.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= (sq_inflight_q[NUM_QUEUES-1:1] == '0) && fetch_quiet && post_idle && irq_idle
-             && !regs_queue_msi_valid;
+      idle_q <= (sq_inflight_q[NUM_QUEUES-1:1] == '0) && (!regs_all_ctrl.cancel || (sq_inflight_q[0] == '0))
+             && fetch_quiet && post_idle && irq_idle && !regs_queue_msi_valid;
     end
   end
 
