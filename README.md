@@ -48,8 +48,15 @@ Each feature below has a passing self-checking test in `make test`.
   cleared with no traffic, during a program and with a full CQ, and `rst_n`
   alone, in mid-traffic and with an access in the first cycle after it.
 - Admin commands: Identify, Create and Delete I/O SQ and CQ with the NVMe
-  checks, Set and Get Features (Arbitration, Number of Queues), Get Log Page
-  of the chunk information, and the vendor geometry command.
+  checks, Set and Get Features (Arbitration, Number of Queues, Interrupt
+  Coalescing, Interrupt Vector Configuration, Asynchronous Event
+  Configuration), Abort of a command still waiting at admission, up to four
+  Asynchronous Event Requests, and the vendor geometry command.
+- Get Log Page with offsets and the Retain Asynchronous Event bit: error
+  information, SMART / Health, chunk information and the chunk notification
+  log, which records every chunk taken offline without a host request.
+- Interrupt coalescing per vector by threshold and aggregation time, with
+  the admin vector never coalesced and the MSI-X mask and pending bits.
 - Round-robin and weighted round-robin arbitration over up to 65 queues, SQ
   full, CQ full with a slow host, phase wrap, and CQ entries reserved at
   fetch so that a full CQ never stops other queues.
