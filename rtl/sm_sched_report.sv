@@ -54,7 +54,7 @@ module sm_sched_report
   logic   [NUM_CHANNELS-1:0] start_request;
   logic                      out_valid_q;
   sm_op_t                    out_op_q;
-  logic   [    CH_IDX_W-1:0] out_ch_q;
+  logic   [NUM_CHANNELS-1:0] out_ch_q;  // channel of the report in out_op_q, one-hot
   logic   [NUM_CHANNELS-1:0] start_grant;
   logic   [    CH_IDX_W-1:0] start_index;
   logic                      start_any;
@@ -97,9 +97,10 @@ module sm_sched_report
       end
       if (out_load) begin
         out_valid_q <= 1'b1;
-        out_ch_q    <= start_index;
+        out_ch_q    <= start_grant;
       end else if (recover_sched_start_ready) begin
         out_valid_q <= 1'b0;
+        out_ch_q    <= '0;
       end
     end
   end
@@ -122,7 +123,9 @@ module sm_sched_report
 
   // END REPORTS
   // A channel's done is taken only once the start of every op it took has
-  // left, so recover always sees an op's start before its end.
+  // left, so recover always sees an op's start before its end. The channel
+  // of the start in out_op_q is kept decoded, because done_allowed feeds
+  // drop_ok and so the head service pick of every die.
   logic [NUM_CHANNELS-1:0] done_allowed;
   logic [NUM_CHANNELS-1:0] done_request;
   logic [NUM_CHANNELS-1:0] done_grant;
@@ -147,7 +150,7 @@ module sm_sched_report
 
   always_comb begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      done_allowed[ch] = !start_request[ch] && !(out_valid_q && (out_ch_q == CH_IDX_W'(ch)));
+      done_allowed[ch] = !start_request[ch] && !out_ch_q[ch];
     end
   end
 
@@ -218,10 +221,14 @@ module sm_sched_report
       stage_marker_q     <= held_q[done_index].marker_set;
       stage_programmed_q <= held_q[done_index].programmed;
     end
-    if (drop_valid) begin
-      stage_drop_op_q    <= drop_op;
-      stage_drop_cause_q <= drop_cause;
-    end
+  end
+
+  // The dropped op is taken every cycle and read only behind stage_drop_q.
+  // An enable would put drop_valid, which settles late behind the head
+  // service pick, in front of every bit of the register.
+  always_ff @(posedge clk) begin
+    stage_drop_op_q    <= drop_op;
+    stage_drop_cause_q <= drop_cause;
   end
 
   always_comb begin
