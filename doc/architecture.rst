@@ -18,13 +18,13 @@ sm_regs     1              register file, MSI-X table and PBA, enable and
 sm_queue    1              queue contexts, SQ fetch arbitration, CQ posting,
                            tag and CQ-entry credits, MSI-X requests
 sm_admin    1              admin command processor, Identify, geometry and
-                           chunk log pages, features
+                           log pages, features, Abort, event requests
 sm_dma      1              host AXI4 master, PRP walker and per-tag page
                            tables, read landing buffer, write engine
 sm_vector   1              command tags, LBA lists, admission, the check
                            pipeline, op formation and dispatch
 sm_chunk    1              chunk table, window pool and reservation pointers,
-                           open-chunk sets, media rebuild
+                           open-chunk sets, media rebuild, notification ring
 sm_wbuf     1              DRAM AXI4 master, slot free list, reference counts,
                            windows with their rings, fill tracking
 sm_sched    1              op table, per-die queues, read priority, erase
@@ -92,6 +92,21 @@ The chunk table has one row per chunk (32,768 in the default build) in
 single-port RAM banks: state, WP, wear index, window and the reset-pending
 mark. Only ``sm_chunk`` writes it, through one pipeline that serializes
 checks, completion events, window releases, admin reads and the rebuild.
+
+The pipeline takes one request a cycle through four stages:
+
+- S0 picks the request and reads its row from the bank of its unit.
+- S1 selects that bank's output and works out the run length and word line
+  end that E needs.
+- E updates the row (``sm_chunk_update``). The row comes from the request in
+  W or the one written a cycle earlier when they name the same chunk.
+- W writes the row back and answers.
+
+A read in S0 waits a cycle when W writes the same bank. Each bank
+(``sm_chunk_table``) keeps its own copy of the row and address that W
+writes, loaded from E together with the W registers. We added these copies
+because one row register driving the data pins of all 32 banks missed the
+clock by about 1 ns in synthesis.
 
 A chunk being written holds a window, one of 128, at most four per parallel
 unit. The window's reservation pointer lives in ``sm_chunk`` beside the
@@ -305,9 +320,12 @@ then on ends every op it takes for that die at once, without a bus cycle.
 The die's queues therefore drain through the normal end path, and every
 queued op fails with its kind's status.
 
-``sm_recover`` sends the die to ``sm_chunk`` on its first timeout end. The
-chunk table keeps one offline flag per unit. On the message it sets the
-flag and walks the unit's open set in the window pool, which records the
+``sm_recover`` queues the die for ``sm_chunk`` on its first timeout end, in
+the same cycle as it queues the chunk event of the op that timed out. The chunk table
+(``sm_chunk_offline``) keeps one offline flag per unit. It takes the message
+at once, so the flag is set before any chunk event of that die reaches the
+row update, and queues the unit for a walk. The walk goes through the
+unit's open set in the window pool, which records the
 chunk of each of the four windows a unit can hold. Each chunk of the set
 passes the table pipeline once and goes offline when it is open, or free
 with a window. A chunk with a reset pending is left to its erase, which
@@ -377,6 +395,124 @@ pass comes back into the pipeline as a pad end that releases the chunk's
 window, and a failed padding op comes back as one that takes the chunk
 offline and keeps the window. ``sm_regs`` reports SHST complete when the
 walk and every media op have ended and the units are idle again.
+
+Interrupts and Abort
+--------------------
+
+``sm_queue_post`` reports each acknowledged CQE write of a queue with
+interrupts to ``sm_queue_irq``, which keeps one request bit, one count and
+one timer per vector. The acknowledgement is decoded to one bit per vector
+and registered, so every vector decides on its own whether to request a
+message: at once when it is not coalesced, at the threshold, or when its
+timer runs out. One counter makes the 57,500-cycle tick for all the timers.
+Requests go round robin to the MSI-X logic in ``sm_regs``, which sets the
+pending bit of a masked vector instead of sending. Tags return at the CQE
+acknowledgement as before, so coalescing never holds a tag.
+
+On a coalesced vector a request covers later completions until its message
+leaves for the host port. ``sm_queue_irq`` cannot see the mask, so it takes
+a request as being sent when the MSI-X logic stays busy in the cycle after
+taking it, and as sent when the next message leaves. Vectors that are not
+coalesced cover only while the request still waits in ``sm_queue_irq``, so
+a burst on them gets about one message a completion, as before coalescing
+was added.
+
+An Abort reaches ``sm_vector_front``, which keeps the SQ ID and CID of every
+tag in flops. The request is compared with all 128 tags in one cycle, and
+the matches not yet admitted are marked in the next, in the same per-tag
+flags that an SQ deletion sets. Admission registers the flags of its queue
+heads, so a tag it takes in the marking cycle is admitted unmarked. The
+answer is therefore formed a cycle later from the marked tags still not
+admitted, which keeps it in step with the status the command gets. A marked
+command leaves admission without credits or slots and with the abort status
+on every entry.
+
+Chunk notification ring
+-----------------------
+
+``sm_chunk_note`` keeps the last 64 chunks taken offline without a host
+request, for the chunk notification log that ``sm_admin_log`` builds. The
+row update flags every row it changes to offline from an event, a failed
+padding op or the offline walk, and every row the rebuild ends offline
+except factory bad blocks and the record chunks. It also picks the cause:
+
+- rebuild for the rebuild's rows;
+- busy timeout when the unit's offline flag is set, or for the walk;
+- erase failure for a failed erase event;
+- program failure otherwise.
+
+The flagged row is written into the ring from W, at most one a cycle. The
+ring is a 64-entry 1R1W register file of sequence number, chunk and cause,
+with a written bit per slot in flops, so no reset of the RAM is needed. The
+entry with sequence number n goes to slot (n - 1) mod 64, and the 64-bit
+counter of the newest number is the ``chunk_log_note_seq`` level. A read is
+taken in any cycle and answered in the next, with the word being written
+in the request's cycle forwarded past the RAM. An open chunk rebuilt
+without a window is only shown offline on a failed unit and its row does
+not change, so it gets no entry.
+
+Logs and events
+---------------
+
+``sm_admin_log`` sits beside ``sm_admin`` and holds the error information
+log, the SMART counters and the beat stream of logs 0x01, 0x02 and 0xD0.
+``sm_admin`` asks for a run of 16-byte beats and realigns them to the
+host's dword offset.
+
+The error ring keeps 16 entries in flops with the newest in entry 0. Both
+error sources of ``sm_queue`` can log in the same cycle, so the ring shifts
+by up to two and no FIFO sits in front of it. An entry does not store its
+error count, because that is the total count minus the entry's position. A
+read of 0x01 copies the ring and the raw count into a shadow when its stream
+starts, which keeps the page consistent while new errors arrive.
+
+Every counter is 64 bits with the carry into the upper half registered, so
+no add is wider than 33 bits. Data units are kept as the rounded-up
+thousands together with a credit of 512-byte units left before the next
+thousand, which avoids a divider. A command adds at most 512 units, so it
+crosses at most one thousand. Busy time runs a 256-cycle prescaler into a
+28-bit down counter of 134,765,625 ticks a minute.
+
+The stream issues at most one beat a cycle into a four-entry descriptor
+FIFO. Beats of the error entries, the counters and the 0xD0 header come back
+from fixed two-stage pipelines. Entry beats of 0xD0 come from the read port
+of the notification ring in ``sm_chunk``, whose answers cannot be held back.
+One read serves both beats of an entry. A beat is issued only into a free
+descriptor slot and every answer belongs to a queued descriptor, so the
+answer FIFOs never overflow. The lost count of the header is subtracted in
+16-bit slices that pass their borrows on a cycle apart, which the stream
+waits out at its start.
+
+The error event is raised in the cycle after a doorbell error or a dropped
+completion enters the ring. The SMART event follows the first rise of the
+die-offline level of ``sm_chunk``, and the vendor event follows every change
+of the ring's sequence number.
+
+Admin commands
+--------------
+
+``sm_admin`` takes one admin command at a time through a decode state and
+one of three actions: a queue operation for ``sm_queue``, a page transfer to
+``sm_dma``, or an Abort for ``sm_vector``. Every other command completes
+from the decode. The feature registers and their Set and Get decode sit in
+``sm_admin_feat``, and the chunk information rows in ``sm_admin_chunk``.
+
+An Asynchronous Event Request leaves the sequence at the decode and waits in
+``sm_admin_aer``, a four-entry CID FIFO with one completion register, so the
+sequence goes on with the next command. Each event type has a pending bit
+with its info byte and a mask bit. A pending event loads the completion
+register with the oldest CID and sets the mask of its type. While
+``cancel`` is set the register is loaded with status 0x008 instead. The
+sequence and the event requests share the completion port, and the side
+that offers first keeps the port until its entry is taken, so no offer is
+ever withdrawn.
+
+A log page read asks ``sm_admin_log`` for the beats that cover the dword
+range, one more when the offset is not a multiple of 16. ``sm_admin_align``
+holds the previous beat and shifts each pair by the offset's dword count.
+The admin write lane of ``sm_dma`` takes the length's last four bits as the
+byte count of its last beat and clears the strobes above it, so a transfer
+ends on any dword.
 
 Protocol models
 ---------------

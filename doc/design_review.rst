@@ -125,7 +125,9 @@ First review
      - Tags return when the CQE write is acknowledged. Interrupt state is
        kept per vector.
      - ``top_queues::MsixMasking`` (tags return while the vector is
-       masked); coalescing is not built
+       masked), ``top_irq_mask::TagsNotHeldByCoalescing`` (256 commands
+       under a threshold of 256, on a queue deeper than the threshold and on
+       one of 16 entries)
    * - R13
      - medium
      - After ``rst_n`` the chunk table was rebuilt from factory markers only,
@@ -155,8 +157,8 @@ First review
        die ops, overflowing the op table.
      - A copy takes one credit per entry plus one per destination word line,
        and returns unused credits after the check.
-     - ``top_copy_credit::CopyOpCredits`` (85 copies of 12 sources on one
-       die)
+     - ``top_copy_credit::CopyOpCredits`` (85 copies of 12 sources on the
+       first die of each channel)
    * - S2
      - high
      - The rebuild took an undecodable word line for a torn program, cut the

@@ -4,6 +4,8 @@ sm_chan_pkg.sv
 sm_dma_pkg.sv
 sm_vector_pkg.sv
 sm_wbuf_pkg.sv
+sm_admin_log_pkg.sv
+sm_chunk_pkg.sv
 common/sm_reset_sync.sv
 common/sm_ram_1r1w.sv
 common/sm_ram_sp.sv
@@ -15,11 +17,20 @@ sm_regs.sv
 sm_queue_arb.sv
 sm_queue_db.sv
 sm_queue_fetch.sv
+sm_queue_irq.sv
 sm_queue_post.sv
 sm_queue_qop.sv
 sm_queue_rr.sv
 sm_queue.sv
 sm_admin_page.sv
+sm_admin_feat.sv
+sm_admin_aer.sv
+sm_admin_align.sv
+sm_admin_chunk.sv
+sm_admin_log_count.sv
+sm_admin_log_errors.sv
+sm_admin_log_smart.sv
+sm_admin_log_beats.sv
 sm_admin_log.sv
 sm_admin.sv
 sm_dma_bch.sv
@@ -42,6 +53,10 @@ sm_chunk_pool.sv
 sm_chunk_scan.sv
 sm_chunk_record.sv
 sm_chunk_pad.sv
+sm_chunk_offline.sv
+sm_chunk_table.sv
+sm_chunk_update.sv
+sm_chunk_note.sv
 sm_chunk.sv
 sm_wbuf_copy.sv
 sm_wbuf_fill.sv
