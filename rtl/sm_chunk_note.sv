@@ -28,7 +28,9 @@ module sm_chunk_note
 
   localparam int NOTE_WORD_W = $bits(note_word_t);
 
-  logic       [          63:0] seq_q;
+  logic       [          31:0] seq_low_q;
+  logic       [          31:0] seq_high_q;
+  logic                        low_full_q;  // low half of the newest number all ones
   logic       [NOTE_DEPTH-1:0] written_q;
   logic                        read_take;
   logic       [NOTE_IDX_W-1:0] write_slot;
@@ -42,23 +44,29 @@ module sm_chunk_note
 
   // RING WRITE
   // The entry with sequence number n sits in slot (n - 1) mod 64, so the
-  // slot of the next entry is the low bits of the newest number.
-  assign write_slot       = seq_q[NOTE_IDX_W-1:0];
-  assign write_word.seq   = seq_q + 64'd1;
+  // slot of the next entry is the low bits of the newest number. The number
+  // counts in two halves with the carry between them kept in a flop, because
+  // one 64-bit increment missed the cycle.
+  assign write_slot       = seq_low_q[NOTE_IDX_W-1:0];
+  assign write_word.seq   = {seq_high_q + 32'(low_full_q), seq_low_q + 32'd1};
   assign write_word.chunk = note_chunk;
   assign write_word.cause = note_cause;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_q     <= '0;
-      written_q <= '0;
+      seq_low_q  <= '0;
+      seq_high_q <= '0;
+      low_full_q <= 1'b0;
+      written_q  <= '0;
     end else if (note_valid) begin
-      seq_q                 <= write_word.seq;
+      seq_low_q             <= write_word.seq[31:0];
+      seq_high_q            <= write_word.seq[63:32];
+      low_full_q            <= (seq_low_q == 32'hFFFF_FFFE);
       written_q[write_slot] <= 1'b1;
     end
   end
 
-  assign note_seq = seq_q;
+  assign note_seq = {seq_high_q, seq_low_q};
 
   sm_ram_1r1w #(
       .DEPTH(NOTE_DEPTH),
