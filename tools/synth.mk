@@ -1,7 +1,7 @@
 # SYNTHESIS
 # SYNTH_BUILD names the file list (min, default or max). BUILD=min and the
 # like are taken as SYNTH_BUILD too, and the output then goes to build/.
-SYNTH_UNITS   := sm_regs sm_queue sm_admin sm_dma sm_vector sm_chunk sm_wbuf \
+SYNTH_UNITS   := sm_regs sm_queue sm_admin sm_admin_log sm_dma sm_vector sm_chunk sm_wbuf \
                  sm_sched sm_chan sm_bch sm_recover
 SYNTH_SDC     ?= syn/sm_top.sdc
 SYNTH_THREADS ?= 2
