@@ -115,12 +115,12 @@ Each feature below has a passing self-checking test in `make test`.
 | doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 45 cycles | `make test-top_perf` |
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle | `make test-top_plane_perf` |
-| clock, whole top, slow corner | 575 MHz | missed by 39 ps by the layout estimate, in the drop report of sm_sched; with ideal clocks, unbuffered high fan-out nets from the chunk table's write row reach -880 ps, which layout must repair and has not been run | `make synth` |
-| clock, each unit alone, slow corner | 575 MHz | not run over every unit since the failure path, copy and multi-plane work; sm_chan alone meets it with 0 ps to spare, sm_sched with 9 ps and sm_chunk with 8 ps | `make synth-unit` |
+| clock, whole top, slow corner | 575 MHz | missed by 119 ps by the layout estimate, in the drop report of sm_sched (-325 ps with ideal clocks); the same RTL gave 57 ps in another run; the chunk table's write row now drives one load | `make synth` |
+| clock, each unit alone, slow corner | 575 MHz | not run over every unit; met by sm_chunk with 56 ps to spare, sm_sched 29 ps, sm_admin_log 38 ps and sm_recover 2.5 ps | `make synth-unit` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 6.9%, on another die of the failing die's channel, from the offline record write; at most 0.2% on other channels | `make test-top_fail_load` |
 | formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
-| mutants | every row killed, proved or waived | 30 rows: 25 killed, 1 proved equivalent, 2 waived, 2 known survivors | `make mutants` |
+| mutants | every row killed, proved or waived | 30 rows: 26 killed, 2 waived, 2 known survivors | `make mutants` |
 | CI time, lint, test, elab, mutants and formal | 30 minutes | 50 minutes on 8 cores, `.ci/run` with its package installs | `make ci` |
 
 ## Known issues
@@ -135,13 +135,17 @@ Missed targets:
   failure costs the other dies of the same channel 6.9% to 7.2% of their
   throughput, against a limit of 5% (`make test-top_fail_load`). Dies on
   other channels lose at most 0.2%.
-- Clock: the whole top misses 575 MHz by 39 ps by synthesis's layout
-  estimate (`make synth`), in the path from the program queue heads of
-  sm_sched to its drop report. This is the second attempt at the whole-top
-  clock, after the SQE burst and doorbell paths of sm_queue were pipelined.
-  Nets of high fan-out from the chunk table's write row reach -880 ps with
-  ideal clocks. They are not yet registered or replicated per RAM bank, and
-  layout (`make pnr`) has not been run.
+- Clock: the whole top misses 575 MHz by 119 ps by synthesis's layout
+  estimate (`make synth`), in the path from a die's failed-program flag
+  through the head-service pick of sm_sched to its drop report. Runs of
+  the same RTL differ by up to about 70 ps, and the best whole-top run of
+  this path met the clock with 64 ps to spare before the log and event
+  units were added. This is the third attempt at the whole-top clock,
+  after the SQE burst and doorbell paths of sm_queue were pipelined and the
+  drop report's channel compare was made one-hot. The remaining fix is to
+  register the head-service pick in sm_sched, or the drop request in
+  sm_sched_die with a check again at issue. The chunk table's write row now
+  has a copy per RAM bank, and layout (`make pnr`) has not been run.
 - CI time: 50 minutes against the 30 aimed at (`make ci`). Every
   top-level suite rebuilds the chunk table once at enable, and
   `top_copy_credit::CopyOpCredits` alone simulates about 2.6 million cycles.
@@ -151,15 +155,11 @@ Missed targets:
 
 Not built yet:
 
-- Interrupt coalescing, Abort, asynchronous events with their features, and
-  the error, SMART and chunk notification log pages.
 - The coverage target (line and branch coverage from Verilator), layout
   (`make pnr`) and equivalence of the routed netlists. The RAM wrappers are
   behavioural. Synthesis replaces those over 4,096 bits by macro models of
   their size, and the mapping to the platform's fakeram macros for layout is
   not written.
-- `rtl/sm_chunk.sv` (about 1,200 lines) and `rtl/sm_recover_op.sv` (about 830
-  lines) are not yet split into modules of their own unit.
 
 Weaknesses found by review and not yet fixed:
 
@@ -178,6 +178,21 @@ Weaknesses found by review and not yet fixed:
 - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63, a Create I/O CQ whose vector is
   out of range reports Invalid Interrupt Vector ahead of an invalid queue ID
   or size.
+- An open chunk that was not written since `rst_n` shows offline once its
+  die times out, but gets no chunk notification entry and no record bit,
+  since only the open chunks written since `rst_n` are in the die's open
+  set. The specification states this limit.
+- `top_abort::AbortAgreesWithCompletion` found none of its commands still
+  at admission in its twelve rounds, so it checks only that each Abort's
+  answer agrees with the completion. An Abort at admission is covered by
+  `top_abort::AbortAtAdmission`.
+- No test reaches a Controller Busy Time of one minute (34.5e9 cycles), an
+  error count near 2^32 or a notification sequence number past 16 bits.
+  Nor does a test cover a die timing out during the rebuild (cause 4), a
+  queued erase failed by a busy timeout (cause 3), or CC.EN cleared in the
+  middle of a normal shutdown (an unsafe shutdown).
+- sm_queue infers that a vector is masked from the MSI-X logic's ready
+  signal, since it cannot see the mask.
 - Synthesis warns that reads of queue context arrays in sm_queue and sm_regs
   can pass the array's end in builds whose queue count is not a power of
   two. The IDs on those paths come from created queues, but the arrays are
