@@ -128,6 +128,12 @@ Each feature below has a passing self-checking test in `make test`.
 Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
 
 - `top_fail_load::ProgramFailureUnderLoad`: the missed target below.
+- `top_aer::LimitAndDisable`: two Asynchronous Event Requests kept through
+  a completed normal shutdown must both complete with Command Aborted due
+  to SQ Deletion when CC.EN is then cleared, but one of them gets no
+  completion. sm_admin ends both, so the loss is thought to lie in the
+  posting of admin completions while the queues are cleared. It is not yet
+  traced.
 
 Missed targets:
 
