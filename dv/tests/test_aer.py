@@ -39,6 +39,16 @@ class AerTest(LogTest):
                 self.env.fail(f"AER cid {command.cid} completed with {status_name(command.completion.status)} DW0 "
                               f"0x{command.completion.dw0:x}, expected it still waiting")
 
+    def expect_fetched(self, commands):
+        log = self.env.host.fetch_log
+        for command in commands:
+            slots = set()
+            for cycle, sqid, first, count, _ in log:
+                if sqid == command.sqid and cycle >= command.submit_cycle:
+                    slots.update(range(first, first + count))
+            if command.slot not in slots:
+                self.env.fail(f"AER cid {command.cid} in SQ {command.sqid} slot {command.slot} was never fetched")
+
     def expect_event(self, command, kind, info):
         if not command.done.is_set():
             self.env.fail(f"AER cid {command.cid} still waits, expected type {kind} info {info}")
@@ -229,7 +239,11 @@ class LimitAndDisable(AerTest):
         self.expect_event(after, EVENT_ERROR, INFO_DOORBELL_REGISTER)
 
         # A NORMAL SHUTDOWN KEEPS THEM, AN ABRUPT ONE ENDS THEM
+        # A normal shutdown stops fetch, so both requests must be parked
+        # before CC.SHN is written or the second one is never taken.
         kept = [await agent.submit_aer() for _ in range(2)]
+        await self.settle()
+        self.expect_fetched(kept)
         await self.shut_down(1)
         await self.settle()
         self.expect_open(kept)
