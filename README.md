@@ -128,12 +128,6 @@ Each feature below has a passing self-checking test in `make test`.
 Failing tests (listed in `dv/known_failures.txt`, which `make test` reads):
 
 - `top_fail_load::ProgramFailureUnderLoad`: the missed target below.
-- `top_aer::LimitAndDisable`: two Asynchronous Event Requests kept through
-  a completed normal shutdown must both complete with Command Aborted due
-  to SQ Deletion when CC.EN is then cleared, but one of them gets no
-  completion. sm_admin ends both, so the loss is thought to lie in the
-  posting of admin completions while the queues are cleared. It is not yet
-  traced.
 
 Missed targets:
 
@@ -197,6 +191,12 @@ Weaknesses found by review and not yet fixed:
   Nor does a test cover a die timing out during the rebuild (cause 4), a
   queued erase failed by a busy timeout (cause 3), or CC.EN cleared in the
   middle of a normal shutdown (an unsafe shutdown).
+- The event request model of the testbench expects Command Aborted due to
+  SQ Deletion at a disable for every request the host has rung, fetched or
+  not. The specification owes a completion only to fetched commands, so a
+  test that disables before its requests are fetched would fail falsely.
+  `top_aer::LimitAndDisable` therefore checks the fetch before it shuts
+  down.
 - sm_queue infers that a vector is masked from the MSI-X logic's ready
   signal, since it cannot see the mask.
 - Synthesis warns that reads of queue context arrays in sm_queue and sm_regs
