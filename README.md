@@ -118,10 +118,10 @@ Each feature below has a passing self-checking test in `make test`.
 | clock, whole top, slow corner | 575 MHz | missed by 119 ps by the layout estimate, in the drop report of sm_sched (-325 ps with ideal clocks); the same RTL gave 57 ps in another run; the chunk table's write row now drives one load | `make synth` |
 | clock, each unit alone, slow corner | 575 MHz | not run over every unit; met by sm_chunk with 56 ps to spare, sm_sched 29 ps, sm_admin_log 38 ps and sm_recover 2.5 ps | `make synth-unit` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 6.9%, on another die of the failing die's channel, from the offline record write; at most 0.2% on other channels | `make test-top_fail_load` |
-| formal proofs | all pass | 7 of 7 tasks pass, unbounded by k-induction | `make formal` |
+| formal proofs | all pass | 8 of 8 tasks pass, unbounded by k-induction | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 888,402 states in 215 s on one thread of a loaded machine, the other two 175 s and 1 s | `make model` |
 | mutants | every row killed, proved or waived | 30 rows: 26 killed, 2 waived, 2 known survivors | `make mutants` |
-| CI time, lint, test, elab, mutants and formal | 30 minutes | 50 minutes on 8 cores, `.ci/run` with its package installs | `make ci` |
+| CI time, lint, test, elab, mutants and formal | 30 minutes | 48 minutes on 8 cores, `.ci/run` with its package installs; 154 tests passed and 2 known failures, mutants 21 minutes of it | `make ci` |
 
 ## Known issues
 
@@ -146,9 +146,13 @@ Missed targets:
   register the head-service pick in sm_sched, or the drop request in
   sm_sched_die with a check again at issue. The chunk table's write row now
   has a copy per RAM bank, and layout (`make pnr`) has not been run.
-- CI time: 50 minutes against the 30 aimed at (`make ci`). Every
-  top-level suite rebuilds the chunk table once at enable, and
-  `top_copy_credit::CopyOpCredits` alone simulates about 2.6 million cycles.
+- CI time: 48 minutes against the 30 aimed at (`make ci`), on the second
+  attempt. Mutants and the longest suites now start first, three long
+  suites run in parts, and the op-credit copy test simulates a third of its
+  former time, but the suites of this build's logs, events and interrupts
+  were added in the same step. Every top-level suite still rebuilds the
+  chunk table once at enable (about 154,000 cycles on the default build),
+  and `top_max` alone takes about 12 CPU minutes.
 - Mutants: rows 15 and 22 survive. Each changes only the cycles in which
   its unit stalls. They are listed as known survivors in
   `dv/mutants/README.rst`, and both waivers are taken (rows 5 and 26).
