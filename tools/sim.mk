@@ -92,34 +92,65 @@ endef
 
 # VERILATOR
 # Warnings do not stop this build, because the lint target owns them.
-# SIM_COVERAGE=1 adds line and branch counting and cover points.
-VERILATOR_SIM_FLAGS ?= -O2
+# SIM_COVERAGE=1 adds line and branch counting and cover points. One Vtop is
+# built for each top level, file list, define set, flag set and coverage
+# setting, and every suite with the same ones runs it, since cocotb takes
+# the test modules from the environment at run time.
 
-define sim_run_verilator
-	@rm -f $(BUILD)/$(1)/results.xml $(BUILD)/$(1)/sim.rc
-	@mkdir -p $(BUILD)/$(1)
-	@echo "SIM $(1): $(3) on verilator, log in $(BUILD)/$(1)/sim.log"
+# Model size and compile time
+# Modules stay classes of their own (-fno-inline), which made the C++ of
+# sm_tb a third smaller. Small files are compiled in groups, because the
+# headers alone cost each file about 2 CPU seconds, and the code that runs
+# only at start-up is compiled without optimization. The RTL assigns no X,
+# so --x-assign fast below changes nothing but speed.
+VERILATOR_GROUPS    ?= 24
+VERILATOR_SIM_FLAGS ?= -O2 -fno-inline --output-groups $(VERILATOR_GROUPS) -MAKEFLAGS OPT_SLOW=-O0
+
+# A top level may name a configuration file (<top>_VERILATOR_CONFIG) that
+# makes public only the signals its tests reach. Without one every signal is
+# public, which blocks most of Verilator's optimization.
+verilator_public = $(if $($(1)_VERILATOR_CONFIG),$(abspath $($(1)_VERILATOR_CONFIG)),--public-flat-rw)
+
+# $(1) suite, $(2) file list, $(3) top level, $(6) defines
+verilator_key = $(subst /,_,$(subst =,_,$(subst $(sim_space),_,$(strip \
+  $(3) $(basename $(notdir $(2))) $(6) $(subst -,,$($(1)_VERILATOR_FLAGS)) $(if $(filter 1,$(SIM_COVERAGE)),coverage)))))
+verilator_dir = $(BUILD)/verilator/$(call verilator_key,$(1),$(2),$(3),,,$(6))
+VERILATOR_KEYS :=
+
+# $(1) key folder, $(2) suite, $(3) file list, $(4) top level, $(5) defines, $(6) extra sources
+define verilator_build
+VERILATOR_KEYS += $(1)
+
+$(1)/Vtop: FORCE
+	@mkdir -p $(1)
+	@echo "VERILATE $(notdir $(1)), log in $(1)/build.log"
 	@verilator --cc --exe --build -j $(SIM_JOBS) \
-	  -Mdir $(BUILD)/$(1)/verilator \
-	  --top-module $(3) \
-	  --prefix Vtop -o Vtop \
-	  --vpi --public-flat-rw \
+	  -Mdir $(1)/obj \
+	  --top-module $(4) \
+	  --prefix Vtop -o ../Vtop \
+	  --vpi $(call verilator_public,$(4)) \
 	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  --timescale $(SIM_TIMESCALE) \
 	  --assert \
-	  --x-assign unique --x-initial unique \
+	  --x-assign fast --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style \
 	  $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user) \
 	  $(if $(filter 1,$(SIM_WAVES)),--trace-fst --trace-structs) \
 	  $(VERILATOR_SIM_FLAGS) \
-	  $($(1)_VERILATOR_FLAGS) \
-	  $(call sim_defines,$(6)) \
-	  $(call sim_files,$(2),$(7)) \
+	  $($(2)_VERILATOR_FLAGS) \
+	  $(call sim_defines,$(5)) \
+	  $(call sim_files,$(3),$(6)) \
 	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
-	  >$(BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/$(1)/build.log; echo "$(1): verilator build failed"; exit 1; }
+	  >$(1)/build.log 2>&1 || { tail -n 40 $(1)/build.log; echo "$(notdir $(1)): verilator build failed"; exit 1; }
+endef
+
+define sim_run_verilator
+	@rm -f $(BUILD)/$(1)/results.xml $(BUILD)/$(1)/sim.rc
+	@mkdir -p $(BUILD)/$(1)
+	@echo "SIM $(1): $(3) on verilator ($(notdir $(VERILATOR_DIR))), log in $(BUILD)/$(1)/sim.log"
 	@cd $(BUILD)/$(1) && env $(call sim_test_env,$(1),$(3),$(4),$(5)) \
 	  timeout --kill-after=30 $(call sim_timeout,$(1)) \
-	  ./verilator/Vtop \
+	  $(abspath $(VERILATOR_DIR))/Vtop \
 	    $(if $(filter 1,$(SIM_WAVES)),--trace) \
 	    +verilator+rand+reset+2 \
 	    +verilator+seed+$(call sim_seed,$(1)) \
@@ -148,8 +179,12 @@ SUITE_RESULTS += $(BUILD)/$(1)/results.xml
 test-$(1): $(BUILD)/$(1)/results.xml
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/$(1)/results.xml
 
-$(BUILD)/$(1)/results.xml: FORCE
+$(BUILD)/$(1)/results.xml: VERILATOR_DIR := $(call verilator_dir,$(1),$(2),$(3),,,$(6))
+$(BUILD)/$(1)/results.xml: FORCE $(if $(filter verilator,$(SIM)),$(call verilator_dir,$(1),$(2),$(3),,,$(6))/Vtop)
 	$$(call sim_run_$(SIM),$(1),$(2),$(3),$(4),$(5),$(6),$(7))
+
+$(if $(filter verilator,$(SIM)),$(if $(filter $(call verilator_dir,$(1),$(2),$(3),,,$(6)),$(VERILATOR_KEYS)),,\
+  $(eval $(call verilator_build,$(call verilator_dir,$(1),$(2),$(3),,,$(6)),$(1),$(2),$(3),$(6),$(7)))))
 endef
 
 .PHONY: FORCE

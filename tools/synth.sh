@@ -10,8 +10,10 @@ sdc=$4
 threads=${SYNTH_THREADS:-2}
 path_count=${SYNTH_PATHS:-200}
 reset=${SYNTH_RESET:-rst_n}
-ram_wrappers=${SYNTH_RAM_WRAPPERS:-sm_ram_1r1w sm_ram_sp}
+ram_wrappers=${SYNTH_RAM_WRAPPERS-sm_ram_1r1w sm_ram_sp}
 ram_max_bits=${SYNTH_RAM_MAX_BITS:-4096}
+macro_cells=${SYNTH_MACRO_CELLS:-}
+macro_libs=${SYNTH_MACRO_LIBS:-}
 tools_dir=$(cd "$(dirname "$0")" && pwd)
 
 # The platform's fakeram macros give 218 ps from clock to read data and a
@@ -63,6 +65,9 @@ probe_boxes=()
 for name in $ram_wrappers; do
   probe_boxes+=(--blackbox "${name}_box")
 done
+for name in $macro_cells; do
+  probe_boxes+=(--blackbox "$name")
+done
 mapfile -t probe_args <"$out_dir/probe.args"
 gatesyn elab --top "$top" --ignore-assertions "${probe_boxes[@]}" -o "$out_dir/probe.v" \
   "${probe_args[@]}" >"$out_dir/probe.log" 2>&1 ||
@@ -78,7 +83,7 @@ rm -f "$out_dir/probe.v"
 status=0
 (
   cd "$out_dir"
-  SYNTH_LIBS="${libs[*]} $out_dir/rams.lib" \
+  SYNTH_LIBS="${libs[*]} $out_dir/rams.lib $macro_libs" \
     SYNTH_LEFS="${lefs[*]}" \
     SYNTH_OPTIONS="${SYNTH_OPTIONS:-}" \
     SYNTH_PATH_GROUPS="${SYNTH_PATH_GROUPS:-}" \

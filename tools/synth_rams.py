@@ -4,6 +4,7 @@ synth_rams.py macros OUT_DIR PROBE_NETLIST CLOCK_TO_OUTPUT SETUP AREA_PER_BIT
 """
 
 import json
+import os
 import re
 import sys
 from pathlib import Path
@@ -230,7 +231,10 @@ def macros(out_dir, probe_netlist, clock_to_output, setup, area_per_bit):
             handle.write("\t".join(str(field) for field in row) + "\n")
 
     words = [f"-define {d}" for d in state["defines"]] + [f"-include {{{i}}}" for i in state["includes"]]
-    words += [f"{{{path}}}" for path in sources(ram_dir, state, False)]
+    # Macro cells come from their libraries, so their simulation models are
+    # read by the probe only.
+    cells = set(os.environ.get("SYNTH_MACRO_CELLS", "").split())
+    words += [f"{{{path}}}" for path in sources(ram_dir, state, False) if Path(path).stem not in cells]
     (out_dir / "sources.tcl").write_text("read_rtl " + " \\\n  ".join(words) + "\n")
 
 

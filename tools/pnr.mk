@@ -1,0 +1,57 @@
+# LAYOUT
+# Each unit is synthesized alone and then placed and routed by laypnr under
+# the OpenROAD flow scripts, with the settings of pnr/config.mk.
+PNR_UNITS  ?= sm_admin sm_regs sm_chan sm_admin_log sm_recover sm_chunk sm_queue
+PNR_DIR    ?= $(BUILD)/pnr
+PNR_CORES  ?= 4
+PNR_CONFIG := pnr/config.mk
+
+# Units whose size follows the channel, die and queue counts are laid out
+# on the min build, and the others on the reduced build. sm_chunk takes the
+# min build as well, because the reduced build's small table banks fall
+# under the macro limit and would all be flops.
+pnr_build = $(or $(PNR_BUILD_$(1)),reduced)
+PNR_BUILD_sm_admin     := min
+PNR_BUILD_sm_admin_log := min
+PNR_BUILD_sm_regs      := min
+PNR_BUILD_sm_recover   := min
+PNR_BUILD_sm_chunk     := min
+PNR_BUILD_sm_queue     := min
+PNR_BUILD_sm_chan      := min
+
+.PHONY: pnr pnr-unit pnr-check pnr-table
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT"; exit 1; }
+	PNR_CORES=$(PNR_CORES) tools/pnr.sh $(PNR_DIR)/$(UNIT) $(UNIT) \
+	  pnr/layout_$(call pnr_build,$(UNIT)).f $(PNR_CONFIG)
+
+# Report and equivalence again on a finished layout
+pnr-check:
+	@test -n "$(UNIT)" || { echo "pnr-check: set UNIT"; exit 1; }
+	PNR_CHECK_ONLY=1 tools/pnr.sh $(PNR_DIR)/$(UNIT) $(UNIT) \
+	  pnr/layout_$(call pnr_build,$(UNIT)).f $(PNR_CONFIG)
+
+pnr:
+	@status=0; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	$(PYTHON) pnr/results.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; \
+	exit $$status
+
+pnr-table:
+	$(PYTHON) pnr/results.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+
+# TILED RAMS
+# The RAM wrappers of the layout build against a shadow array, with the
+# simulation models of the macros.
+RAM_TILES_SOURCES := $(RTL_DIR)/common/sm_ram_1r1w.sv $(RTL_DIR)/common/sm_ram_sp.sv $(addprefix $(RTL_DIR)/macros/,$(file < $(RTL_DIR)/macros/sm_macros.f)) \
+                     dv/ram/sm_ram_tiles_tb.sv
+
+.PHONY: ram-tiles
+ram-tiles:
+	@mkdir -p $(BUILD)/ram_tiles
+	cd $(BUILD)/ram_tiles && poppy sim +define+SM_RAM_MACROS $(abspath $(RAM_TILES_SOURCES)) \
+	  --top sm_ram_tiles_tb --seed 1 >run.log 2>&1 || { tail -n 20 run.log; exit 1; }
+	@grep -q "sm_ram_tiles_tb: pass" $(BUILD)/ram_tiles/run.log || { tail -n 20 $(BUILD)/ram_tiles/run.log; exit 1; }
+	@tail -n 1 $(BUILD)/ram_tiles/run.log
