@@ -67,8 +67,6 @@ module sm_admin
   localparam logic [63:0] SMART_LOG_BYTES = 64'd512;
   localparam logic [63:0] NOTE_LOG_BYTES = 64'd2080;
   localparam logic [63:0] LOG_BYTES = 64'(TOTAL_CHUNKS) * 64'd32;
-  localparam int VECTOR_SENTINEL = (1 << VEC_W) - 1;
-  localparam bit VECTOR_SENTINEL_OK = (VECTOR_SENTINEL >= NUM_VECTORS);
 
   typedef enum logic [3:0] {
     AD_IDLE,
@@ -186,25 +184,26 @@ module sm_admin
   end
 
   always_comb begin
-    dec_status     = ST_SUCCESS;
-    dec_dw0        = '0;
-    dec_action     = ACT_CQE;
-    dec_page       = PG_GEOMETRY;
-    dec_nbytes     = 13'd4096;
-    dec_beats      = 9'd256;
-    dec_feature    = 1'b0;
-    dec_qop        = '0;
+    dec_status         = ST_SUCCESS;
+    dec_dw0            = '0;
+    dec_action         = ACT_CQE;
+    dec_page           = PG_GEOMETRY;
+    dec_nbytes         = 13'd4096;
+    dec_beats          = 9'd256;
+    dec_feature        = 1'b0;
+    dec_qop            = '0;
 
     // Fields out of range reach sm_queue as values it rejects with the same
     // status, so its checks keep their order (IOSQES or IOCQES, queue ID,
     // size, vector, completion queue).
-    dec_qop.qid    = qid_bad ? '0 : QID_W'(qid);
-    dec_qop.base   = {prp1_q[63:12], 12'h000};
-    dec_qop.size   = qsize_bad ? '0 : qsize[9:0];
-    dec_qop.cqid   = ((cqid == '0) || (cqid > LAST_QID)) ? '0 : QID_W'(cqid);
-    dec_qop.prio   = cdw11_q[2:1];
-    dec_qop.ien    = cdw11_q[1];
-    dec_qop.vector = vector_bad ? VEC_W'(VECTOR_SENTINEL) : VEC_W'(vector);
+    dec_qop.qid        = qid_bad ? '0 : QID_W'(qid);
+    dec_qop.base       = {prp1_q[63:12], 12'h000};
+    dec_qop.size       = qsize_bad ? '0 : qsize[9:0];
+    dec_qop.cqid       = ((cqid == '0) || (cqid > LAST_QID)) ? '0 : QID_W'(cqid);
+    dec_qop.prio       = cdw11_q[2:1];
+    dec_qop.ien        = cdw11_q[1];
+    dec_qop.vector     = vector_bad ? '0 : VEC_W'(vector);
+    dec_qop.vector_bad = vector_bad;
 
     case (opcode_q)
       OPC_ADM_DELETE_SQ, OPC_ADM_DELETE_CQ: begin
@@ -216,10 +215,6 @@ module sm_admin
         dec_action = ACT_QOP;
         if (!cdw11_q[0]) begin
           dec_status = ST_INVALID_FIELD;
-        end else if (vector_bad && !VECTOR_SENTINEL_OK) begin
-          // Every vector field value names a vector in this build, so the
-          // range check cannot be left to sm_queue.
-          dec_status = ST_INVALID_VECTOR;
         end
       end
       OPC_ADM_CREATE_SQ: begin

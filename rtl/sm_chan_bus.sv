@@ -60,7 +60,6 @@ module sm_chan_bus
   sm_seq_phase_e phase_q;
   logic [DIE_IDX_W-1:0] die_q;
   sm_seq_kind_e kind_q;
-  logic [7:0] cmd1_q;
   logic [7:0] cmd2_q;
   logic has_cmd2_q;
   logic [7:0] cmd3_q;
@@ -72,6 +71,8 @@ module sm_chan_bus
   logic started_q;  // first data word seen
   logic prog_waited_q;  // a read transfer passed a ready program page
   logic padding_q;  // the program is a padding word line
+  logic record_q;  // record page: first codeword, then the marks
+  logic moved_q;  // record page: write column moved to the marks
 
   // BUS OUTPUT AND INPUT FLOPS
   logic [D-1:0] ce_n_q;
@@ -98,11 +99,9 @@ module sm_chan_bus
   logic [DIE_IDX_W-1:0] pick_die;
   logic load;
   logic ending;
-  // The request was valid to be picked, and the op's die, window and
-  // window flag play no part in the bus cycles.
+  // Only the kind of the picked request is registered at the grant.
   /* verilator lint_off UNUSEDSIGNAL */
   sm_die_req_t pick_req;
-  sm_op_t pick_op;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -159,7 +158,6 @@ module sm_chan_bus
 
   assign pick_die = class_index[pick_class];
   assign pick_req = die_req[pick_die];
-  assign pick_op  = die_op[pick_die];
   assign load     = pick_valid && ((phase_q == PH_IDLE) || ending);
 
   always_comb begin
@@ -170,6 +168,27 @@ module sm_chan_bus
   end
 
   // SEQUENCE SETUP
+  // The grant registers only the die and the kind. Everything else is set
+  // up in the first command cycle from the running die's op and request,
+  // which hold still until the sequence ends, so the arbitration stays off
+  // the paths into the sequence registers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  sm_die_req_t                  run_req;  // valid drops at the grant
+  sm_op_t                       run_op;  // window fields play no part on the bus
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [           7:0] setup_cmd1;
+  logic        [           7:0] setup_cmd2;
+  logic                         setup_has_cmd2;
+  logic        [           2:0] setup_addr_count;
+  sm_sink_e                     setup_sink;
+  logic        [    PAGE_W-1:0] run_page;
+  logic        [     ROW_W-1:0] run_row;
+  logic        [     COL_W-1:0] run_col;
+  logic        [WORD_CNT_W-1:0] run_words;
+  logic                         run_cw;
+  logic                         run_record;
+  logic                         first_cmd;
+
   function automatic logic [COL_W-1:0] sector_column(input logic [1:0] sector);
     case (sector)
       2'd0:    return COL_W'(0);
@@ -188,65 +207,15 @@ module sm_chan_bus
     endcase
   endfunction
 
-  logic     [     ROW_W-1:0] setup_row;
-  logic     [     COL_W-1:0] setup_col;
-  logic     [    PAGE_W-1:0] setup_page;
-  logic     [           7:0] setup_cmd1;
-  logic     [           7:0] setup_cmd2;
-  logic                      setup_has_cmd2;
-  logic     [           2:0] setup_addr_count;
-  logic     [WORD_CNT_W-1:0] setup_words;
-  sm_sink_e                  setup_sink;
-  logic                      setup_cw;
-
-  always_comb begin
-    case (pick_req.kind)
-      SEQ_ERASE: setup_page = '0;
-      SEQ_PROG:  setup_page = pick_op.page + PAGE_W'(pick_req.page);
-      default:   setup_page = pick_op.page;
-    endcase
-  end
-
-  // The plane 1 part of a pair addresses the other plane of the op's block.
-  assign setup_row = ROW_W'({
-    pick_op.chunk[CHUNK_W-1:1], pick_op.chunk[0] | pick_req.plane, setup_page
-  });
-  assign setup_cw  = (pick_req.kind == SEQ_XFER) && (pick_op.kind inside {OPK_READ, OPK_SCAN_DECODE});
-
-  always_comb begin
-    setup_col  = '0;
-    setup_sink = SINK_STATUS;
-    if (pick_req.kind == SEQ_XFER) begin
-      case (pick_op.kind)
-        OPK_READ: begin
-          setup_col  = sector_column(pick_op.sector);
-          setup_sink = SINK_CW;
-        end
-        OPK_SCAN_DECODE: begin
-          setup_sink = SINK_CW;
-        end
-        OPK_SCAN_MARKER: begin
-          setup_col  = pick_req.second ? COL_W'(MARK_COLUMN) : COL_W'(MARKER_COLUMN);
-          setup_sink = pick_req.second ? SINK_MARK : SINK_MARKER;
-        end
-        OPK_SCAN_PAD: begin
-          setup_col  = COL_W'(PAD_MARK_COLUMN);
-          setup_sink = SINK_MARK;
-        end
-        default: begin
-          setup_col  = COL_W'(MARK_COLUMN);
-          setup_sink = SINK_MARK;
-        end
-      endcase
-    end
-  end
+  assign run_req   = die_req[die_q];
+  assign run_op    = die_op[die_q];
+  assign first_cmd = (phase_q == PH_CMD1);
 
   always_comb begin
     setup_has_cmd2   = 1'b0;
     setup_cmd2       = NAND_READ_2;
     setup_addr_count = 3'd5;
-    setup_words      = '0;
-    case (pick_req.kind)
+    case (kind_q)
       SEQ_PAGE_READ: begin
         setup_cmd1     = NAND_READ_1;
         setup_has_cmd2 = 1'b1;
@@ -254,36 +223,102 @@ module sm_chan_bus
       SEQ_ERASE: begin
         setup_cmd1       = NAND_ERASE_1;
         setup_cmd2       = NAND_ERASE_2;
-        setup_has_cmd2   = !pick_req.multi;
+        setup_has_cmd2   = !run_req.multi;
         setup_addr_count = 3'd3;
       end
       SEQ_POLL: begin
         setup_cmd1       = NAND_STATUS_ENH;
         setup_addr_count = 3'd3;
-        setup_words      = WORD_CNT_W'(1);
       end
       SEQ_XFER: begin
         setup_cmd1     = NAND_CHG_COL_ENH_1;
         setup_cmd2     = NAND_CHG_COL_2;
         setup_has_cmd2 = 1'b1;
-        if (pick_op.kind == OPK_READ) begin
-          setup_words = sector_words(pick_op.nsectors);
-        end else if (pick_op.kind == OPK_SCAN_DECODE) begin
-          setup_words = WORD_CNT_W'(CW_WORDS);
-        end else begin
-          setup_words = WORD_CNT_W'(1);
-        end
       end
       SEQ_PROG: begin
-        setup_cmd1  = NAND_PROG_1;
-        setup_words = WORD_CNT_W'(PROG_WORDS);
+        setup_cmd1 = NAND_PROG_1;
       end
       default: begin
         setup_cmd1       = NAND_SET_FEATURES;
         setup_addr_count = 3'd1;
-        setup_words      = WORD_CNT_W'(2);
       end
     endcase
+  end
+
+  always_comb begin
+    setup_sink = SINK_STATUS;
+    if (kind_q == SEQ_XFER) begin
+      case (run_op.kind)
+        OPK_READ, OPK_SCAN_DECODE: setup_sink = SINK_CW;
+        OPK_SCAN_MARKER: setup_sink = run_req.second ? SINK_MARK : SINK_MARKER;
+        default: setup_sink = SINK_MARK;
+      endcase
+    end
+  end
+
+  always_comb begin
+    case (kind_q)
+      SEQ_ERASE: run_page = '0;
+      SEQ_PROG:  run_page = run_op.page + PAGE_W'(run_req.page);
+      default:   run_page = run_op.page;
+    endcase
+  end
+
+  // The plane 1 part of a pair addresses the other plane of the op's block.
+  assign run_row = ROW_W'({run_op.chunk[CHUNK_W-1:1], run_op.chunk[0] | run_req.plane, run_page});
+  assign run_cw = (kind_q == SEQ_XFER) && (run_op.kind inside {OPK_READ, OPK_SCAN_DECODE});
+
+  // Only the first codeword and the marks of a record page go on the bus.
+  // The die keeps every other column of the page erased.
+  assign run_record = (kind_q == SEQ_PROG) && (run_op.dest == DEST_MEDIA)
+                   && (run_op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
+
+  always_comb begin
+    run_col   = '0;
+    run_words = '0;
+    case (kind_q)
+      SEQ_POLL: run_words = WORD_CNT_W'(1);
+      SEQ_XFER: begin
+        case (run_op.kind)
+          OPK_READ: begin
+            run_col   = sector_column(run_op.sector);
+            run_words = sector_words(run_op.nsectors);
+          end
+          OPK_SCAN_DECODE: run_words = WORD_CNT_W'(CW_WORDS);
+          OPK_SCAN_MARKER: begin
+            run_col   = run_req.second ? COL_W'(MARK_COLUMN) : COL_W'(MARKER_COLUMN);
+            run_words = WORD_CNT_W'(1);
+          end
+          OPK_SCAN_PAD: begin
+            run_col   = COL_W'(PAD_MARK_COLUMN);
+            run_words = WORD_CNT_W'(1);
+          end
+          default: begin
+            run_col   = COL_W'(MARK_COLUMN);
+            run_words = WORD_CNT_W'(1);
+          end
+        endcase
+      end
+      SEQ_PROG: run_words = run_record ? WORD_CNT_W'(RECORD_PROG_WORDS) : WORD_CNT_W'(PROG_WORDS);
+      SEQ_SETF: run_words = WORD_CNT_W'(2);
+      default:  run_words = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_cmd) begin
+      if (kind_q == SEQ_SETF) begin
+        addr_q <= {32'h0, NAND_FEAT_READ_OFS};
+      end else if (kind_q inside {SEQ_ERASE, SEQ_POLL}) begin
+        addr_q <= {16'h0, run_row};
+      end else begin
+        addr_q <= {run_row, run_col};
+      end
+    end else if (phase_q == PH_WCOL) begin
+      addr_q <= (8 * ADDR_BYTES)'(MARK_COLUMN);
+    end else if (phase_q == PH_ADDR) begin
+      addr_q <= addr_q >> 8;
+    end
   end
 
   // DATA PHASE FLOW
@@ -295,6 +330,7 @@ module sm_chan_bus
   logic [15:0] din_word;
   logic        din_emit;
   logic        din_last;
+  logic        col_move;
 
   assign answer = (phase_q == PH_DOUT) && dqs_q;
   assign last_answer = answer && (left_q == WORD_CNT_W'(1));
@@ -321,7 +357,9 @@ module sm_chan_bus
     end
   end
 
-  assign din_emit = (phase_q == PH_DIN) && din_word_valid;
+  // a record page stops before its marks to move the write column
+  assign col_move = (phase_q == PH_DIN) && record_q && !moved_q && (left_q == WORD_CNT_W'(2));
+  assign din_emit = (phase_q == PH_DIN) && din_word_valid && !col_move;
   assign din_last = din_emit && (left_q == WORD_CNT_W'(1));
   assign pg_word_take = din_emit && (kind_q == SEQ_PROG) && (left_q > WORD_CNT_W'(2));
 
@@ -359,14 +397,15 @@ module sm_chan_bus
       left_q        <= '0;
       started_q     <= 1'b0;
       prog_waited_q <= 1'b0;
+      record_q      <= 1'b0;
+      moved_q       <= 1'b0;
     end else begin
       if (load) begin
-        phase_q     <= PH_CMD1;
-        die_q       <= pick_die;
-        kind_q      <= pick_req.kind;
-        addr_left_q <= setup_addr_count;
-        left_q      <= setup_words;
-        started_q   <= 1'b0;
+        phase_q   <= PH_CMD1;
+        die_q     <= pick_die;
+        kind_q    <= pick_req.kind;
+        started_q <= 1'b0;
+        moved_q   <= 1'b0;
         if (pick_class == CLASS_PROG) begin
           prog_waited_q <= 1'b0;
         end else if (pick_class == CLASS_XFER && class_valid[CLASS_PROG]) begin
@@ -376,7 +415,12 @@ module sm_chan_bus
         phase_q <= PH_IDLE;
       end else begin
         case (phase_q)
-          PH_CMD1: phase_q <= PH_ADDR;
+          PH_CMD1: begin
+            phase_q     <= PH_ADDR;
+            addr_left_q <= setup_addr_count;
+            left_q      <= run_words;
+            record_q    <= run_record;
+          end
           PH_ADDR: begin
             addr_left_q <= addr_left_q - 1'b1;
             if (addr_left_q == 3'd1) begin
@@ -397,7 +441,14 @@ module sm_chan_bus
             end
             if (din_last) begin
               phase_q <= PH_CMD3;
+            end else if (col_move) begin
+              phase_q <= PH_WCOL;
             end
+          end
+          PH_WCOL: begin
+            phase_q     <= PH_ADDR;
+            addr_left_q <= 3'd2;
+            moved_q     <= 1'b1;
           end
           PH_DOUT: begin
             if (answer) begin
@@ -414,27 +465,17 @@ module sm_chan_bus
 
   // SEQUENCE PARAMETERS
   always_ff @(posedge clk) begin
-    if (load) begin
-      cmd1_q     <= setup_cmd1;
+    if (first_cmd) begin
       cmd2_q     <= setup_cmd2;
       has_cmd2_q <= setup_has_cmd2;
-      if (pick_req.multi) begin
+      if (run_req.multi) begin
         cmd3_q <= NAND_PROG_MP_NEXT;
       end else begin
-        cmd3_q <= (pick_req.page == 2'd2) ? NAND_PROG_2 : NAND_PROG_PAGE_NEXT;
+        cmd3_q <= (run_req.page == 2'd2) ? NAND_PROG_2 : NAND_PROG_PAGE_NEXT;
       end
       sink_q <= setup_sink;
-      feature_q <= pick_req.feature;
-      padding_q <= (pick_op.dest == DEST_MEDIA) && (pick_op.chunk[CHUNK_W-1:1] != (CHUNK_W - 1)'(RECORD_BLOCK));
-      if (pick_req.kind == SEQ_SETF) begin
-        addr_q <= {32'h0, NAND_FEAT_READ_OFS};
-      end else if (setup_addr_count == 3'd3) begin
-        addr_q <= {16'h0, setup_row};
-      end else begin
-        addr_q <= {setup_row, setup_col};
-      end
-    end else if (phase_q == PH_ADDR) begin
-      addr_q <= addr_q >> 8;
+      feature_q <= run_req.feature;
+      padding_q <= (run_op.dest == DEST_MEDIA) && (run_op.chunk[CHUNK_W-1:1] != (CHUNK_W - 1)'(RECORD_BLOCK));
     end
   end
 
@@ -443,22 +484,22 @@ module sm_chan_bus
     if (!rst_n) begin
       xfer_start <= 1'b0;
     end else begin
-      xfer_start <= load && setup_cw;
+      xfer_start <= first_cmd && run_cw;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load && setup_cw) begin
-      xfer_meta.dest   <= (pick_op.kind == OPK_SCAN_DECODE) ? DEST_SCAN : pick_op.dest;
-      xfer_meta.op     <= pick_op.id;
-      xfer_meta.tag    <= pick_op.tag;
-      xfer_meta.entry  <= pick_op.entry;
+    if (first_cmd && run_cw) begin
+      xfer_meta.dest   <= (run_op.kind == OPK_SCAN_DECODE) ? DEST_SCAN : run_op.dest;
+      xfer_meta.op     <= run_op.id;
+      xfer_meta.tag    <= run_op.tag;
+      xfer_meta.entry  <= run_op.entry;
       xfer_meta.cw     <= '0;
       xfer_meta.last   <= 1'b0;
       xfer_meta.slot   <= '0;
-      xfer_meta.retry  <= pick_op.retry;
+      xfer_meta.retry  <= run_op.retry;
       xfer_meta.erased <= 1'b0;
-      xfer_ncw         <= (pick_op.kind == OPK_READ) ? {pick_op.nsectors, 2'b00} : CW_CNT_W'(1);
+      xfer_ncw         <= (run_op.kind == OPK_READ) ? {run_op.nsectors, 2'b00} : CW_CNT_W'(1);
     end
   end
 
@@ -491,7 +532,7 @@ module sm_chan_bus
         PH_CMD1: begin
           cle_q   <= 1'b1;
           we_n_q  <= 1'b0;
-          dq_o_q  <= {8'h00, cmd1_q};
+          dq_o_q  <= {8'h00, setup_cmd1};
           dq_oe_q <= 1'b1;
         end
         PH_ADDR: begin
@@ -522,6 +563,12 @@ module sm_chan_bus
           dq_o_q  <= {8'h00, cmd3_q};
           dq_oe_q <= 1'b1;
         end
+        PH_WCOL: begin
+          cle_q   <= 1'b1;
+          we_n_q  <= 1'b0;
+          dq_o_q  <= {8'h00, NAND_CHG_WR_COL};
+          dq_oe_q <= 1'b1;
+        end
         default: begin
         end
       endcase
@@ -537,9 +584,10 @@ module sm_chan_bus
   // BUSY COUNT
   // Every cycle from the first to the last word of a data burst counts,
   // pacing gaps included. Read transfers count on the registered answers.
+  // The column move of a record page splits it into two bursts.
   logic busy_inc;
 
-  assign busy_inc = ((phase_q == PH_DIN) && (kind_q == SEQ_PROG) && (started_q || din_emit))
+  assign busy_inc = ((phase_q == PH_DIN) && (kind_q == SEQ_PROG) && (started_q || din_emit) && !col_move)
                  || ((phase_q == PH_DOUT) && (kind_q == SEQ_XFER) && (started_q || answer));
 
   always_ff @(posedge clk or negedge rst_n) begin

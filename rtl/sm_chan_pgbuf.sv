@@ -55,10 +55,12 @@ module sm_chan_pgbuf
   // STREAM OWNER
   // One program op at a time has its 48 codewords requested, in bus order.
   // A pair has 96, its two ops taking turns every 16 codewords (one page).
+  // A record op has three, the first codeword of each page.
   logic                       owner_valid_q;
   logic           [LUN_W-1:0] owner_lun_q;
   logic           [ OP_W-1:0] owner_op_q;
   logic                       owner_pair_q;
+  logic                       owner_record_q;
   logic           [ OP_W-1:0] owner_partner_q;
   logic           [REQ_W-1:0] owner_last;
   sm_enc_source_e             owner_source_q;
@@ -66,6 +68,7 @@ module sm_chan_pgbuf
   logic                       alloc_q;
   logic                       claim;
   logic           [LUN_W-1:0] claim_lun;
+  logic                       claim_record;
   logic                       enc_take;
 
   always_comb begin
@@ -79,6 +82,9 @@ module sm_chan_pgbuf
     end
   end
 
+  assign claim_record = (die_op[claim_lun].dest == DEST_MEDIA)
+                     && (die_op[claim_lun].chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
+
   always_comb begin
     stream_grant = '0;
     if (claim) begin
@@ -87,18 +93,29 @@ module sm_chan_pgbuf
   end
 
   assign enc_valid      = owner_valid_q && (state_q[alloc_q] == BUF_EMPTY);
-  assign enc_req.cw     = req_count_q[1:0];
   assign enc_req.source = owner_source_q;
-  assign owner_last     = owner_pair_q ? REQ_W'(2 * CW_PER_WL - 1) : REQ_W'(CW_PER_WL - 1);
+
+  always_comb begin
+    if (owner_pair_q) begin
+      owner_last = REQ_W'(2 * CW_PER_WL - 1);
+    end else if (owner_record_q) begin
+      owner_last = REQ_W'(PAGES_PER_WL - 1);
+    end else begin
+      owner_last = REQ_W'(CW_PER_WL - 1);
+    end
+  end
 
   // Media programs are never paired, so the source holds for both ops.
   always_comb begin
+    enc_req.op    = owner_op_q;
+    enc_req.index = req_count_q[5:2];
+    enc_req.cw    = req_count_q[1:0];
     if (owner_pair_q) begin
       enc_req.op    = req_count_q[4] ? owner_partner_q : owner_op_q;
       enc_req.index = {req_count_q[6:5], req_count_q[3:2]};
-    end else begin
-      enc_req.op    = owner_op_q;
-      enc_req.index = req_count_q[5:2];
+    end else if (owner_record_q) begin
+      enc_req.index = {req_count_q[1:0], 2'b00};
+      enc_req.cw    = '0;
     end
   end
 
@@ -106,17 +123,19 @@ module sm_chan_pgbuf
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owner_valid_q <= 1'b0;
-      owner_pair_q  <= 1'b0;
-      owner_lun_q   <= '0;
-      req_count_q   <= '0;
-      alloc_q       <= 1'b0;
+      owner_valid_q  <= 1'b0;
+      owner_pair_q   <= 1'b0;
+      owner_record_q <= 1'b0;
+      owner_lun_q    <= '0;
+      req_count_q    <= '0;
+      alloc_q        <= 1'b0;
     end else begin
       if (claim) begin
-        owner_valid_q <= 1'b1;
-        owner_pair_q  <= die_pair[claim_lun].valid;
-        owner_lun_q   <= claim_lun;
-        req_count_q   <= '0;
+        owner_valid_q  <= 1'b1;
+        owner_pair_q   <= die_pair[claim_lun].valid;
+        owner_record_q <= claim_record;
+        owner_lun_q    <= claim_lun;
+        req_count_q    <= '0;
       end else if (enc_take) begin
         alloc_q     <= !alloc_q;
         req_count_q <= req_count_q + 1'b1;
@@ -133,7 +152,7 @@ module sm_chan_pgbuf
       owner_partner_q <= die_pair[claim_lun].id;
       if (die_op[claim_lun].dest != DEST_MEDIA) begin
         owner_source_q <= ENC_SRC_BUFFER;
-      end else if (die_op[claim_lun].chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK)) begin
+      end else if (claim_record) begin
         owner_source_q <= ENC_SRC_RECORD;
       end else begin
         owner_source_q <= ENC_SRC_ZERO;

@@ -8,6 +8,7 @@ package sm_chan_pkg;
   localparam int SECTOR_WORDS = SECTOR_RAW_BYTES / 2;  // 2,188
   localparam int PAGE_DATA_WORDS = PAGE_CW_BYTES / 2;  // 8,752 codeword words of a page
   localparam int PROG_WORDS = PAGE_DATA_WORDS + 2;  // 8,754 with the programmed and padding marks
+  localparam int RECORD_PROG_WORDS = CW_WORDS + 2;  // 549, first codeword and the marks
   localparam int WORD_CNT_W = $clog2(PROG_WORDS + 1);
   localparam int CW_BEAT_W = $clog2(CW_BEATS64);
   localparam int CW_WORD_W = $clog2(CW_WORDS);
@@ -27,7 +28,7 @@ package sm_chan_pkg;
     SEQ_ERASE,      // 60h, row, D0h
     SEQ_POLL,       // 78h, row, one status read
     SEQ_XFER,       // 06h, column and row, E0h, data out
-    SEQ_PROG,       // 80h, column and row, page data, 1Ah or 10h
+    SEQ_PROG,       // 80h, column and row, page data (85h inside a record page), 1Ah or 10h
     SEQ_SETF        // EFh, 89h, four parameter bytes
   } sm_seq_kind_e;
 
@@ -38,7 +39,8 @@ package sm_chan_pkg;
     PH_CMD2,  // command after the address
     PH_DIN,   // data latch cycles
     PH_DOUT,  // read cycles
-    PH_CMD3   // command after the data
+    PH_CMD3,  // command after the data
+    PH_WCOL   // 85h, record page: write column to the marks
   } sm_seq_phase_e;
 
   typedef enum logic [1:0] {

@@ -21,3 +21,8 @@ checkers/sm_media_route_checker.sv
 checkers/sm_enc_source_checker.sv
 checkers/sm_admin_log_checker.sv
 checkers/sm_chunk_note_checker.sv
+checkers/sm_admin_log_count_checker.sv
+checkers/sm_admin_log_smart_checker.sv
+checkers/sm_admin_log_errors_checker.sv
+checkers/sm_sched_die_checker.sv
+checkers/sm_ram_1r1w_checker.sv

@@ -37,9 +37,13 @@ module sm_chunk
     input  logic   sched_chunk_scan_ready,
 
     // A chunk that failed or dropped a word line has drained. Its failed
-    // word line mark in the die queue can go.
+    // word line mark in the die queue can go, and the drain ends when
+    // sm_sched answers that the mark has gone.
     output logic                   chunk_sched_mark_free_valid,
     output logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free,
+    input  logic                   sched_chunk_mark_free_ready,
+    input  logic                   sched_chunk_mark_done_valid,  // no ready, room is kept
+    input  logic [CHUNK_IDX_W-1:0] sched_chunk_mark_done,
 
     input  logic                             admin_chunk_rd_valid,
     input  logic           [CHUNK_IDX_W-1:0] admin_chunk_rd_idx,
@@ -55,7 +59,7 @@ module sm_chunk
     input logic sched_chunk_media_end_valid,
     input sm_op_end_t sched_chunk_media_end,
     output logic chunk_sched_media_end_ready,
-    output logic [CHUNKS_PER_PU-1:0] chunk_bch_record_image,
+    output logic [RECORD_BITS-1:0] chunk_bch_record_image,
     output logic [7:0] chunk_bch_record_generation,
     output logic chunk_regs_media_idle,
 
@@ -71,6 +75,8 @@ module sm_chunk
 
   localparam int SCAN_SLOTS = 4;
   localparam int ATTACH_DEPTH = 8;
+  localparam int FREE_DEPTH = 4;
+  localparam int FREE_COUNT_W = $clog2(FREE_DEPTH + 1);
 
   // INPUT QUEUES
   // Inputs are refused until the first cycle after reset.
@@ -157,29 +163,24 @@ module sm_chunk
   );
 
   // DIE OFFLINE
-  logic [        NUM_PU-1:0]              die_offline_q;
-  logic                                   walk_valid;
-  logic [   CHUNK_IDX_W-1:0]              walk_chunk;
-  logic                                   walk_issue;
-  logic [          PU_W-1:0]              walk_pu;
-  logic [WINDOWS_PER_PU-1:0]              pool_walk_valid;
-  logic [WINDOWS_PER_PU-1:0][CHUNK_W-1:0] pool_walk_chunk;
+  logic [     NUM_PU-1:0] die_offline_q;
+  logic                   walk_valid;
+  logic [CHUNK_IDX_W-1:0] walk_chunk;
+  logic                   walk_issue;
 
   sm_chunk_offline u_offline (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .live           (live_q),
-      .offline_valid  (recover_chunk_offline_valid),
-      .offline_die    (recover_chunk_offline_die),
-      .offline_ready  (chunk_recover_offline_ready),
-      .die_offline    (die_offline_q),
-      .any_offline    (chunk_log_die_offline),
-      .walk_valid     (walk_valid),
-      .walk_chunk     (walk_chunk),
-      .walk_issue     (walk_issue),
-      .pool_walk_pu   (walk_pu),
-      .pool_walk_valid(pool_walk_valid),
-      .pool_walk_chunk(pool_walk_chunk)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .live         (live_q),
+      .rows_valid   (chunk_regs_scan_done),
+      .offline_valid(recover_chunk_offline_valid),
+      .offline_die  (recover_chunk_offline_die),
+      .offline_ready(chunk_recover_offline_ready),
+      .die_offline  (die_offline_q),
+      .any_offline  (chunk_log_die_offline),
+      .walk_valid   (walk_valid),
+      .walk_chunk   (walk_chunk),
+      .walk_issue   (walk_issue)
   );
 
 
@@ -265,6 +266,12 @@ module sm_chunk
   logic           [           CHUNK_IDX_W-1:0] pad_done_chunk;
   logic                                        pad_done_failed;
   logic                                        pad_done_ready;
+  logic                                        free_room;
+  logic           [                       1:0] events_in_flight;
+  logic           [          FREE_COUNT_W-1:0] frees_open_q;  // drain ends still owed
+  logic                                        drain_valid;
+  logic           [           CHUNK_IDX_W-1:0] drain_chunk;
+  logic                                        drain_pop;
 
   // Write checks, resets of offline chunks and failed first word lines of
   // free chunks can each push one message to sm_wbuf, so they issue only
@@ -274,12 +281,22 @@ module sm_chunk
   assign attach_room = (32'(attach_count) + 32'(writes_in_flight) + 32'(w_to_wbuf_q && w_valid_q))
                      < ATTACH_DEPTH;
   assign chk_eligible = chk_valid && ((chk_head.kind == CHK_READ) || attach_room);
-  assign ev_eligible = ev_valid && ((ev_head.kind != CEV_RP_RETURN) || attach_room) && record_room;
+
+  // Every event may send one mark free, whose drain end must find room in
+  // the answer queue, so an event issues only with room behind every free
+  // still open.
+  assign events_in_flight = 2'(s1_valid_q && (s1_req_q.kind == REQ_EVENT))
+                          + 2'(e_valid_q && (e_req_q.kind == REQ_EVENT));
+  assign free_room = (32'(frees_open_q) + 32'(events_in_flight) + 32'(w_mark_free_q && w_valid_q)) < FREE_DEPTH;
+  assign ev_eligible = ev_valid && ((ev_head.kind != CEV_RP_RETURN) || attach_room) && record_room && free_room;
 
   always_comb begin
     s0_req   = '0;
     s0_valid = 1'b1;
-    if (ev_eligible) begin
+    if (drain_valid) begin
+      s0_req.kind  = REQ_DRAIN_END;
+      s0_req.chunk = drain_chunk;
+    end else if (ev_eligible) begin
       s0_req.kind  = REQ_EVENT;
       s0_req.chunk = ev_head.chunk;
       s0_req.cev   = ev_head;
@@ -319,6 +336,7 @@ module sm_chunk
   assign s0_blocked       = w_valid_q && w_dirty_q && (w_pu_q == s0_pu);
   assign s0_issue         = s0_valid && !s0_blocked;
 
+  assign drain_pop        = s0_issue && (s0_req.kind == REQ_DRAIN_END);
   assign ev_pop           = s0_issue && (s0_req.kind == REQ_EVENT);
   assign walk_issue       = s0_issue && (s0_req.kind == REQ_OFFLINE);
   assign rel_pop          = s0_issue && (s0_req.kind == REQ_RELEASE);
@@ -331,26 +349,7 @@ module sm_chunk
   // S1: BANK SELECT AND LOOKAHEAD
   chunk_pre_t s1_pre;
 
-  always_comb begin
-    logic [ RUN_W-1:0] run_len;
-    logic [SECTOR_W:0] run_end;
-    logic [  WP_W-1:0] wl_start;
-    run_len = s1_req_q.check.run_len;
-    run_end = (SECTOR_W + 1)'(s1_req_q.check.sector) + (SECTOR_W + 1)'(run_len);
-    wl_start = (WP_W'(s1_req_q.cev.wl) << 3) + (WP_W'(s1_req_q.cev.wl) << 2);
-    s1_pre.run_ok   = ((run_len == RUN_W'(12)) || (run_len == RUN_W'(24)) || (run_len == RUN_W'(36))
-                    || (run_len == RUN_W'(48)) || (run_len == RUN_W'(60)))
-                   && (run_end <= (SECTOR_W + 1)'(SECTORS_PER_CHUNK));
-    s1_pre.run_end = run_end[SECTOR_W-1:0];
-    case (run_len)
-      RUN_W'(12): s1_pre.run_wls = 3'd1;
-      RUN_W'(24): s1_pre.run_wls = 3'd2;
-      RUN_W'(36): s1_pre.run_wls = 3'd3;
-      RUN_W'(48): s1_pre.run_wls = 3'd4;
-      default:    s1_pre.run_wls = 3'd5;
-    endcase
-    s1_pre.wl_end = wl_start + WP_W'(SECTORS_PER_WL);
-  end
+  assign s1_pre = chunk_lookahead(s1_req_q.check.sector, s1_req_q.check.run_len, s1_req_q.cev.wl);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -465,10 +464,6 @@ module sm_chunk
       .free_window    (free_window),
       .alloc_valid    (e_valid_q && e_attach),
       .alloc_pu       (e_pu_q),
-      .alloc_chunk    (e_req_q.chunk[CHUNK_W-1:0]),
-      .walk_pu        (walk_pu),
-      .walk_valid     (pool_walk_valid),
-      .walk_chunk     (pool_walk_chunk),
       .release_valid  (e_valid_q && e_pool),
       .release_pu     (e_pu_q),
       .release_window (e_pool_window)
@@ -520,11 +515,53 @@ module sm_chunk
     end
   end
 
-  // The free reaches the die queue within three cycles. A new mark of the
-  // chunk needs a new reservation, its host data and a program first, so the
-  // free never meets a mark set after the drain.
-  assign chunk_sched_mark_free_valid  = w_valid_q && w_mark_free_q;
-  assign chunk_sched_mark_free        = w_chunk_q;
+  // MARK FREE AND DRAIN END
+  // The row stays draining until sm_sched answers, so no word line of the
+  // chunk is reserved while its free is on the way.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    free_in_ready;  // room is kept by frees_open_q
+  logic                    drain_in_ready;
+  logic [FREE_COUNT_W-1:0] free_count;
+  logic [FREE_COUNT_W-1:0] drain_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sm_fifo #(
+      .WIDTH(CHUNK_IDX_W),
+      .DEPTH(FREE_DEPTH)
+  ) u_free_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_valid_q && w_mark_free_q),
+      .in_ready (free_in_ready),
+      .in_data  (w_chunk_q),
+      .out_valid(chunk_sched_mark_free_valid),
+      .out_ready(sched_chunk_mark_free_ready),
+      .out_data (chunk_sched_mark_free),
+      .count    (free_count)
+  );
+
+  sm_fifo #(
+      .WIDTH(CHUNK_IDX_W),
+      .DEPTH(FREE_DEPTH)
+  ) u_drain_in (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sched_chunk_mark_done_valid && live_q),
+      .in_ready (drain_in_ready),
+      .in_data  (sched_chunk_mark_done),
+      .out_valid(drain_valid),
+      .out_ready(drain_pop),
+      .out_data (drain_chunk),
+      .count    (drain_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frees_open_q <= '0;
+    end else if ((w_valid_q && w_mark_free_q) != drain_pop) begin
+      frees_open_q <= drain_pop ? frees_open_q - 1'b1 : frees_open_q + 1'b1;
+    end
+  end
 
   assign chunk_vector_rsp_valid       = w_valid_q && (w_kind_q == REQ_CHECK);
   assign chunk_vector_rsp             = w_rsp_q;

@@ -44,15 +44,16 @@ package sm_chunk_pkg;
     logic [WL_W-1:0] step;   // one-hot probe distance
   } scan_scratch_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     REQ_EVENT,
     REQ_RELEASE,
     REQ_ADMIN,
     REQ_CHECK,
     REQ_SCAN_START,
-    REQ_PAD_WALK,   // close an open chunk and pad it
-    REQ_PAD_END,    // a chunk's padding passed or failed
-    REQ_OFFLINE     // chunk of the open set of a die gone offline
+    REQ_PAD_WALK,  // close an open chunk and pad it
+    REQ_PAD_END,  // a chunk's padding passed or failed
+    REQ_OFFLINE,  // row of a die gone offline, from its walk
+    REQ_DRAIN_END  // the die queues have dropped the chunk's failure mark
   } req_kind_e;
 
   typedef struct packed {
@@ -72,6 +73,30 @@ package sm_chunk_pkg;
     logic [SECTOR_W-1:0] run_end;  // sector + run_len
     logic [WP_W-1:0]     wl_end;   // 12 * (wl + 1)
   } chunk_pre_t;
+
+  // The run length and word line end of a request, worked out in S1.
+  function automatic chunk_pre_t chunk_lookahead(input logic [SECTOR_W-1:0] sector,
+                                                 input logic [RUN_W-1:0] run_len,
+                                                 input logic [WL_W-1:0] wl);
+    chunk_pre_t              pre;
+    logic       [SECTOR_W:0] run_end;
+    logic       [  WP_W-1:0] wl_start;
+    run_end = (SECTOR_W + 1)'(sector) + (SECTOR_W + 1)'(run_len);
+    wl_start = (WP_W'(wl) << 3) + (WP_W'(wl) << 2);
+    pre.run_ok = ((run_len == RUN_W'(12)) || (run_len == RUN_W'(24)) || (run_len == RUN_W'(36))
+               || (run_len == RUN_W'(48)) || (run_len == RUN_W'(60)))
+              && (run_end <= (SECTOR_W + 1)'(SECTORS_PER_CHUNK));
+    pre.run_end = run_end[SECTOR_W-1:0];
+    case (run_len)
+      RUN_W'(12): pre.run_wls = 3'd1;
+      RUN_W'(24): pre.run_wls = 3'd2;
+      RUN_W'(36): pre.run_wls = 3'd3;
+      RUN_W'(48): pre.run_wls = 3'd4;
+      default:    pre.run_wls = 3'd5;
+    endcase
+    pre.wl_end = wl_start + WP_W'(SECTORS_PER_WL);
+    return pre;
+  endfunction
 
   function automatic logic [PU_W-1:0] die_pu(input logic [DIE_W-1:0] die);
     if (DIES_PER_CHANNEL == 1) begin

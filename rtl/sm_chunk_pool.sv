@@ -12,14 +12,8 @@ module sm_chunk_pool
     output logic             query_can_alloc,
     output logic [WIN_W-1:0] free_window,
 
-    input logic               alloc_valid,  // takes free_window
-    input logic [   PU_W-1:0] alloc_pu,
-    input logic [CHUNK_W-1:0] alloc_chunk,  // chunk within the unit
-
-    // open set of one unit, for the walk after its die goes offline
-    input  logic [          PU_W-1:0]              walk_pu,
-    output logic [WINDOWS_PER_PU-1:0]              walk_valid,
-    output logic [WINDOWS_PER_PU-1:0][CHUNK_W-1:0] walk_chunk,
+    input logic            alloc_valid,  // takes free_window
+    input logic [PU_W-1:0] alloc_pu,
 
     input logic             release_valid,
     input logic [ PU_W-1:0] release_pu,
@@ -71,11 +65,10 @@ module sm_chunk_pool
   );
 
   // WINDOWS OF EACH UNIT
-  logic [        NUM_PU-1:0][WINDOWS_PER_PU-1:0]              set_valid_q;
-  logic [        NUM_PU-1:0][WINDOWS_PER_PU-1:0][  WIN_W-1:0] set_window_q;
-  logic [        NUM_PU-1:0][WINDOWS_PER_PU-1:0][CHUNK_W-1:0] set_chunk_q;
-  logic [         SET_W-1:0]                                  alloc_entry;
-  logic [WINDOWS_PER_PU-1:0]                                  release_match;
+  logic [        NUM_PU-1:0][WINDOWS_PER_PU-1:0]            set_valid_q;
+  logic [        NUM_PU-1:0][WINDOWS_PER_PU-1:0][WIN_W-1:0] set_window_q;
+  logic [         SET_W-1:0]                                alloc_entry;
+  logic [WINDOWS_PER_PU-1:0]                                release_match;
 
   assign query_can_alloc = !filling && free_out_valid && !(&set_valid_q[query_pu]);
 
@@ -112,11 +105,7 @@ module sm_chunk_pool
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
       set_window_q[alloc_pu][alloc_entry] <= free_window;
-      set_chunk_q[alloc_pu][alloc_entry]  <= alloc_chunk;
     end
   end
-
-  assign walk_valid = set_valid_q[walk_pu];
-  assign walk_chunk = set_chunk_q[walk_pu];
 
 endmodule

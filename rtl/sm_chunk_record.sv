@@ -48,12 +48,13 @@ module sm_chunk_record
     /* verilator lint_on UNUSEDSIGNAL */
     output logic       end_ready,
 
-    output logic [CHUNKS_PER_PU-1:0] image,
-    output logic [              7:0] image_generation,
-    output logic                     idle
+    output logic [RECORD_BITS-1:0] image,
+    output logic [            7:0] image_generation,
+    output logic                   idle
 );
 
-  localparam int ROWS = CHUNKS_PER_PU / 64;  // 16 rows of 64 bits per copy
+  localparam int ROWS = RECORD_BITS / 64;  // 16 rows of 64 bits per copy
+  localparam int RECORD_CHUNK_W = $clog2(RECORD_BITS);
   localparam int MAP_ROW_W = $clog2(ROWS);
   localparam int MAP_W = PU_W + 1 + MAP_ROW_W;  // {pu, half, row}
   localparam int MAP_DEPTH = 1 << MAP_W;
@@ -217,6 +218,13 @@ module sm_chunk_record
 
   assign off_pop = (rmw_state_q == RMW_IDLE) && off_valid;
 
+  // A build with fewer chunks uses only the low rows of the bitmap.
+  logic [RECORD_CHUNK_W-1:0] rmw_place;
+  logic [RECORD_CHUNK_W-1:0] lookup_place;
+
+  assign rmw_place    = RECORD_CHUNK_W'(rmw_chunk_q);
+  assign lookup_place = RECORD_CHUNK_W'(lookup_chunk);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_state_q <= RMW_IDLE;
@@ -236,8 +244,8 @@ module sm_chunk_record
       rmw_chunk_q <= off_chunk;
     end
     if (rmw_state_q == RMW_DATA) begin
-      rmw_row_q     <= map_rd_data | (64'd1 << rmw_chunk_q[5:0]);
-      rmw_changed_q <= !map_rd_data[rmw_chunk_q[5:0]];
+      rmw_row_q     <= map_rd_data | (64'd1 << rmw_place[5:0]);
+      rmw_changed_q <= !map_rd_data[rmw_place[5:0]];
     end
   end
 
@@ -250,15 +258,15 @@ module sm_chunk_record
     W_WAIT
   } writer_state_e;
 
-  writer_state_e                     w_state_q;
-  logic          [         PU_W-1:0] w_pu_q;
-  logic          [     PU_PTR_W-1:0] w_ptr_q;
-  logic          [      MAP_ROW_W:0] stage_row_q;  // rows read so far
-  logic                              w_erase_q;
-  logic                              w_plane_q;
-  logic          [         WL_W-1:0] w_wl_q;
-  logic          [              7:0] w_gen_q;
-  logic          [CHUNKS_PER_PU-1:0] staging_q;
+  writer_state_e                   w_state_q;
+  logic          [       PU_W-1:0] w_pu_q;
+  logic          [   PU_PTR_W-1:0] w_ptr_q;
+  logic          [    MAP_ROW_W:0] stage_row_q;  // rows read so far
+  logic                            w_erase_q;
+  logic                            w_plane_q;
+  logic          [       WL_W-1:0] w_wl_q;
+  logic          [            7:0] w_gen_q;
+  logic          [RECORD_BITS-1:0] staging_q;
 
   // READ PORT
   // The bit set goes first, then staging, then scan lookups.
@@ -280,9 +288,9 @@ module sm_chunk_record
 
   always_comb begin
     map_rd_en   = 1'b1;
-    map_rd_addr = {lookup_pu, half_q[lookup_pu], lookup_chunk[CHUNK_W-1:6]};
+    map_rd_addr = {lookup_pu, half_q[lookup_pu], lookup_place[RECORD_CHUNK_W-1:6]};
     if (rmw_state_q == RMW_READ) begin
-      map_rd_addr = {rmw_pu_q, half_q[rmw_pu_q], rmw_chunk_q[CHUNK_W-1:6]};
+      map_rd_addr = {rmw_pu_q, half_q[rmw_pu_q], rmw_place[RECORD_CHUNK_W-1:6]};
     end else if (stage_read) begin
       map_rd_addr = {w_pu_q, half_q[w_pu_q], stage_row_q[MAP_ROW_W-1:0]};
     end else if (!lookup_valid) begin
@@ -306,7 +314,7 @@ module sm_chunk_record
 
   always_ff @(posedge clk) begin
     rd_row_q <= stage_row_q[MAP_ROW_W-1:0];
-    rd_bit_q <= lookup_chunk[5:0];
+    rd_bit_q <= lookup_place[5:0];
   end
 
   assign answer_valid   = (rd_client_q == RD_LOOKUP);
@@ -347,7 +355,7 @@ module sm_chunk_record
     map_wr_data = '0;
     if (rmw_state_q == RMW_WRITE) begin
       map_wr_en   = 1'b1;
-      map_wr_addr = {rmw_pu_q, half_q[rmw_pu_q], rmw_chunk_q[CHUNK_W-1:6]};
+      map_wr_addr = {rmw_pu_q, half_q[rmw_pu_q], rmw_place[RECORD_CHUNK_W-1:6]};
       map_wr_data = rmw_row_q;
     end else if (cap_any) begin
       map_wr_en   = !cap_sel.header;

@@ -147,33 +147,27 @@ module sm_chunk_update
             end
             e_new.pending   = pending_left;
             e_pending_fault = (e_row.pending == '0);
-            if (e_row.draining && (pending_left == '0)) begin
-              e_new.rp       = e_new.wp[SECTOR_W-1:0];
-              e_new.draining = 1'b0;
-              e_mark_free    = 1'b1;
-            end
+            e_mark_free     = e_row.draining && (pending_left == '0);
           end
           CEV_PROGRAM_FAIL: begin
             e_new.state     = CHUNK_OFFLINE;
             e_new.pending   = pending_left;
             e_pending_fault = (e_row.pending == '0);
             e_mark_free     = (pending_left == '0);
-            if (e_row.draining && (pending_left == '0)) begin
-              e_new.rp       = e_row.wp[SECTOR_W-1:0];
-              e_new.draining = 1'b0;
-            end
           end
           CEV_ERASE_START: begin
             // sm_wbuf releases the window now; drop it from the row at once
             // so a late release can never meet a window attached after the erase
             e_new.win_valid = 1'b0;
           end
+          // A drain whose mark free is still out stays until its end comes
+          // back, so the erase keeps it.
           CEV_ERASE_PASS: begin
             e_new.state         = CHUNK_FREE;
             e_new.wp            = '0;
             e_new.rp            = '0;
             e_new.pending       = '0;
-            e_new.draining      = 1'b0;
+            e_new.draining      = e_row.draining && (e_row.pending == '0);
             e_new.wear          = e_row.wear + 1'b1;
             e_new.reset_pending = 1'b0;
           end
@@ -191,13 +185,8 @@ module sm_chunk_update
           CEV_RP_RETURN: begin
             e_new.pending   = pending_left;
             e_pending_fault = (e_row.pending == '0);
-            if (pending_left == '0) begin
-              e_new.rp       = e_row.wp[SECTOR_W-1:0];
-              e_new.draining = 1'b0;
-              e_mark_free    = 1'b1;
-            end else begin
-              e_new.draining = 1'b1;
-            end
+            e_new.draining  = 1'b1;
+            e_mark_free     = (pending_left == '0);
             // A free chunk whose word lines all failed holds nothing in its
             // window, so the window goes back.
             if ((e_row.state == CHUNK_FREE) && e_row.win_valid && !e_row.reset_pending && (pending_left == '0)
@@ -286,14 +275,14 @@ module sm_chunk_update
               end
             endcase
             e_new.wear = 16'(scratch_new);
+            // Chunks of a die that timed out during the rebuild are
+            // unknown. They are reported offline and full, so every read of
+            // them reports the media error rather than Unwritten. The record
+            // chunks stay at WP 0 even then, because the host never reads them.
             if (e_final && e_record_chunk) begin
               e_new.state = CHUNK_OFFLINE;
               e_new.wp    = '0;
-            end
-            // Chunks of a die that timed out during the rebuild are
-            // unknown. They are reported offline and full, so every read of
-            // them reports the media error rather than Unwritten.
-            if (e_final && e_die_off) begin
+            end else if (e_final && e_die_off) begin
               e_new.state = CHUNK_OFFLINE;
               e_new.wp    = WP_FULL;
             end
@@ -313,6 +302,13 @@ module sm_chunk_update
           end
         endcase
 
+        // The drain ends only when sm_sched has dropped the chunk's mark
+        // (REQ_DRAIN_END), so a word line reserved after the drain can never
+        // set a mark that a late free then clears.
+        if (e_mark_free) begin
+          e_new.draining = 1'b1;
+        end
+
         // A window kept for an erase goes back once the reset is over. When
         // the erase passed or failed before its start's release came back,
         // that release returns the window instead.
@@ -325,6 +321,13 @@ module sm_chunk_update
           end else if (e_req.cev.kind != CEV_RESET_CANCEL) begin
             e_new.win_valid = 1'b0;
           end
+        end
+
+        // The walk of an offline unit may have passed the row already, for
+        // example while its reset was pending, so no event leaves it open.
+        if (e_die_off && (e_req.cev.kind != CEV_SCAN_RESULT) && (e_new.state == CHUNK_OPEN)
+            && !e_new.reset_pending) begin
+          e_new.state = CHUNK_OFFLINE;
         end
       end
 
@@ -346,6 +349,14 @@ module sm_chunk_update
           end
         end else begin
           e_pool = 1'b1;
+        end
+      end
+
+      REQ_DRAIN_END: begin
+        if (e_row.draining && (e_row.pending == '0)) begin
+          e_new.rp       = e_row.wp[SECTOR_W-1:0];
+          e_new.draining = 1'b0;
+          e_dirty        = 1'b1;
         end
       end
 
@@ -371,9 +382,9 @@ module sm_chunk_update
         end
       end
 
-      // Open chunks of a die gone offline, and free ones with word lines
-      // reserved, go offline. A chunk with a reset pending is left to its
-      // erase, which fails at the die.
+      // Every row of a die gone offline passes here once. Open chunks and
+      // free ones with word lines reserved go offline. A chunk with a reset
+      // pending is left to its erase, which fails at the die.
       REQ_OFFLINE: begin
         if (!e_row.reset_pending
             && ((e_row.state == CHUNK_OPEN) || ((e_row.state == CHUNK_FREE) && e_row.win_valid))) begin
@@ -421,8 +432,8 @@ module sm_chunk_update
       e_note_cause = NOTE_PROGRAM_FAIL;
     end
 
-    // An open chunk rebuilt without a window is not in its unit's open set,
-    // so on an offline die it is shown offline without a row write.
+    // An open row of an offline unit that the walk has not reached yet is
+    // already shown offline.
     e_seen_state = e_new.state;
     if (e_die_off && (e_new.state == CHUNK_OPEN)) begin
       e_seen_state = CHUNK_OFFLINE;

@@ -646,9 +646,15 @@ module sm_dma
     end
   end
 
+  // The grant is always below NUM_REPORTS. Codes past it read the last
+  // report, so that the read stays inside the array in every build.
+  function automatic logic [REPORT_W-1:0] report_bounded(input logic [REPORT_W-1:0] index);
+    return (index >= REPORT_W'(NUM_REPORTS - 1)) ? REPORT_W'(NUM_REPORTS - 1) : index;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (report_load && report_grant_valid) begin
-      dma_recover_done <= report[report_grant_index];
+      dma_recover_done <= report[report_bounded(report_grant_index)];
     end
   end
 

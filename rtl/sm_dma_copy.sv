@@ -94,6 +94,28 @@ module sm_dma_copy
       .grant_valid(cw_any)
   );
 
+  // The decoder numbers are always below NUM_DECODERS. Codes past it read the
+  // last decoder, so that the reads stay inside the vectors of a one-decoder
+  // build.
+  function automatic logic [DEC_W-1:0] decoder_bounded(input logic [DEC_W-1:0] index);
+    if (NUM_DECODERS == 1) return '0;
+    return (index >= DEC_W'(NUM_DECODERS - 1)) ? DEC_W'(NUM_DECODERS - 1) : index;
+  endfunction
+
+  logic [      TAG_W-1:0] granted_tag;  // of the decoder picked next
+  logic [    ENTRY_W-1:0] granted_entry;
+  logic [            1:0] granted_cw;
+  logic                   current_valid;
+  logic                   current_last;
+  logic [DRAM_DATA_W-1:0] current_data;
+
+  assign granted_tag   = cw_meta[decoder_bounded(cw_index)].tag;
+  assign granted_entry = cw_meta[decoder_bounded(cw_index)].entry;
+  assign granted_cw    = cw_meta[decoder_bounded(cw_index)].cw;
+  assign current_valid = cw_valid[decoder_bounded(decoder_q)];
+  assign current_last  = cw_last[decoder_bounded(decoder_q)];
+  assign current_data  = cw_data[decoder_bounded(decoder_q)];
+
   assign pick_dest  = (state_q == ST_IDLE) && dest_valid;
   assign pick_fail  = (state_q == ST_IDLE) && !dest_valid && fail_valid;
   assign pick_cw    = (state_q == ST_IDLE) && !dest_valid && !fail_valid && cw_any && unit_room;
@@ -109,8 +131,7 @@ module sm_dma_copy
   row_t                  row_wr_data;
   logic [ROW_ADDR_W-1:0] row_rd_addr;
 
-  assign row_rd_addr = pick_fail ? {fail.tag, fail.entry}
-                                 : {cw_meta[cw_index].tag, cw_meta[cw_index].entry};
+  assign row_rd_addr = pick_fail ? {fail.tag, fail.entry} : {granted_tag, granted_entry};
   assign row_dest = '{slot: dest.slot, written: '0, failed: 1'b0, good: '0};
   assign row_wr_en = pick_dest || (state_q == ST_DECIDE);
   assign row_wr_addr = pick_dest ? {dest.tag, dest.entry} : {tag_q, entry_q};
@@ -156,8 +177,8 @@ module sm_dma_copy
   logic cw_take;
   logic stream_end;
 
-  assign cw_take    = (state_q == ST_STREAM) && cw_valid[decoder_q] && (!write_q || wr_ready);
-  assign stream_end = cw_take && cw_last[decoder_q];
+  assign cw_take    = (state_q == ST_STREAM) && current_valid && (!write_q || wr_ready);
+  assign stream_end = cw_take && current_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,9 +214,9 @@ module sm_dma_copy
     if (pick_fail || pick_cw) begin
       is_cw_q     <= pick_cw;
       decoder_q   <= cw_index;
-      tag_q       <= pick_fail ? fail.tag : cw_meta[cw_index].tag;
-      entry_q     <= pick_fail ? fail.entry : cw_meta[cw_index].entry;
-      cw_q        <= cw_meta[cw_index].cw;
+      tag_q       <= pick_fail ? fail.tag : granted_tag;
+      entry_q     <= pick_fail ? fail.entry : granted_entry;
+      cw_q        <= granted_cw;
       fail_good_q <= fail.good;
     end
     if (state_q == ST_DECIDE) begin
@@ -209,17 +230,17 @@ module sm_dma_copy
   // OUTPUTS
   always_comb begin
     cw_ready = '0;
-    cw_ready[decoder_q] = (state_q == ST_STREAM) && (!write_q || wr_ready);
+    cw_ready[decoder_bounded(decoder_q)] = (state_q == ST_STREAM) && (!write_q || wr_ready);
   end
 
-  assign wr_valid = ((state_q == ST_STREAM) && write_q && cw_valid[decoder_q]) || (state_q == ST_CANCEL);
+  assign wr_valid = ((state_q == ST_STREAM) && write_q && current_valid) || (state_q == ST_CANCEL);
 
   always_comb begin
     wr_beat = '{
         slot: slot_q,
         beat: {cw_q, beat_q},
-        data: cw_data[decoder_q],
-        last: full_q && cw_last[decoder_q],
+        data: current_data,
+        last: full_q && current_last,
         cancel: 1'b0
     };
     if (state_q == ST_CANCEL) begin

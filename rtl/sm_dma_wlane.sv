@@ -13,16 +13,16 @@ module sm_dma_wlane
     input logic rst_n,
 
     // UNITS AND THEIR DATA
-    input  logic                                           unit_valid,
-    output logic                                           unit_ready,
-    input  sm_dma_unit_t                                   unit,
-    input  logic         [PAGE_BASE_W-1:0]                 page0,
-    input  logic         [PAGE_BASE_W-1:0]                 page1,
-    input  logic         [            3:0]                 tail,  // bytes of the last beat, 0 for 16, held like page0
-    input  logic         [   NUM_TAGS-1:0][PAGE_OFS_W-1:0] prp_offset,
-    input  logic                                           data_valid,
-    output logic                                           data_ready,
-    input  logic         [HOST_DATA_W-1:0]                 data,
+    input logic unit_valid,
+    output logic unit_ready,
+    input sm_dma_unit_t unit,
+    input logic [PAGE_BASE_W-1:0] page0,
+    input logic [PAGE_BASE_W-1:0] page1,
+    input logic [3:0] tail,  // bytes of the last beat, 0 for 16, held like page0
+    input logic [NUM_TAGS-1:0][PAGE_OFS_W-1:0] prp_offset,
+    input logic data_valid,
+    output logic data_ready,
+    input logic [HOST_DATA_W-1:0] data,
 
     // BURSTS
     output logic          burst_valid,

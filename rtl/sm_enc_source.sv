@@ -24,14 +24,14 @@ module sm_enc_source
     output logic                wbuf_data_ready,
 
     // RECORD IMAGE
-    input logic [CHUNKS_PER_PU-1:0] record_image,
-    input logic [              7:0] record_generation
+    input logic [RECORD_BITS-1:0] record_image,
+    input logic [            7:0] record_generation
 );
 
   localparam int BEATS = CW_DATA_BYTES / 16;  // 64
   localparam int BEAT_W = $clog2(BEATS);
   localparam int ORDER_DEPTH = 4;
-  localparam int IMAGE_BEATS = CHUNKS_PER_PU / 128;  // 8
+  localparam int IMAGE_BEATS = RECORD_BITS / 128;  // 8
   localparam logic [31:0] RECORD_MAGIC = 32'h4443_4552;  // "RECD", byte 128 first
 
   typedef struct packed {
@@ -59,8 +59,7 @@ module sm_enc_source
   assign rd_ready = order_in_ready && (made_request || wbuf_rd_ready);
   assign take = rd_valid && rd_ready;
   assign order_new.made = made_request;
-  assign order_new.record = (rd_req.source == ENC_SRC_RECORD) && (rd_req.index[1:0] == 2'd0)
-                         && (rd_req.cw == 2'd0);
+  assign order_new.record = (rd_req.source == ENC_SRC_RECORD);
 
   sm_fifo #(
       .WIDTH($bits(order_t)),

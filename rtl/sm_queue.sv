@@ -13,17 +13,20 @@ module sm_queue
     /* verilator lint_on UNUSEDSIGNAL */
 
     // DOORBELLS AND INTERRUPTS
-    input  logic                     regs_queue_db_valid,
-    input  sm_doorbell_t             regs_queue_db,
-    output logic                     queue_regs_db_ready,
-    output logic                     queue_regs_irq_valid,
-    output logic         [VEC_W-1:0] queue_regs_irq_vector,
-    input  logic                     regs_queue_irq_ready,
-    input  logic                     regs_queue_msi_valid,
-    input  sm_msi_t                  regs_queue_msi,
-    output logic                     queue_regs_msi_ready,
-    output logic                     queue_regs_idle,
-    output logic                     queue_regs_fatal,  // SQE fetch or CQE write failed on the host port
+    input logic regs_queue_db_valid,
+    input sm_doorbell_t regs_queue_db,
+    output logic queue_regs_db_ready,
+    output logic queue_regs_irq_valid,
+    output logic [VEC_W-1:0] queue_regs_irq_vector,
+    input logic regs_queue_irq_ready,
+    input logic [NUM_VECTORS-1:0] regs_queue_vector_mask,
+    input logic regs_queue_function_mask,
+    output logic [NUM_VECTORS-1:0] queue_regs_pending,
+    input logic regs_queue_msi_valid,
+    input sm_msi_t regs_queue_msi,
+    output logic queue_regs_msi_ready,
+    output logic queue_regs_idle,
+    output logic queue_regs_fatal,  // SQE fetch or CQE write failed on the host port
 
     // HOST MEMORY
     output logic            queue_dma_rd_valid,
@@ -60,20 +63,20 @@ module sm_queue
     output logic        queue_recover_cqe_ready,
 
     // QUEUE MANAGEMENT
-    input  logic                        admin_queue_qop_valid,
-    input  sm_qop_t                     admin_queue_qop,
-    output logic                        queue_admin_qop_ready,
-    output logic                        queue_admin_qop_done_valid,
-    output logic         [STATUS_W-1:0] queue_admin_qop_status,
-    input  sm_arb_cfg_t                 admin_queue_arb,
-    input  sm_coal_cfg_t                admin_queue_coal,
-    input  logic      [NUM_VECTORS-1:0] admin_queue_coal_off,   // coalescing disabled per vector
+    input logic admin_queue_qop_valid,
+    input sm_qop_t admin_queue_qop,
+    output logic queue_admin_qop_ready,
+    output logic queue_admin_qop_done_valid,
+    output logic [STATUS_W-1:0] queue_admin_qop_status,
+    input sm_arb_cfg_t admin_queue_arb,
+    input sm_coal_cfg_t admin_queue_coal,
+    input logic [NUM_VECTORS-1:0] admin_queue_coal_off,  // coalescing disabled per vector
 
     // ERROR INFORMATION
-    output logic                        queue_log_db_error_valid,
-    output sm_db_error_t                queue_log_db_error,
-    output logic                        queue_log_cqe_error_valid,
-    output sm_cqe_error_t               queue_log_cqe_error
+    output logic          queue_log_db_error_valid,
+    output sm_db_error_t  queue_log_db_error,
+    output logic          queue_log_cqe_error_valid,
+    output sm_cqe_error_t queue_log_cqe_error
 );
 
   localparam int BASE_W = 52;  // queue base address bits [63:12]
@@ -102,6 +105,26 @@ module sm_queue
   logic [NUM_QUEUES-1:0][QID_W-1:0] cq_sqs_q;  // SQs attached
 
   logic [TAG_W:0] tag_credit_q;
+
+  // CONTEXT COPIES
+  // Units read the contexts through copies padded with zeros to QUEUE_SLOTS
+  // entries, so that an index of QID_W bits never passes an array's end.
+  logic [QUEUE_SLOTS-1:0] sq_valid_span;
+  logic [QUEUE_SLOTS-1:0] sq_open_span;
+  logic [QUEUE_SLOTS-1:0][9:0] sq_size_span;
+  logic [QUEUE_SLOTS-1:0][9:0] sq_fetch_span;
+  logic [QUEUE_SLOTS-1:0][9:0] sq_head_span;
+  logic [QUEUE_SLOTS-1:0][9:0] sq_tail_span;
+  logic [QUEUE_SLOTS-1:0][QID_W-1:0] sq_cqid_span;
+  logic [QUEUE_SLOTS-1:0] cq_valid_span;
+  logic [QUEUE_SLOTS-1:0] cq_has_credit_span;
+  logic [QUEUE_SLOTS-1:0][9:0] cq_size_span;
+  logic [QUEUE_SLOTS-1:0][9:0] cq_head_span;
+  logic [QUEUE_SLOTS-1:0][9:0] cq_tail_span;
+  logic [QUEUE_SLOTS-1:0] cq_phase_span;
+  logic [QUEUE_SLOTS-1:0] cq_ien_span;
+  logic [QUEUE_SLOTS-1:0][VEC_W-1:0] cq_vector_span;
+  logic [QUEUE_SLOTS-1:0][9:0] cq_credit_span;
 
   // CONTROL
   logic enabled_q;
@@ -224,9 +247,27 @@ module sm_queue
   end
 
   // A fatal host error stops fetching until the controller is reset.
-  assign fetch_enable = regs_all_ctrl.fetch && !hold && !fatal_q;
-  assign admin_ok     = admin_queue_cmd_ready && !admin_pending_q && (admin_cool_q == '0);
-  assign receive_fail = receive_valid && receive_error;
+  assign fetch_enable       = regs_all_ctrl.fetch && !hold && !fatal_q;
+  assign admin_ok           = admin_queue_cmd_ready && !admin_pending_q && (admin_cool_q == '0);
+  assign receive_fail       = receive_valid && receive_error;
+
+  // CONTEXT COPIES
+  assign sq_valid_span      = QUEUE_SLOTS'(sq_valid_q);
+  assign sq_open_span       = QUEUE_SLOTS'(sq_open);
+  assign sq_size_span       = (QUEUE_SLOTS * 10)'(sq_size_q);
+  assign sq_fetch_span      = (QUEUE_SLOTS * 10)'(sq_fetch_q);
+  assign sq_head_span       = (QUEUE_SLOTS * 10)'(sq_head_q);
+  assign sq_tail_span       = (QUEUE_SLOTS * 10)'(sq_tail_q);
+  assign sq_cqid_span       = (QUEUE_SLOTS * QID_W)'(sq_cqid_q);
+  assign cq_valid_span      = QUEUE_SLOTS'(cq_valid_q);
+  assign cq_has_credit_span = QUEUE_SLOTS'(cq_has_credit);
+  assign cq_size_span       = (QUEUE_SLOTS * 10)'(cq_size_q);
+  assign cq_head_span       = (QUEUE_SLOTS * 10)'(cq_head_q);
+  assign cq_tail_span       = (QUEUE_SLOTS * 10)'(cq_tail_q);
+  assign cq_phase_span      = QUEUE_SLOTS'(cq_phase_q);
+  assign cq_ien_span        = QUEUE_SLOTS'(cq_ien_q);
+  assign cq_vector_span     = (QUEUE_SLOTS * VEC_W)'(cq_vector_q);
+  assign cq_credit_span     = (QUEUE_SLOTS * 10)'(cq_credit_q);
 
   // FETCH ELIGIBILITY
   always_comb begin
@@ -235,7 +276,7 @@ module sm_queue
     end
     for (int q = 0; q < NUM_QUEUES; q++) begin
       sq_open[q] = sq_valid_q[q] && !sq_deleting_q[q];
-      sq_ready[q] = sq_open[q] && (sq_fetch_q[q] != sq_tail_q[q]) && cq_has_credit[sq_cqid_q[q]]
+      sq_ready[q] = sq_open[q] && (sq_fetch_q[q] != sq_tail_q[q]) && cq_has_credit_span[sq_cqid_q[q]]
                  && ((q == 0) ? admin_ok : (tag_credit_q != '0));
     end
   end
@@ -269,12 +310,12 @@ module sm_queue
       .winner_class          (winner_class),
       .advance               (advance),
       .busy                  (busy),
-      .sq_size               (sq_size_q),
-      .sq_fetch              (sq_fetch_q),
-      .sq_tail               (sq_tail_q),
-      .sq_cqid               (sq_cqid_q),
-      .sq_open               (sq_open),
-      .cq_credit             (cq_credit_q),
+      .sq_size               (sq_size_span),
+      .sq_fetch              (sq_fetch_span),
+      .sq_tail               (sq_tail_span),
+      .sq_cqid               (sq_cqid_span),
+      .sq_open               (sq_open_span),
+      .cq_credit             (cq_credit_span),
       .tag_credit            (tag_credit_q),
       .admin_ok              (admin_ok),
       .fetch_enable          (fetch_enable),
@@ -320,14 +361,14 @@ module sm_queue
       .recover_queue_cqe_valid    (recover_queue_cqe_valid),
       .recover_queue_cqe          (recover_queue_cqe),
       .queue_recover_cqe_ready    (queue_recover_cqe_ready),
-      .sq_cqid                    (sq_cqid_q),
-      .sq_head                    (sq_head_q),
-      .cq_size                    (cq_size_q),
-      .cq_head                    (cq_head_q),
-      .cq_tail                    (cq_tail_q),
-      .cq_phase                   (cq_phase_q),
-      .cq_ien                     (cq_ien_q),
-      .cq_vector                  (cq_vector_q),
+      .sq_cqid                    (sq_cqid_span),
+      .sq_head                    (sq_head_span),
+      .cq_size                    (cq_size_span),
+      .cq_head                    (cq_head_span),
+      .cq_tail                    (cq_tail_span),
+      .cq_phase                   (cq_phase_span),
+      .cq_ien                     (cq_ien_span),
+      .cq_vector                  (cq_vector_span),
       .base_rd_en                 (cq_base_rd_en),
       .base_rd_addr               (cq_base_rd_addr),
       .base_rd_data               (cq_base_rd_data),
@@ -365,18 +406,20 @@ module sm_queue
       .coal                 (admin_queue_coal),
       .coal_off             (admin_queue_coal_off),
       .flush                (regs_all_ctrl.cancel || !regs_all_ctrl.enabled),
+      .vector_mask          (regs_queue_vector_mask),
+      .function_mask        (regs_queue_function_mask),
       .done_valid           (irq_done_valid),
       .done_vector          (irq_done_vector),
       .queue_regs_irq_valid (queue_regs_irq_valid),
       .queue_regs_irq_vector(queue_regs_irq_vector),
       .regs_queue_irq_ready (regs_queue_irq_ready),
-      .msi_sent             (regs_queue_msi_valid && queue_regs_msi_ready),
+      .pending              (queue_regs_pending),
       .idle                 (irq_idle)
   );
 
   // BASE ADDRESSES
   sm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_SLOTS),
       .WIDTH(BASE_W)
   ) u_sq_base (
       .clk    (clk),
@@ -389,7 +432,7 @@ module sm_queue
   );
 
   sm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(QUEUE_SLOTS),
       .WIDTH(BASE_W)
   ) u_cq_base (
       .clk    (clk),
@@ -401,33 +444,33 @@ module sm_queue
       .wr_data(cq_base_wr_data)
   );
 
-  assign sq_base_wr_en = admin_load || create_sq;
+  assign sq_base_wr_en   = admin_load || create_sq;
   assign sq_base_wr_addr = admin_load ? '0 : qop.qid;
   assign sq_base_wr_data = admin_load ? regs_all_admin_cfg.asq[63:12] : qop.base[63:12];
-  assign cq_base_wr_en = admin_load || create_cq;
+  assign cq_base_wr_en   = admin_load || create_cq;
   assign cq_base_wr_addr = admin_load ? '0 : qop.qid;
   assign cq_base_wr_data = admin_load ? regs_all_admin_cfg.acq[63:12] : qop.base[63:12];
 
   // DOORBELL CHECK
   sm_queue_db u_db (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .regs_queue_db_valid       (regs_queue_db_valid),
-      .regs_queue_db             (regs_queue_db),
-      .queue_regs_db_ready       (queue_regs_db_ready),
-      .sq_valid                  (sq_valid_q),
-      .cq_valid                  (cq_valid_q),
-      .sq_size                   (sq_size_q),
-      .cq_size                   (cq_size_q),
-      .cq_head                   (cq_head_q),
-      .cq_tail                   (cq_tail_q),
-      .apply_sq                  (apply_sq),
-      .apply_cq                  (apply_cq),
-      .apply_index               (apply_index),
-      .apply_value               (apply_value),
-      .apply_delta               (apply_delta),
-      .queue_log_db_error_valid  (queue_log_db_error_valid),
-      .queue_log_db_error        (queue_log_db_error)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .regs_queue_db_valid     (regs_queue_db_valid),
+      .regs_queue_db           (regs_queue_db),
+      .queue_regs_db_ready     (queue_regs_db_ready),
+      .sq_valid                (sq_valid_span),
+      .cq_valid                (cq_valid_span),
+      .sq_size                 (sq_size_span),
+      .cq_size                 (cq_size_span),
+      .cq_head                 (cq_head_span),
+      .cq_tail                 (cq_tail_span),
+      .apply_sq                (apply_sq),
+      .apply_cq                (apply_cq),
+      .apply_index             (apply_index),
+      .apply_value             (apply_value),
+      .apply_delta             (apply_delta),
+      .queue_log_db_error_valid(queue_log_db_error_valid),
+      .queue_log_db_error      (queue_log_db_error)
   );
 
   // QUEUE OPERATIONS
@@ -604,7 +647,7 @@ module sm_queue
     end
   end
 
-  assign receive_cq = sq_cqid_q[receive_sq];
+  assign receive_cq = sq_cqid_span[receive_sq];
 
   // IDLE
   // Admin commands count only during a drain, because parked event requests

@@ -28,7 +28,7 @@ module sm_queue_arb
   localparam logic [2:0] CLASS_MEDIUM = 3'd3;
   localparam logic [2:0] CLASS_LOW = 3'd4;
   localparam logic [2:0] CLASS_ALL = 3'd5;
-  localparam int CLASSES = 6;
+  localparam int CLASSES = 8;  // six classes, padded to what a class index addresses
   localparam int CREDIT_W = 9;
 
   localparam logic [1:0] PRIO_URGENT = 2'b00;

@@ -11,12 +11,12 @@ module sm_queue_db
     output logic         queue_regs_db_ready,
 
     // QUEUE STATE
-    input logic [NUM_QUEUES-1:0]      sq_valid,
-    input logic [NUM_QUEUES-1:0]      cq_valid,
-    input logic [NUM_QUEUES-1:0][9:0] sq_size,
-    input logic [NUM_QUEUES-1:0][9:0] cq_size,
-    input logic [NUM_QUEUES-1:0][9:0] cq_head,
-    input logic [NUM_QUEUES-1:0][9:0] cq_tail,
+    input logic [QUEUE_SLOTS-1:0]      sq_valid,
+    input logic [QUEUE_SLOTS-1:0]      cq_valid,
+    input logic [QUEUE_SLOTS-1:0][9:0] sq_size,
+    input logic [QUEUE_SLOTS-1:0][9:0] cq_size,
+    input logic [QUEUE_SLOTS-1:0][9:0] cq_head,
+    input logic [QUEUE_SLOTS-1:0][9:0] cq_tail,
 
     // UPDATE
     output logic             apply_sq,     // SQ tail moves to apply_value

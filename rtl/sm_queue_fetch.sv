@@ -15,19 +15,19 @@ module sm_queue_fetch
     output logic [NUM_QUEUES-1:0] busy,
 
     // QUEUE STATE
-    input  logic [NUM_QUEUES-1:0][      9:0] sq_size,
-    input  logic [NUM_QUEUES-1:0][      9:0] sq_fetch,
-    input  logic [NUM_QUEUES-1:0][      9:0] sq_tail,
-    input  logic [NUM_QUEUES-1:0][QID_W-1:0] sq_cqid,
-    input  logic [NUM_QUEUES-1:0]            sq_open,       // created and not being deleted
-    input  logic [NUM_QUEUES-1:0][      9:0] cq_credit,
-    input  logic [       TAG_W:0]            tag_credit,
-    input  logic                             admin_ok,
-    input  logic                             fetch_enable,
-    input  logic [           2:0]            burst,         // Arbitration Burst, log2
-    output logic                             base_rd_en,
-    output logic [     QID_W-1:0]            base_rd_addr,
-    input  logic [    BASE_W-1:0]            base_rd_data,
+    input  logic [QUEUE_SLOTS-1:0][      9:0] sq_size,
+    input  logic [QUEUE_SLOTS-1:0][      9:0] sq_fetch,
+    input  logic [QUEUE_SLOTS-1:0][      9:0] sq_tail,
+    input  logic [QUEUE_SLOTS-1:0][QID_W-1:0] sq_cqid,
+    input  logic [QUEUE_SLOTS-1:0]            sq_open,       // created and not being deleted
+    input  logic [QUEUE_SLOTS-1:0][      9:0] cq_credit,
+    input  logic [        TAG_W:0]            tag_credit,
+    input  logic                              admin_ok,
+    input  logic                              fetch_enable,
+    input  logic [            2:0]            burst,         // Arbitration Burst, log2
+    output logic                              base_rd_en,
+    output logic [      QID_W-1:0]            base_rd_addr,
+    input  logic [     BASE_W-1:0]            base_rd_data,
 
     // FETCH EVENTS
     output logic             issue_valid,    // a burst is requested in this cycle
@@ -85,9 +85,8 @@ module sm_queue_fetch
   logic [2:0] size_class_q;
   logic [QID_W-1:0] size_cq_q;
   logic [2:0] size_limit_q;  // SQEs the queue can give, up to four
-  logic [9:0] size_fetch_q;
-  logic [10:0] size_entries_q;
-  logic [10:0] fetch_sum;
+  logic [MAX_BURST-1:0][9:0] size_next_q;  // fetch pointer after a burst of one to four
+  logic [MAX_BURST-1:0][9:0] next_fetch;
   logic [HOST_ADDR_W-1:0] size_addr_q;
   logic [4:0] page_low;
   logic [BASE_W-5:0] base_high_next;
@@ -101,7 +100,6 @@ module sm_queue_fetch
 
   // ISSUE STAGE
   logic [9:0] credit_now;
-  logic [2:0] credit_limit;
   logic issued_valid_q;
   logic [QID_W-1:0] issued_sq_q;
   logic [QID_W-1:0] issued_cq_q;
@@ -110,6 +108,8 @@ module sm_queue_fetch
   logic [9:0] issued_fetch_q;
   logic [9:0] credit_after_q;  // credit of issued_cq_q after the last burst
   logic [2:0] tag_limit;
+  logic [2:0] other_limit;  // every limit but the credit
+  logic credit_enough;
   logic [2:0] count;
   logic issue;
   logic rd_valid_q;
@@ -198,6 +198,17 @@ module sm_queue_fetch
   assign base_high_next = base_rd_data[BASE_W-1:4] + 1'b1;
   assign sqe_page = {page_low[4] ? base_high_next : base_rd_data[BASE_W-1:4], page_low[3:0]};
 
+  // NEXT FETCH POINTERS
+  // Worked out here for every burst size, so the issue only picks one by its
+  // count.
+  always_comb begin
+    for (int c = 0; c < MAX_BURST; c++) begin
+      logic [10:0] sum;
+      sum = {1'b0, ctx_fetch_q} + 11'(c + 1);
+      next_fetch[c] = (sum >= entries) ? 10'(sum - entries) : sum[9:0];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       size_valid_q <= 1'b0;
@@ -212,8 +223,7 @@ module sm_queue_fetch
       size_class_q <= ctx_class_q;
       size_cq_q    <= ctx_cq_q;
       size_limit_q <= queue_limit;
-      size_fetch_q <= ctx_fetch_q;
-      size_entries_q <= entries;
+      size_next_q  <= next_fetch;
       size_addr_q  <= {sqe_page, ctx_fetch_q[5:0], 6'd0};
     end
   end
@@ -226,10 +236,15 @@ module sm_queue_fetch
   // this path. A burst on the CQ of the previous one reads the credit that
   // burst left instead, which may miss a credit returned meanwhile but never
   // promises one twice.
+  //
+  // The credit is compared once against the other limits, and the count and
+  // the credit left both follow from that compare, so that no adder waits on
+  // the count.
   assign credit_now = (issued_valid_q && (issued_cq_q == size_cq_q)) ? credit_after_q : cq_credit[size_cq_q];
-  assign credit_limit = cap4({1'b0, credit_now});
   assign tag_limit = (size_sq_q == '0) ? 3'(MAX_BURST) : cap4(11'(tag_credit));
-  assign count = min3(min3(size_limit_q, credit_limit), tag_limit);
+  assign other_limit = min3(size_limit_q, tag_limit);
+  assign credit_enough = (credit_now >= 10'(other_limit));
+  assign count = credit_enough ? other_limit : credit_now[2:0];
   assign issue        = advance && size_valid_q && fetch_enable && sq_open[size_sq_q]
                      && ((size_sq_q != '0) || admin_ok) && (count != '0);
 
@@ -265,7 +280,6 @@ module sm_queue_fetch
   assign issue_valid = issue;
   assign issue_sq = size_sq_q;
   assign issue_count = count;
-  assign fetch_sum = {1'b0, size_fetch_q} + 11'(count);
 
   // ISSUED BURST
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,8 +296,8 @@ module sm_queue_fetch
       issued_cq_q <= size_cq_q;
       issued_count_q <= count;
       issued_class_q <= size_class_q;
-      issued_fetch_q <= (fetch_sum >= size_entries_q) ? 10'(fetch_sum - size_entries_q) : fetch_sum[9:0];
-      credit_after_q <= credit_now - 10'(count);
+      issued_fetch_q <= size_next_q[2'(count-1'b1)];
+      credit_after_q <= credit_enough ? credit_now - 10'(other_limit) : '0;
     end
   end
 

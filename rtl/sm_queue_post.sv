@@ -16,17 +16,17 @@ module sm_queue_post
     output logic        queue_recover_cqe_ready,
 
     // QUEUE STATE
-    input  logic [NUM_QUEUES-1:0][QID_W-1:0] sq_cqid,
-    input  logic [NUM_QUEUES-1:0][      9:0] sq_head,
-    input  logic [NUM_QUEUES-1:0][      9:0] cq_size,
-    input  logic [NUM_QUEUES-1:0][      9:0] cq_head,
-    input  logic [NUM_QUEUES-1:0][      9:0] cq_tail,
-    input  logic [NUM_QUEUES-1:0]            cq_phase,
-    input  logic [NUM_QUEUES-1:0]            cq_ien,
-    input  logic [NUM_QUEUES-1:0][VEC_W-1:0] cq_vector,
-    output logic                             base_rd_en,
-    output logic [     QID_W-1:0]            base_rd_addr,
-    input  logic [    BASE_W-1:0]            base_rd_data,
+    input  logic [QUEUE_SLOTS-1:0][QID_W-1:0] sq_cqid,
+    input  logic [QUEUE_SLOTS-1:0][      9:0] sq_head,
+    input  logic [QUEUE_SLOTS-1:0][      9:0] cq_size,
+    input  logic [QUEUE_SLOTS-1:0][      9:0] cq_head,
+    input  logic [QUEUE_SLOTS-1:0][      9:0] cq_tail,
+    input  logic [QUEUE_SLOTS-1:0]            cq_phase,
+    input  logic [QUEUE_SLOTS-1:0]            cq_ien,
+    input  logic [QUEUE_SLOTS-1:0][VEC_W-1:0] cq_vector,
+    output logic                              base_rd_en,
+    output logic [      QID_W-1:0]            base_rd_addr,
+    input  logic [     BASE_W-1:0]            base_rd_data,
 
     // POSTING EVENTS
     output logic             post_valid,   // CQ tail moves

@@ -42,6 +42,9 @@ module sm_queue_qop
 );
 
   localparam int QID_SPAN = 1 << QID_W;
+  // I/O queue IDs 1 to NUM_IO_QUEUES as a table, since in a build that uses
+  // every ID a compare would be constant
+  localparam logic [QID_SPAN-1:0] IO_IDS = ({QID_SPAN{1'b1}} >> (QID_SPAN - NUM_QUEUES)) & ~QID_SPAN'(1);
   localparam logic [3:0] SQE_SIZE_LOG2 = 4'd6;  // 64-byte SQEs
   localparam logic [3:0] CQE_SIZE_LOG2 = 4'd4;  // 16-byte CQEs
 
@@ -55,22 +58,28 @@ module sm_queue_qop
     QOP_DONE
   } qop_state_e;
 
-  qop_state_e                qop_state_q;
-  sm_qop_t                   qop_q;
-  logic       [STATUS_W-1:0] qop_status_q;
-  logic                      qop_done_q;
-  logic                      qop_id_ok;
-  logic       [QID_SPAN-1:0] sq_valid_span;
-  logic       [QID_SPAN-1:0] cq_valid_span;
-  logic       [STATUS_W-1:0] qop_check;
-  logic       [   QID_W-1:0] remove_sq_cq_q;
-  logic                      hold_q;
-  logic                      abort_valid_q;
+  qop_state_e                                qop_state_q;
+  sm_qop_t                                   qop_q;
+  logic       [STATUS_W-1:0]                 qop_status_q;
+  logic                                      qop_done_q;
+  logic                                      qop_id_ok;
+  logic       [QID_SPAN-1:0]                 sq_valid_span;
+  logic       [QID_SPAN-1:0]                 cq_valid_span;
+  logic       [QID_SPAN-1:0][     QID_W-1:0] sq_cqid_span;
+  logic       [QID_SPAN-1:0][     QID_W-1:0] cq_sqs_span;
+  logic       [QID_SPAN-1:0][INFLIGHT_W-1:0] sq_inflight_span;
+  logic       [STATUS_W-1:0]                 qop_check;
+  logic       [   QID_W-1:0]                 remove_sq_cq_q;
+  logic                                      hold_q;
+  logic                                      abort_valid_q;
 
   // CHECKS
   assign sq_valid_span = QID_SPAN'(sq_valid);
   assign cq_valid_span = QID_SPAN'(cq_valid);
-  assign qop_id_ok = (qop_q.qid != '0) && ({1'b0, qop_q.qid} <= (QID_W + 1)'(NUM_IO_QUEUES));
+  assign sq_cqid_span = (QID_SPAN * QID_W)'(sq_cqid);
+  assign cq_sqs_span = (QID_SPAN * QID_W)'(cq_sqs);
+  assign sq_inflight_span = (QID_SPAN * INFLIGHT_W)'(sq_inflight);
+  assign qop_id_ok = IO_IDS[qop_q.qid];
   assign qop_index = qop_id_ok ? qop_q.qid : '0;
 
   always_comb begin
@@ -83,7 +92,7 @@ module sm_queue_qop
           qop_check = ST_QID_INVALID;
         end else if (qop_q.size == '0) begin
           qop_check = ST_QSIZE_INVALID;
-        end else if ({1'b0, qop_q.vector} >= (VEC_W + 1)'(NUM_VECTORS)) begin
+        end else if (qop_q.vector_bad) begin
           qop_check = ST_INVALID_VECTOR;
         end
       end
@@ -101,7 +110,7 @@ module sm_queue_qop
       QOP_DELETE_CQ: begin
         if (!qop_id_ok || !cq_valid_span[qop_q.qid]) begin
           qop_check = ST_QID_INVALID;
-        end else if (cq_sqs[qop_index] != '0) begin
+        end else if (cq_sqs_span[qop_index] != '0) begin
           qop_check = ST_INVALID_QDELETE;
         end
       end
@@ -125,7 +134,7 @@ module sm_queue_qop
   assign create_cq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_CREATE_CQ);
   assign create_sq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_CREATE_SQ);
   assign remove_cq = (qop_state_q == QOP_APPLY) && (qop_q.op == QOP_DELETE_CQ);
-  assign remove_sq = (qop_state_q == QOP_DRAIN) && (sq_inflight[qop_index] == '0);
+  assign remove_sq = (qop_state_q == QOP_DRAIN) && (sq_inflight_span[qop_index] == '0);
   assign mark_deleting = (qop_state_q == QOP_CHECK) && (qop_check == ST_SUCCESS) && (qop_q.op == QOP_DELETE_SQ);
   assign remove_sq_cq = remove_sq_cq_q;
   assign qop = qop_q;
@@ -136,7 +145,7 @@ module sm_queue_qop
       qop_q <= qop_in;
     end
     if (qop_state_q == QOP_CHECK) begin
-      remove_sq_cq_q <= sq_cqid[qop_index];
+      remove_sq_cq_q <= sq_cqid_span[qop_index];
     end
   end
 

@@ -440,14 +440,24 @@ module sm_recover_op
 
   assign new_rec = do_free ? '0 : pass_rec;
 
-  // A copy source read alone, freed without every codeword good, cancels its
-  // destination's fill once the codewords that did decode have landed.
-  logic [CW_PER_SECTOR-1:0] copy_good;
-  logic                     copy_failed;
+  // Copy sources freed without every codeword good cancel their
+  // destinations' fills once the codewords that did decode have landed.
+  logic [        CW_SLOTS-1:0]      copy_good;
+  logic [SECTORS_PER_PAGE-1:0]      copy_failed;
+  logic                             copy_read;
+  logic [SECTORS_PER_PAGE-1:0][1:0] copy_position;
 
-  assign copy_good   = pass_rec.settled[CW_PER_SECTOR*pass_op.entry[1:0]+:CW_PER_SECTOR]
-                     & ~pass_rec.bad[CW_PER_SECTOR*pass_op.entry[1:0]+:CW_PER_SECTOR];
-  assign copy_failed = do_free && (pass_op.kind == OPK_READ) && (pass_op.dest == DEST_COPY) && (copy_good != '1);
+  assign copy_read = do_free && (pass_op.kind == OPK_READ) && (pass_op.dest == DEST_COPY);
+
+  always_comb begin
+    for (int s = 0; s < SECTORS_PER_PAGE; s++) begin
+      copy_position[s] = pass_op.entry[1:0] + 2'(s);
+      copy_good[CW_PER_SECTOR*s+:CW_PER_SECTOR] = pass_rec.settled[CW_PER_SECTOR*copy_position[s]+:CW_PER_SECTOR]
+                                                & ~pass_rec.bad[CW_PER_SECTOR*copy_position[s]+:CW_PER_SECTOR];
+      copy_failed[s] = copy_read && (3'(s) < pass_op.nsectors)
+                    && (copy_good[CW_PER_SECTOR*s+:CW_PER_SECTOR] != '1);
+    end
+  end
 
   // entries with codewords still open after this event
   logic [SECTORS_PER_PAGE-1:0] open_entry;
@@ -489,7 +499,12 @@ module sm_recover_op
               scan: chunk_scan
           },
           wbuf_valid: wbuf_valid,
-          wbuf_ev: '{kind: wbuf_kind, op: modify_id_q, window: pass_op.window},
+          wbuf_ev: '{
+              kind: wbuf_kind,
+              op: modify_id_q,
+              window: pass_op.window,
+              chunk: {pass_op.die, pass_op.chunk}
+          },
           free: do_free,
           free_later: free_later,
           retry: do_retry,

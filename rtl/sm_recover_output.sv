@@ -321,24 +321,69 @@ module sm_recover_output
       .count    (offline_count)
   );
 
-  sm_copy_fail_t copy_in;
+  // COPY SOURCE FAILURES
+  // A read op carries up to four copy sources. Its notice waits in the queue
+  // whole and leaves as one notice per failed source.
+  sm_copy_op_fail_t                                           copy_in;
+  logic                                                       copy_head_valid;
+  sm_copy_op_fail_t                                           copy_head;
+  logic                                                       copy_pop;
+  logic             [SECTORS_PER_PAGE-1:0]                    copy_sent_q;
+  logic             [SECTORS_PER_PAGE-1:0]                    copy_left;
+  logic             [SECTORS_PER_PAGE-1:0]                    copy_pick;
+  logic             [                 1:0]                    copy_offset;
+  logic             [SECTORS_PER_PAGE-1:0][CW_PER_SECTOR-1:0] copy_good_of;
 
-  assign copy_in = '{tag: outcome.op.tag, entry: outcome.op.entry, good: outcome.copy_good};
+  assign copy_in = '{
+          tag: outcome.op.tag,
+          entry: outcome.op.entry,
+          failed: outcome.copy_failed,
+          good: outcome.copy_good
+      };
 
   sm_fifo #(
-      .WIDTH($bits(sm_copy_fail_t)),
+      .WIDTH($bits(sm_copy_op_fail_t)),
       .DEPTH(OUT_DEPTH)
   ) u_copy_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (outcome_valid && outcome.copy_failed),
+      .in_valid (outcome_valid && (outcome.copy_failed != '0)),
       .in_ready (out_in_ready[6]),
       .in_data  (copy_in),
-      .out_valid(copy_valid),
-      .out_ready(copy_ready),
-      .out_data (copy_fail),
+      .out_valid(copy_head_valid),
+      .out_ready(copy_pop),
+      .out_data (copy_head),
       .count    (copy_count)
   );
+
+  assign copy_left = copy_head.failed & ~copy_sent_q;
+  assign copy_pick = copy_left & (~copy_left + 1'b1);
+  assign copy_good_of = copy_head.good;
+
+  always_comb begin
+    copy_offset = '0;
+    for (int s = SECTORS_PER_PAGE - 1; s >= 0; s--) begin
+      if (copy_pick[s]) copy_offset = 2'(s);
+    end
+  end
+
+  assign copy_valid = copy_head_valid;
+  assign copy_fail = '{
+          tag: copy_head.tag,
+          entry: copy_head.entry + ENTRY_W'(copy_offset),
+          good: copy_good_of[copy_offset]
+      };
+  assign copy_pop = copy_valid && copy_ready && (copy_left == copy_pick);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_sent_q <= '0;
+    end else if (copy_pop) begin
+      copy_sent_q <= '0;
+    end else if (copy_valid && copy_ready) begin
+      copy_sent_q <= copy_sent_q | copy_pick;
+    end
+  end
 
   always_comb begin
     fullest = tag_count;

@@ -38,8 +38,16 @@ package sm_recover_pkg;
     logic                        retry;
     logic                        requeue;
     logic                        die_timeout;
-    logic                        copy_failed;
-    logic [CW_PER_SECTOR-1:0]    copy_good;
+    logic [SECTORS_PER_PAGE-1:0] copy_failed;  // by sector of the op
+    logic [CW_SLOTS-1:0]         copy_good;    // by sector of the op
   } sm_op_outcome_t;
+
+  // copy sources of one read op that failed for good
+  typedef struct packed {
+    logic [TAG_W-1:0]            tag;
+    logic [ENTRY_W-1:0]          entry;   // first entry of the op
+    logic [SECTORS_PER_PAGE-1:0] failed;
+    logic [CW_SLOTS-1:0]         good;
+  } sm_copy_op_fail_t;
 
 endpackage

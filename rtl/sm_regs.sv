@@ -33,15 +33,19 @@ module sm_regs
     output sm_vendor_cfg_t      regs_all_vendor,
 
     // DOORBELLS AND INTERRUPTS
-    output logic                     regs_queue_db_valid,
-    output sm_doorbell_t             regs_queue_db,
-    input  logic                     queue_regs_db_ready,
-    input  logic                     queue_regs_irq_valid,
-    input  logic         [VEC_W-1:0] queue_regs_irq_vector,
-    output logic                     regs_queue_irq_ready,
-    output logic                     regs_queue_msi_valid,
-    output sm_msi_t                  regs_queue_msi,
-    input  logic                     queue_regs_msi_ready,
+    output logic                           regs_queue_db_valid,
+    output sm_doorbell_t                   regs_queue_db,
+    input  logic                           queue_regs_db_ready,
+    input  logic                           queue_regs_irq_valid,
+    input  logic         [      VEC_W-1:0] queue_regs_irq_vector,
+    output logic                           regs_queue_irq_ready,
+    input  logic                           msix_function_mask,
+    output logic         [NUM_VECTORS-1:0] regs_queue_vector_mask,
+    output logic                           regs_queue_function_mask,
+    input  logic         [NUM_VECTORS-1:0] queue_regs_pending,
+    output logic                           regs_queue_msi_valid,
+    output sm_msi_t                        regs_queue_msi,
+    input  logic                           queue_regs_msi_ready,
 
     // UNIT STATUS
     input logic                          queue_regs_idle,
@@ -54,13 +58,15 @@ module sm_regs
     input logic                          wbuf_regs_idle,
     input logic [NUM_CHANNELS-1:0]       chan_regs_idle,
     input logic                          chunk_regs_scan_done,
-    input logic                          chunk_regs_media_idle,  // record writes and padding
+    input logic                          chunk_regs_media_idle,     // record writes and padding
     input logic [NUM_CHANNELS-1:0][31:0] chan_regs_busy_count,
-    input logic                   [31:0] sched_regs_pair_programs,
-    input logic                   [31:0] sched_regs_pair_erases
+    input logic [            31:0]       sched_regs_pair_programs,
+    input logic [            31:0]       sched_regs_pair_erases
 );
 
   localparam int PBA_WORDS = (NUM_VECTORS + 31) / 32;
+  localparam int PBA_WORD_W = (PBA_WORDS > 1) ? $clog2(PBA_WORDS) : 1;
+  localparam int PBA_SLOTS = 1 << PBA_WORD_W;
   localparam int WORD_W = REG_ADDR_W - 2;
   localparam int IDLE_SETTLE = 4;  // idle cycles in a row that end a drain
   localparam int START_SETTLE = 4;  // cycles from enable before RDY may rise
@@ -143,72 +149,73 @@ module sm_regs
   } cc_t;
 
   // AXI HOLDING REGISTERS
-  logic                              awready_q;
-  logic                              aw_valid_q;
-  logic           [      WORD_W-1:0] aw_word_q;
-  logic                              wready_q;
-  logic                              w_valid_q;
-  logic           [            31:0] w_data_q;
-  logic           [             3:0] w_strb_q;
-  logic                              arready_q;
-  logic                              ar_valid_q;
-  logic           [      WORD_W-1:0] ar_word_q;
-  logic                              aw_take;
-  logic                              w_take;
-  logic                              ar_take;
-  logic                              write_done;
-  logic                              read_done;
+  logic awready_q;
+  logic aw_valid_q;
+  logic [WORD_W-1:0] aw_word_q;
+  logic wready_q;
+  logic w_valid_q;
+  logic [31:0] w_data_q;
+  logic [3:0] w_strb_q;
+  logic arready_q;
+  logic ar_valid_q;
+  logic [WORD_W-1:0] ar_word_q;
+  logic aw_take;
+  logic w_take;
+  logic ar_take;
+  logic write_done;
+  logic read_done;
 
   // ACCESS ENGINE
-  access_state_e                     access_state_q;
-  logic                              access_is_write_q;
-  logic                              last_was_read_q;
-  logic           [            31:0] rdata_q;
-  logic                              start_write;
-  logic                              start_read;
-  logic                              write_full;
-  logic           [      WORD_W-1:0] access_word;
-  logic           [            31:0] read_value;
+  access_state_e access_state_q;
+  logic access_is_write_q;
+  logic last_was_read_q;
+  logic [31:0] rdata_q;
+  logic start_write;
+  logic start_read;
+  logic write_full;
+  logic [WORD_W-1:0] access_word;
+  logic [31:0] read_value;
 
   // ADDRESS DECODE (of the access being started)
-  logic                              hit_doorbell;
-  logic                              hit_table;
-  logic                              hit_pba;
-  logic                              hit_offset;
-  logic                              hit_busy;
-  logic           [       QID_W-1:0] doorbell_queue;
-  logic           [             9:0] table_word;
+  logic hit_doorbell;
+  logic hit_table;
+  logic hit_pba;
+  logic hit_offset;
+  logic hit_busy;
+  logic [QID_W-1:0] doorbell_queue;
+  logic [9:0] table_word;
 
   // REGISTERS
-  cc_t                               cc_q;
-  logic           [            11:0] asqs_q;
-  logic           [            11:0] acqs_q;
-  logic           [           63:12] asq_q;
-  logic           [           63:12] acq_q;
-  sm_vendor_cfg_t                    vendor_q;
-  logic           [            31:0] drain_limit_q;
-  sm_doorbell_t                      doorbell_q;
+  cc_t cc_q;
+  logic [11:0] asqs_q;
+  logic [11:0] acqs_q;
+  logic [63:12] asq_q;
+  logic [63:12] acq_q;
+  sm_vendor_cfg_t vendor_q;
+  logic [31:0] drain_limit_q;
+  sm_doorbell_t doorbell_q;
 
   // CONTROLLER STATE
-  ctrl_state_e                       ctrl_state_q;
-  sm_ctrl_t                          ctrl_q;
-  logic                              rdy_q;
-  logic                              cfs_q;
-  logic           [             1:0] shst_q;
-  logic                              scanned_q;
-  logic                              padded_q;
-  logic                              abrupt_q;
-  logic           [            31:0] drain_count_q;
-  logic           [    SETTLE_W-1:0] settle_q;
-  logic                              all_idle_q;
-  logic                              admin_queues_valid;
+  ctrl_state_e ctrl_state_q;
+  sm_ctrl_t ctrl_q;
+  logic rdy_q;
+  logic cfs_q;
+  logic [1:0] shst_q;
+  logic scanned_q;
+  logic padded_q;
+  logic abrupt_q;
+  logic [31:0] drain_count_q;
+  logic [SETTLE_W-1:0] settle_q;
+  logic all_idle_q;
+  logic admin_queues_valid;
 
   // MSI-X
-  logic                              table_ready;
-  logic                              table_start;
-  logic                              table_done;
-  logic           [            31:0] table_rdata;
-  logic           [PBA_WORDS*32-1:0] pba;
+  logic table_ready;
+  logic table_start;
+  logic table_done;
+  logic [31:0] table_rdata;
+  logic [PBA_WORDS*32-1:0] pba;
+  logic [PBA_SLOTS-1:0][31:0] pba_words;  // padded, so a word index never passes the end
 
   // AXI CHANNELS
   // Each channel has one holding register. Ready comes from a flop that is
@@ -324,7 +331,7 @@ module sm_regs
         end else if (hit_busy) begin
           read_value = chan_regs_busy_count[access_word[CH_W-1:0]];
         end else if (hit_pba) begin
-          read_value = pba[32*access_word[9:0]+:32];
+          read_value = pba_words[access_word[PBA_WORD_W-1:0]];
         end
       end
     endcase
@@ -473,6 +480,19 @@ module sm_regs
   assign table_word  = access_is_write_q ? aw_word_q[9:0] : ar_word_q[9:0];
 
   logic msix_idle;  // no MSI-X message in flight
+  logic function_mask_q;
+
+  // The function mask is taken through one flop, which both the MSI-X logic
+  // and the coalescing logic read, so that they agree on every request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      function_mask_q <= 1'b1;
+    end else begin
+      function_mask_q <= msix_function_mask;
+    end
+  end
+
+  assign regs_queue_function_mask = function_mask_q;
 
   sm_regs_msix u_msix (
       .clk                  (clk),
@@ -486,6 +506,9 @@ module sm_regs
       .acc_done             (table_done),
       .acc_rdata            (table_rdata),
       .pba                  (pba),
+      .mask                 (regs_queue_vector_mask),
+      .function_mask        (function_mask_q),
+      .pending              (queue_regs_pending),
       .queue_regs_irq_valid (queue_regs_irq_valid),
       .queue_regs_irq_vector(queue_regs_irq_vector),
       .regs_queue_irq_ready (regs_queue_irq_ready),
@@ -494,6 +517,8 @@ module sm_regs
       .queue_regs_msi_ready (queue_regs_msi_ready),
       .msg_idle             (msix_idle)
   );
+
+  assign pba_words = (PBA_SLOTS * 32)'(pba);
 
   // UNIT IDLE
   // A rebuild scan that has started always runs to its end, because the
@@ -582,12 +607,12 @@ module sm_regs
           if (!cc_q.en || (cc_q.shn[1] == 1'b1)) begin
             ctrl_state_q          <= CTRL_DRAIN;
             ctrl_q.unsafe_disable <= !cc_q.en;
-            ctrl_q.fetch  <= 1'b0;
-            ctrl_q.cancel <= 1'b1;
-            abrupt_q      <= cc_q.en;
-            shst_q        <= cc_q.en ? 2'b01 : 2'b00;
-            drain_count_q <= '0;
-            settle_q      <= '0;
+            ctrl_q.fetch          <= 1'b0;
+            ctrl_q.cancel         <= 1'b1;
+            abrupt_q              <= cc_q.en;
+            shst_q                <= cc_q.en ? 2'b01 : 2'b00;
+            drain_count_q         <= '0;
+            settle_q              <= '0;
           end else if (cc_q.shn == 2'b01) begin
             ctrl_state_q <= CTRL_SHUTDOWN;
             ctrl_q.fetch <= 1'b0;
@@ -600,11 +625,11 @@ module sm_regs
           if (!cc_q.en || (cc_q.shn[1] == 1'b1)) begin
             ctrl_state_q          <= CTRL_DRAIN;
             ctrl_q.unsafe_disable <= !cc_q.en;
-            ctrl_q.cancel <= 1'b1;
-            abrupt_q      <= cc_q.en;
-            shst_q        <= cc_q.en ? 2'b01 : 2'b00;
-            drain_count_q <= '0;
-            settle_q      <= '0;
+            ctrl_q.cancel         <= 1'b1;
+            abrupt_q              <= cc_q.en;
+            shst_q                <= cc_q.en ? 2'b01 : 2'b00;
+            drain_count_q         <= '0;
+            settle_q              <= '0;
           end else if (settle_q == SETTLE_W'(IDLE_SETTLE)) begin
             // Padding starts once every fetched command has ended, and the
             // shutdown completes when the units are idle again after it.

@@ -8,15 +8,18 @@ module sm_regs_msix
     input logic rst_n,
 
     // REGISTER ACCESS
-    output logic                    acc_ready,   // table cleared and no access running
-    input  logic                    acc_start,   // one-cycle pulse, only while ready
+    output logic                    acc_ready,      // table cleared and no access running
+    input  logic                    acc_start,      // one-cycle pulse, only while ready
     input  logic                    acc_write,
     input  logic [       VEC_W-1:0] acc_vector,
-    input  logic [             1:0] acc_word,    // 0 addr low, 1 addr high, 2 data, 3 control
+    input  logic [             1:0] acc_word,       // 0 addr low, 1 addr high, 2 data, 3 control
     input  logic [            31:0] acc_wdata,
-    output logic                    acc_done,    // one-cycle pulse, read data valid
+    output logic                    acc_done,       // one-cycle pulse, read data valid
     output logic [            31:0] acc_rdata,
     output logic [PBA_WORDS*32-1:0] pba,
+    output logic [ NUM_VECTORS-1:0] mask,           // vector control mask bits
+    input  logic                    function_mask,
+    input  logic [ NUM_VECTORS-1:0] pending,        // pending bits, kept by sm_queue
 
     // MESSAGES
     input  logic                queue_regs_irq_valid,
@@ -25,7 +28,7 @@ module sm_regs_msix
     output logic                regs_queue_msi_valid,
     output sm_msi_t             regs_queue_msi,
     input  logic                queue_regs_msi_ready,
-    output logic                msg_idle     // no message being looked up or offered
+    output logic                msg_idle                // no message being looked up or offered
 );
 
   localparam int TABLE_W = 94;  // {data, addr high, addr low [31:2]}
@@ -42,41 +45,38 @@ module sm_regs_msix
     MSG_SEND
   } msg_state_e;
 
-  acc_state_e                   acc_state_q;
-  msg_state_e                   msg_state_q;
-  logic       [NUM_VECTORS-1:0] mask_q;
-  logic       [NUM_VECTORS-1:0] pba_q;
-  logic       [      VEC_W-1:0] init_index_q;
-  logic                         init_done_q;
-  logic                         acc_write_q;
-  logic       [      VEC_W-1:0] acc_vector_q;
-  logic       [            1:0] acc_word_q;
-  logic       [           31:0] acc_wdata_q;
-  logic                         acc_done_q;
-  logic       [           31:0] acc_rdata_q;
-  logic       [      VEC_W-1:0] msg_vector_q;
-  sm_msi_t                      msi_q;
+  acc_state_e                    acc_state_q;
+  msg_state_e                    msg_state_q;
+  logic       [ NUM_VECTORS-1:0] mask_q;
+  logic       [VECTOR_SLOTS-1:0] mask_span;  // padded, so a vector number never passes the end
+  logic       [       VEC_W-1:0] init_index_q;
+  logic                          init_done_q;
+  logic                          acc_write_q;
+  logic       [       VEC_W-1:0] acc_vector_q;
+  logic       [             1:0] acc_word_q;
+  logic       [            31:0] acc_wdata_q;
+  logic                          acc_done_q;
+  logic       [            31:0] acc_rdata_q;
+  logic       [       VEC_W-1:0] msg_vector_q;
+  sm_msi_t                       msi_q;
 
-  logic                         ram_rd_en;
-  logic       [      VEC_W-1:0] ram_rd_addr;
-  logic       [    TABLE_W-1:0] ram_rd_data;
-  logic                         ram_wr_en;
-  logic       [      VEC_W-1:0] ram_wr_addr;
-  logic       [    TABLE_W-1:0] ram_wr_data;
-  logic       [    TABLE_W-1:0] merged_entry;
-  logic                         acc_table_read;
-  logic                         msg_table_read;
-  logic       [NUM_VECTORS-1:0] unmask_pending;
-  logic                         unmask_any;
-  logic       [      VEC_W-1:0] unmask_vector;
-  logic                         irq_take;
-  logic                         irq_masked;
+  logic                          ram_rd_en;
+  logic       [       VEC_W-1:0] ram_rd_addr;
+  logic       [     TABLE_W-1:0] ram_rd_data;
+  logic                          ram_wr_en;
+  logic       [       VEC_W-1:0] ram_wr_addr;
+  logic       [     TABLE_W-1:0] ram_wr_data;
+  logic       [     TABLE_W-1:0] merged_entry;
+  logic                          acc_table_read;
+  logic                          msg_table_read;
+  logic                          irq_take;
+  logic                          irq_masked;
 
   // TABLE STORAGE
   // Entries are cleared by a counter after reset so that a read of an entry
   // the host never wrote returns zero instead of an unknown value.
   sm_ram_1r1w #(
-      .DEPTH(NUM_VECTORS),
+      .DEPTH(VECTOR_SLOTS),
       .WIDTH(TABLE_W)
   ) u_table (
       .clk    (clk),
@@ -143,7 +143,7 @@ module sm_regs_msix
           if (acc_start) begin
             if (acc_word == 2'd3) begin
               acc_done_q  <= 1'b1;
-              acc_rdata_q <= {31'd0, mask_q[acc_vector]};
+              acc_rdata_q <= {31'd0, mask_span[acc_vector]};
               if (acc_write) begin
                 mask_q[acc_vector] <= acc_wdata[0];
               end
@@ -165,50 +165,31 @@ module sm_regs_msix
     end
   end
 
-  assign acc_ready      = init_done_q && (acc_state_q == ACC_IDLE);
-  assign acc_done       = acc_done_q;
-  assign acc_rdata      = acc_rdata_q;
-  assign pba            = (PBA_WORDS * 32)'(pba_q);
+  assign acc_ready            = init_done_q && (acc_state_q == ACC_IDLE);
+  assign acc_done             = acc_done_q;
+  assign acc_rdata            = acc_rdata_q;
+  assign pba                  = (PBA_WORDS * 32)'(pending);
+  assign mask                 = mask_q;
 
-  // PENDING VECTORS
-  assign unmask_pending = pba_q & ~mask_q;
-  assign unmask_any     = |unmask_pending;
-
-  always_comb begin
-    unmask_vector = '0;
-    for (int v = NUM_VECTORS - 1; v >= 0; v--) begin
-      if (unmask_pending[v]) begin
-        unmask_vector = VEC_W'(v);
-      end
-    end
-  end
+  assign mask_span            = VECTOR_SLOTS'(mask_q);
 
   // MESSAGE REQUESTS
-  // A vector that was unmasked with its pending bit set is sent before new
-  // requests are taken. A request on a masked vector only sets its bit.
-  assign regs_queue_irq_ready = init_done_q && (msg_state_q == MSG_IDLE) && !unmask_any;
+  // A request taken on a masked vector is dropped. sm_queue sees the same
+  // mask bits and sets the vector's pending bit instead.
+  assign regs_queue_irq_ready = init_done_q && (msg_state_q == MSG_IDLE);
   assign irq_take             = queue_regs_irq_valid && regs_queue_irq_ready;
-  assign irq_masked           = mask_q[queue_regs_irq_vector];
+  assign irq_masked           = mask_span[queue_regs_irq_vector] || function_mask;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msg_state_q  <= MSG_IDLE;
       msg_vector_q <= '0;
-      pba_q        <= '0;
     end else begin
       case (msg_state_q)
         MSG_IDLE: begin
-          if (init_done_q && unmask_any) begin
-            pba_q[unmask_vector] <= 1'b0;
-            msg_vector_q         <= unmask_vector;
-            msg_state_q          <= MSG_READ;
-          end else if (irq_take) begin
-            if (irq_masked) begin
-              pba_q[queue_regs_irq_vector] <= 1'b1;
-            end else begin
-              msg_vector_q <= queue_regs_irq_vector;
-              msg_state_q  <= MSG_READ;
-            end
+          if (irq_take && !irq_masked) begin
+            msg_vector_q <= queue_regs_irq_vector;
+            msg_state_q  <= MSG_READ;
           end
         end
         MSG_READ: begin
@@ -236,7 +217,7 @@ module sm_regs_msix
   end
 
   assign regs_queue_msi_valid = (msg_state_q == MSG_SEND);
-  assign msg_idle = (msg_state_q == MSG_IDLE) && !unmask_any;
+  assign msg_idle             = (msg_state_q == MSG_IDLE);
   assign regs_queue_msi       = msi_q;
 
 endmodule

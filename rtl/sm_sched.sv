@@ -22,14 +22,17 @@ module sm_sched
     output logic              sched_vector_op_ready,
 
     // SCAN OPS AND FILL NOTICES
-    input  logic          chunk_sched_scan_valid,
-    input  sm_op_t        chunk_sched_scan,
-    output logic          sched_chunk_scan_ready,
-    input  logic                   chunk_sched_mark_free_valid,  // no ready: taken every cycle
-    input  logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free,
-    input  logic          wbuf_sched_fill_valid,
-    input  sm_fill_done_t wbuf_sched_fill,
-    output logic          sched_wbuf_fill_ready,
+    input logic chunk_sched_scan_valid,
+    input sm_op_t chunk_sched_scan,
+    output logic sched_chunk_scan_ready,
+    input logic chunk_sched_mark_free_valid,
+    input logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free,
+    output logic sched_chunk_mark_free_ready,
+    output logic sched_chunk_mark_done_valid,  // the die queue has dropped the mark
+    output logic [CHUNK_IDX_W-1:0] sched_chunk_mark_done,
+    input logic wbuf_sched_fill_valid,
+    input sm_fill_done_t wbuf_sched_fill,
+    output logic sched_wbuf_fill_ready,
 
     // CHANNELS
     output logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
@@ -83,49 +86,49 @@ module sm_sched
   endfunction
 
   // PER-DIE SIGNALS
-  logic   [ NUM_DIES-1:0]                     enq_valid;
-  logic   [ NUM_DIES-1:0]                     die_next_wr_valid;
-  logic   [ NUM_DIES-1:0][OP_W-1:0]           die_next_wr_addr;
-  logic   [ NUM_DIES-1:0][OP_W-1:0]           die_next_wr_data;
-  logic   [ NUM_DIES-1:0]                     die_bucket;
-  logic   [ NUM_DIES-1:0]                     read_free;
-  logic   [ NUM_DIES-1:0]                     hold;
-  logic   [ NUM_DIES-1:0]                     block;
-  logic   [ NUM_DIES-1:0][     1:0]           refill_req;
-  logic   [ NUM_DIES-1:0][     1:0][OP_W-1:0] refill_addr;
-  logic   [ NUM_DIES-1:0][     1:0]           drop_req;
-  sm_drop_cause_e [NUM_DIES-1:0]              die_drop_cause;
-  sm_op_t [ NUM_DIES-1:0][     1:0]           pf_op;
-  logic   [ NUM_DIES-1:0][     1:0]           refill_issue;
-  logic   [ NUM_DIES-1:0][     1:0]           drop_issue;
-  logic   [ NUM_DIES-1:0]                     refill_done;
-  logic   [ NUM_DIES-1:0]                     read_pending;
-  logic   [ NUM_DIES-1:0]                     offer_valid;
-  sm_op_t [ NUM_DIES-1:0]                     offer_op;
-  sm_op_pair_t [NUM_DIES-1:0]                 offer_pair;
-  sm_op_t [ NUM_DIES-1:0]                     offer_partner;
-  logic   [ NUM_DIES-1:0]                     take;
+  logic [NUM_DIES-1:0] enq_valid;
+  logic [NUM_DIES-1:0] die_next_wr_valid;
+  logic [NUM_DIES-1:0][OP_W-1:0] die_next_wr_addr;
+  logic [NUM_DIES-1:0][OP_W-1:0] die_next_wr_data;
+  logic [NUM_DIES-1:0] die_bucket;
+  logic [NUM_DIES-1:0] read_free;
+  logic [NUM_DIES-1:0] hold;
+  logic [NUM_DIES-1:0] block;
+  logic [NUM_DIES-1:0][1:0] refill_req;
+  logic [NUM_DIES-1:0][1:0][OP_W-1:0] refill_addr;
+  logic [NUM_DIES-1:0][1:0] drop_req;
+  sm_drop_cause_e [NUM_DIES-1:0] die_drop_cause;
+  sm_op_t [NUM_DIES-1:0][1:0] pf_op;
+  logic [NUM_DIES-1:0][1:0] refill_issue;
+  logic [NUM_DIES-1:0][1:0] drop_issue;
+  logic [NUM_DIES-1:0] refill_done;
+  logic [NUM_DIES-1:0] read_pending;
+  logic [NUM_DIES-1:0] offer_valid;
+  sm_op_t [NUM_DIES-1:0] offer_op;
+  sm_op_pair_t [NUM_DIES-1:0] offer_pair;
+  sm_op_t [NUM_DIES-1:0] offer_partner;
+  logic [NUM_CHANNELS-1:0][D-1:0] take;  // one element per channel, written by its own offer
 
   // ID ALLOCATION
-  logic                                       scan_id_valid;
-  logic   [     OP_W-1:0]                     scan_id;
-  logic                                       read_free_valid;
-  logic   [DIE_IDX_W-1:0]                     read_free_die;
-  logic                                       read_free_bucket;
-  logic                                       fill_valid;
-  logic   [     OP_W-1:0]                     fill_id;
-  logic                                       fill_failed;
-  logic   [          1:0][OP_W-1:0]           lookup_id;
-  logic   [          1:0]                     lookup_done;
-  logic   [          1:0]                     lookup_failed;
-  logic                                       alloc_idle;
-  logic   [          1:0]                     lookup_copy;  // the failed fill was a copy source's
-  logic                                       fill_copy;
+  logic scan_id_valid;
+  logic [OP_W-1:0] scan_id;
+  logic read_free_valid;
+  logic [DIE_IDX_W-1:0] read_free_die;
+  logic read_free_bucket;
+  logic fill_valid;
+  logic [OP_W-1:0] fill_id;
+  logic fill_failed;
+  logic [1:0][OP_W-1:0] lookup_id;
+  logic [1:0] lookup_done;
+  logic [1:0] lookup_failed;
+  logic alloc_idle;
+  logic [1:0] lookup_copy;  // the failed fill was a copy source's
+  logic fill_copy;
 
   // CONTROL INPUTS
   // Registered here, so the offer path starts from local flops.
-  logic                                       cancel_q;
-  logic   [          3:0]                     read_guard_q;
+  logic cancel_q;
+  logic [3:0] read_guard_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -374,15 +377,22 @@ module sm_sched
   end
 
   // MARK FREE
+  // One free is taken a cycle and applied by its die in the next. The answer
+  // leaves a cycle later, once the mark is gone.
   logic                   mark_free_valid_q;
-  logic [DIE_IDX_W-1:0]   mark_free_die_q;
-  logic [  CHUNK_W-1:0]   mark_free_chunk_q;
+  logic [  DIE_IDX_W-1:0] mark_free_die_q;
+  logic [    CHUNK_W-1:0] mark_free_chunk_q;
+  logic [CHUNK_IDX_W-1:0] mark_free_index_q;
+
+  assign sched_chunk_mark_free_ready = 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_free_valid_q <= 1'b0;
+      mark_free_valid_q           <= 1'b0;
+      sched_chunk_mark_done_valid <= 1'b0;
     end else begin
-      mark_free_valid_q <= chunk_sched_mark_free_valid;
+      mark_free_valid_q           <= chunk_sched_mark_free_valid;
+      sched_chunk_mark_done_valid <= mark_free_valid_q;
     end
   end
 
@@ -390,12 +400,17 @@ module sm_sched
     if (chunk_sched_mark_free_valid) begin
       mark_free_die_q   <= die_index(chunk_sched_mark_free[CHUNK_IDX_W-1:CHUNK_W]);
       mark_free_chunk_q <= chunk_sched_mark_free[CHUNK_W-1:0];
+      mark_free_index_q <= chunk_sched_mark_free;
+    end
+    if (mark_free_valid_q) begin
+      sched_chunk_mark_done <= mark_free_index_q;
     end
   end
 
   // DIE QUEUES
   for (genvar d = 0; d < NUM_DIES; d++) begin : g_die
     localparam int CHANNEL = d / D;
+    localparam int LUN = d % D;
 
     sm_sched_die u_die (
         .clk               (clk),
@@ -444,54 +459,54 @@ module sm_sched
         .offer_op          (offer_op[d]),
         .offer_pair        (offer_pair[d]),
         .offer_partner     (offer_partner[d]),
-        .take              (take[d])
+        .take              (take[CHANNEL][LUN])
     );
   end
 
   // HEAD SERVICE
-  // Refills and drops of queue heads are picked in two registered steps:
-  // one queue per channel, then one channel. The pick is checked again when
-  // it issues, so a stale pick only costs a cycle.
-  logic   [NUM_CHANNELS-1:0][      2*D-1:0] svc_request;
-  logic   [NUM_CHANNELS-1:0][   QSEL_W-1:0] svc_index;
-  logic   [NUM_CHANNELS-1:0]                svc_any;
-  logic   [NUM_CHANNELS-1:0]                svc_valid_q;
-  logic   [NUM_CHANNELS-1:0][   QSEL_W-1:0] svc_index_q;
-  logic   [NUM_CHANNELS-1:0]                svc_ready;
-  logic   [NUM_CHANNELS-1:0]                svc_grant;
-  logic   [    CH_IDX_W-1:0]                svc_grant_index;
-  logic                                     svc_grant_any;
-  logic   [NUM_CHANNELS-1:0][DIE_IDX_W-1:0] svc_die;
-  logic   [NUM_CHANNELS-1:0]                svc_queue;
-  logic                                     drop_ok;
-  logic                                     drop_valid;
-  sm_op_t                                   drop_op;
-  sm_drop_cause_e                           drop_cause;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   [NUM_CHANNELS-1:0][      2*D-1:0] svc_onehot;  // the index output is used instead
-  logic   [NUM_CHANNELS-1:0]                svc_grant_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Refills and drops of queue heads are picked in two registered steps, one
+  // queue per channel and then one channel, and issue in the cycle after the
+  // second. The die's request is checked only at the issue, so a stale pick
+  // costs a cycle. A queue is kept out of the first step while it is picked
+  // or issuing, so one request is not picked twice, and the first step's
+  // priority moves past the queue that the second step took.
+  logic           [NUM_CHANNELS-1:0][      2*D-1:0] svc_request;
+  logic           [NUM_CHANNELS-1:0][      2*D-1:0] svc_mask_q;  // queues above the last one taken
+  logic           [NUM_CHANNELS-1:0][   QSEL_W-1:0] svc_index;
+  logic           [NUM_CHANNELS-1:0]                svc_valid_q;
+  logic           [NUM_CHANNELS-1:0][   QSEL_W-1:0] svc_index_q;
+  logic           [NUM_CHANNELS-1:0][      2*D-1:0] svc_pick;  // taken by the second step, one-hot
+  logic           [NUM_CHANNELS-1:0][      2*D-1:0] issue_select_q;
+  logic           [NUM_CHANNELS-1:0]                svc_grant;
+  logic           [    CH_IDX_W-1:0]                svc_grant_index;
+  logic                                             svc_grant_any;
+  logic           [NUM_CHANNELS-1:0][DIE_IDX_W-1:0] svc_die;
+  logic           [NUM_CHANNELS-1:0]                svc_queue;
+  logic                                             drop_ok;
+  logic                                             drop_valid;
+  sm_op_t                                           drop_op;
+  sm_drop_cause_e                                   drop_cause;
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_svc
+    logic [2*D-1:0] masked;
+    logic [2*D-1:0] first;
+
     always_comb begin
       for (int lun = 0; lun < D; lun++) begin
         for (int q = 0; q < 2; q++) begin
           svc_request[ch][2*lun+q] = refill_req[ch*D+lun][q] || drop_req[ch*D+lun][q];
         end
       end
+      svc_request[ch] = svc_request[ch] & ~svc_pick[ch] & ~issue_select_q[ch];
+      masked = svc_request[ch] & svc_mask_q[ch];
+      first = (masked != '0) ? (masked & ~(masked - 1'b1)) : (svc_request[ch] & ~(svc_request[ch] - 1'b1));
+      svc_index[ch] = '0;
+      for (int i = 0; i < 2 * D; i++) begin
+        if (first[i]) begin
+          svc_index[ch] = QSEL_W'(i);
+        end
+      end
     end
-
-    sm_rr_arb #(
-        .N(2 * D)
-    ) u_arb (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .request    (svc_request[ch]),
-        .advance    (svc_grant_any && (svc_grant_index == CH_IDX_W'(ch))),
-        .grant      (svc_onehot[ch]),
-        .grant_index(svc_index[ch]),
-        .grant_valid(svc_any[ch])
-    );
 
     if (D > 1) begin : g_lun
       assign svc_die[ch] = DIE_IDX_W'(ch * D) + DIE_IDX_W'(svc_index_q[ch][QSEL_W-1:1]);
@@ -499,19 +514,21 @@ module sm_sched
       assign svc_die[ch] = DIE_IDX_W'(ch);
     end
     assign svc_queue[ch] = svc_index_q[ch][0];
-    assign svc_ready[ch] = svc_valid_q[ch]
-                        && ((refill_req[svc_die[ch]][svc_queue[ch]] && !report_rd_valid)
-                            || (drop_req[svc_die[ch]][svc_queue[ch]] && drop_ok));
+    assign svc_pick[ch]  = svc_grant[ch] ? ((2 * D)'(1) << svc_index_q[ch]) : '0;
   end
-
-  assign svc_grant_unused = svc_grant;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       svc_valid_q <= '0;
       svc_index_q <= '0;
+      svc_mask_q  <= '1;
     end else begin
-      svc_valid_q <= svc_any;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        svc_valid_q[ch] <= (svc_request[ch] != '0);
+        if (svc_grant[ch]) begin
+          svc_mask_q[ch] <= ~((svc_pick[ch] << 1) - 1'b1);
+        end
+      end
       svc_index_q <= svc_index;
     end
   end
@@ -521,37 +538,49 @@ module sm_sched
   ) u_svc_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (svc_ready),
+      .request    (svc_valid_q),
       .advance    (svc_grant_any),
       .grant      (svc_grant),
       .grant_index(svc_grant_index),
       .grant_valid(svc_grant_any)
   );
 
-  logic [DIE_IDX_W-1:0] issue_die;
-  logic                 issue_queue;
-  logic                 issue_refill;
+  // ISSUE
+  // The picked queue is also kept one-hot, so that each die decides its own
+  // refill or drop without a wide compare in front of its head state.
+  logic [DIE_IDX_W-1:0] issue_die_q;
+  logic                 issue_queue_q;
 
-  assign issue_die         = svc_die[svc_grant_index];
-  assign issue_queue       = svc_queue[svc_grant_index];
-  assign issue_refill      = refill_req[issue_die][issue_queue];
-  assign refill_issue_any  = svc_grant_any && issue_refill;
-  assign refill_issue_addr = refill_addr[issue_die][issue_queue];
-  assign drop_valid        = svc_grant_any && !issue_refill;
-  assign drop_op           = pf_op[issue_die][issue_queue];
-  assign drop_cause        = issue_queue ? die_drop_cause[issue_die] : DROP_NONE;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_die_q    <= '0;
+      issue_queue_q  <= 1'b0;
+      issue_select_q <= '0;
+    end else begin
+      issue_die_q    <= svc_die[svc_grant_index];
+      issue_queue_q  <= svc_queue[svc_grant_index];
+      issue_select_q <= svc_pick;
+    end
+  end
 
   always_comb begin
-    refill_issue = '0;
-    drop_issue   = '0;
-    if (svc_grant_any) begin
-      if (issue_refill) begin
-        refill_issue[issue_die][issue_queue] = 1'b1;
-      end else begin
-        drop_issue[issue_die][issue_queue] = 1'b1;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int lun = 0; lun < D; lun++) begin
+        for (int q = 0; q < 2; q++) begin
+          refill_issue[ch*D+lun][q] = issue_select_q[ch][2*lun+q] && refill_req[ch*D+lun][q]
+                                   && !report_rd_valid;
+          drop_issue[ch*D+lun][q]   = issue_select_q[ch][2*lun+q] && !refill_req[ch*D+lun][q]
+                                   && drop_req[ch*D+lun][q] && drop_ok;
+        end
       end
     end
   end
+
+  assign refill_issue_any  = (refill_issue != '0);
+  assign refill_issue_addr = refill_addr[issue_die_q][issue_queue_q];
+  assign drop_valid        = (drop_issue != '0);
+  assign drop_op           = pf_op[issue_die_q][issue_queue_q];
+  assign drop_cause        = issue_queue_q ? die_drop_cause[issue_die_q] : DROP_NONE;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -560,8 +589,8 @@ module sm_sched
       refill_queue_q <= 1'b0;
     end else begin
       refill_valid_q <= refill_issue_any;
-      refill_die_q   <= issue_die;
-      refill_queue_q <= issue_queue;
+      refill_die_q   <= issue_die_q;
+      refill_queue_q <= issue_queue_q;
     end
   end
 
@@ -602,7 +631,7 @@ module sm_sched
         sched_chan_op[ch][lun]       = offer_op[ch*D+lun];
         sched_chan_pair[ch][lun]     = offer_pair[ch*D+lun];
         sched_chan_op_valid[ch][lun] = pick[lun];
-        take[ch*D+lun]               = pick[lun];
+        take[ch][lun]                = pick[lun];
         if (pick[lun]) begin
           take_op[ch]      = offer_op[ch*D+lun];
           take_pair[ch]    = offer_pair[ch*D+lun].valid;

@@ -58,7 +58,7 @@ module sm_sched_die
     output logic read_pending,  // read queue head refill in flight
 
     // OFFER TO THE CHANNEL
-    input  logic   block,        // retry insert this cycle
+    input  logic        block,          // retry insert this cycle
     output logic        offer_valid,
     output sm_op_t      offer_op,
     output sm_op_pair_t offer_pair,     // partner of a two-plane op
@@ -78,11 +78,11 @@ module sm_sched_die
     logic   fill_copy;
   } slot_t;
 
-  slot_t [1:0] qp_cur;
-  slot_t [1:0] qp_next;
-  logic  [1:0] qp_valid_next;
-  logic        qp_load;
-  slot_t       qp_load_slot;
+  slot_t  [1:0]              qp_cur;
+  slot_t  [1:0]              qp_next;
+  logic   [1:0]              qp_valid_next;
+  logic                      qp_load;
+  slot_t                     qp_load_slot;
 
   // LIST AND HEAD STATE
   logic   [1:0][   OP_W-1:0] head_q;
@@ -143,43 +143,43 @@ module sm_sched_die
     sm_drop_cause_e     cause;
   } fail_mark_t;
 
-  fail_mark_t [     MARKS-1:0] mark_q;
-  logic       [MARK_IDX_W-1:0] mark_next_q;  // mark replaced when no mark has the chunk
+  fail_mark_t [MARKS-1:0] mark_q;
+  logic [MARK_IDX_W-1:0] mark_next_q;  // mark replaced when no mark has the chunk
   // Slot 1 holds the second program of a pair.
-  logic       [           1:0]              prog_valid_q;  // a program is on the die, its done not yet in
-  logic       [           1:0]              prog_done_q;  // its done came in
-  logic       [           1:0]              prog_failed_q;  // and it failed
-  logic       [           1:0][   OP_W-1:0] prog_id_q;
-  logic       [           1:0][CHUNK_W-1:0] prog_chunk_q;
-  logic       [    PAGE_W-1:0]              prog_page_q;
-  logic                        drop_mark_q;  // a program dropped for its fill, its mark not yet set
-  logic       [   CHUNK_W-1:0] drop_chunk_q;
-  logic       [    PAGE_W-1:0] drop_page_q;
-  logic                        drop_copy_q;
-  logic                        program_ok_q;  // head program checked, below every mark
-  logic                        beyond_q;  // head program checked, above a mark of its chunk
-  sm_drop_cause_e              beyond_cause_q;
+  logic [1:0] prog_valid_q;  // a program is on the die, its done not yet in
+  logic [1:0] prog_done_q;  // its done came in
+  logic [1:0] prog_failed_q;  // and it failed
+  logic [1:0][OP_W-1:0] prog_id_q;
+  logic [1:0][CHUNK_W-1:0] prog_chunk_q;
+  logic [PAGE_W-1:0] prog_page_q;
+  logic drop_mark_q;  // a program dropped for its fill, its mark not yet set
+  logic [CHUNK_W-1:0] drop_chunk_q;
+  logic [PAGE_W-1:0] drop_page_q;
+  logic drop_copy_q;
+  logic program_ok_q;  // head program checked, below every mark
+  logic beyond_q;  // head program checked, above a mark of its chunk
+  sm_drop_cause_e beyond_cause_q;
 
-  logic                        head_program;
-  logic                        head_erase;
-  logic       [     MARKS-1:0] mark_same;
-  logic       [     MARKS-1:0] mark_clear;
-  logic                        beyond_fail;
-  sm_drop_cause_e              beyond_cause;
-  logic                        erase_block;
-  logic                        erase_ok_q;  // head erase checked, no program failure marked on its chunk
-  logic                        erase_drop_q;  // head erase checked, its chunk failed a program
-  logic                        program_ready;
-  logic       [           1:0] prog_match;
-  logic       [     MARKS-1:0] mark_same2;
-  logic                        mark_set;
-  logic       [   CHUNK_W-1:0] mark_set_chunk;
-  logic       [    PAGE_W-1:0] mark_set_page;
-  logic                        mark_found;
-  logic       [MARK_IDX_W-1:0] mark_index;
-  logic       [    PAGE_W-1:0] mark_write_page;
-  sm_drop_cause_e              mark_set_cause;
-  sm_drop_cause_e              mark_write_cause;
+  logic head_program;
+  logic head_erase;
+  logic [MARKS-1:0] mark_same;
+  logic [MARKS-1:0] mark_clear;
+  logic beyond_fail;
+  sm_drop_cause_e beyond_cause;
+  logic erase_block;
+  logic erase_ok_q;  // head erase checked, no program failure marked on its chunk
+  logic erase_drop_q;  // head erase checked, its chunk failed a program
+  logic program_ready;
+  logic [1:0] prog_match;
+  logic [MARKS-1:0] mark_same2;
+  logic mark_set;
+  logic [CHUNK_W-1:0] mark_set_chunk;
+  logic [PAGE_W-1:0] mark_set_page;
+  logic mark_found;
+  logic [MARK_IDX_W-1:0] mark_index;
+  logic [PAGE_W-1:0] mark_write_page;
+  sm_drop_cause_e mark_set_cause;
+  sm_drop_cause_e mark_write_cause;
 
   assign enq_read = enq_op.kind inside {OPK_READ, OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD};
   assign enq_queue = enq_read ? 1'(QR) : 1'(QP);
@@ -307,8 +307,8 @@ module sm_sched_die
     end
   end
 
-  assign leave[QR] = (take && !choose_pe) || drop_issue[QR];
-  assign leave[QP] = (take && choose_pe) || drop_issue[QP];
+  assign leave[QR]  = (take && !choose_pe) || drop_issue[QR];
+  assign leave[QP]  = (take && choose_pe) || drop_issue[QP];
   assign leave_pair = take && choose_pe && pair_match_q;
 
   assign direct[QR] = !nonempty_q[QR] && !pf_valid_q[QR] && !pf_pending_q[QR];
@@ -666,8 +666,8 @@ module sm_sched_die
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_q       <= '0;
-      mark_next_q  <= '0;
+      mark_q         <= '0;
+      mark_next_q    <= '0;
       program_ok_q   <= 1'b0;
       beyond_q       <= 1'b0;
       beyond_cause_q <= DROP_NONE;

@@ -301,6 +301,7 @@ module sm_vector_dispatch
   route_e                      queued_route;
   logic         [   WIN_W-1:0] window;
   logic                        merge;
+  logic                        copy_merge;  // the head's source joins the pending copy read
   logic                        wl_first;
   logic                        wl_last;
   logic                        run_head;  // first entry of a write or copy destination run
@@ -350,6 +351,15 @@ module sm_vector_dispatch
               && (head_q.wl == pend_wl_q) && (head_q.page == pend_page_q)
               && (head_q.slice == pend_slice_q + 1'b1);
 
+  // A copy source in NAND joins the pending read when it is the next sector
+  // of the same page for the next entry, as a host read does. Its
+  // destination's reservation and program op go out while the read waits.
+  assign copy_merge = pend_valid_q && !pend_closed_q && pend_copy_q && copy_dest && source_nand
+                   && (head_q.tag == pend_tag_q) && (head_q.entry == pend_last_q + 1'b1)
+                   && (source_q.die == pend_die_q) && (source_q.chunk == pend_chunk_q)
+                   && (source_q.wl == pend_wl_q) && (source_q.page == pend_page_q)
+                   && (source_q.slice == pend_slice_q + 1'b1);
+
   // OUTPUT ROOM
   logic err_in_ready;
   logic bufrd_in_ready;
@@ -376,7 +386,8 @@ module sm_vector_dispatch
   assign flush_wanted = pend_valid_q
                      && (pend_closed_q
                       || (head_valid_q && (((route_q == ROUTE_NAND) && !merge)
-                                         || (route_q == ROUTE_WRITE) || (route_q == ROUTE_ERASE))));
+                                         || ((route_q == ROUTE_WRITE) && !copy_merge)
+                                         || (route_q == ROUTE_ERASE))));
   assign flush = flush_wanted && opid_ok && op_in_ready;
 
   always_comb begin
@@ -387,7 +398,7 @@ module sm_vector_dispatch
       ROUTE_BUFFER: go = bufrd_in_ready;
       ROUTE_NAND: go = merge || !pend_valid_q || flush;
       ROUTE_WRITE:
-      go = !pend_valid_q && slot_ok && reserve_in_ready
+      go = (!pend_valid_q || copy_merge) && slot_ok && reserve_in_ready
                       && (!wl_first || opid_ok) && (!wl_last || op_in_ready)
                       && (!copy_dest || (source_nand ? copy_dest_in_ready : err_in_ready));
       ROUTE_ERASE: go = !pend_valid_q && opid_ok && op_in_ready;
@@ -416,7 +427,7 @@ module sm_vector_dispatch
   always_comb begin
     credit_return = '0;
     if (head_pop && copy_dest) begin
-      credit_return = CREDIT_RET_W'(source_q.credit && !((route_q == ROUTE_WRITE) && source_nand))
+      credit_return = CREDIT_RET_W'(source_q.credit && !((route_q == ROUTE_WRITE) && source_nand && !copy_merge))
                     + ((head_q.last && head_q.slot) ? CREDIT_RET_W'(copy_extra) : '0);
     end else if (head_pop && (route_q != ROUTE_SOURCE)) begin
       credit_return = CREDIT_RET_W'(head_q.credit && !consumes_op);
@@ -437,7 +448,7 @@ module sm_vector_dispatch
         pend_closed_q <= head_q.last || (head_q.slice == 2'd3);
       end else if (head_pop && (route_q == ROUTE_WRITE) && copy_dest && source_nand) begin
         pend_valid_q  <= 1'b1;
-        pend_closed_q <= 1'b1;
+        pend_closed_q <= head_q.last || (source_q.slice == 2'd3);
       end else if (flush) begin
         pend_valid_q <= 1'b0;
       end else if (head_pop && ((route_q == ROUTE_ERROR) || (route_q == ROUTE_BUFFER))) begin
@@ -446,10 +457,14 @@ module sm_vector_dispatch
     end
   end
 
-  // A copy source is read alone, so its codewords carry the entry whose
-  // destination slot they fill.
+  // The codewords of a copy read carry the entry whose destination slot they
+  // fill, because its entries are consecutive like those of a host read.
   always_ff @(posedge clk) begin
-    if (head_pop && (route_q == ROUTE_WRITE) && copy_dest && source_nand) begin
+    if (head_pop && (route_q == ROUTE_WRITE) && copy_dest && source_nand && copy_merge) begin
+      pend_slice_q <= source_q.slice;
+      pend_count_q <= pend_count_q + 1'b1;
+      pend_last_q  <= head_q.entry;
+    end else if (head_pop && (route_q == ROUTE_WRITE) && copy_dest && source_nand) begin
       pend_copy_q  <= 1'b1;
       pend_die_q   <= source_q.die;
       pend_chunk_q <= source_q.chunk;

@@ -118,6 +118,7 @@ module sm_wbuf
   logic              ref_overflow;
   logic              fill_overflow;
   logic              win_pass_out_of_order;
+  logic              win_pass_foreign;
   logic              rd_stray_data;
   logic              free_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -340,7 +341,8 @@ module sm_wbuf
       .op_done_valid     (wbuf_recover_op_done_valid),
       .op_done           (wbuf_recover_op_done),
       .busy              (win_busy),
-      .pass_out_of_order (win_pass_out_of_order)
+      .pass_out_of_order (win_pass_out_of_order),
+      .pass_foreign      (win_pass_foreign)
   );
 
   // FILL TRACKING

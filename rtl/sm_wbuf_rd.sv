@@ -303,6 +303,12 @@ module sm_wbuf_rd
 
   assign burst_issue = burst_any && (!ar_valid_q || m_dram_arready);
 
+  // The grant is always below NUM_STREAMS. Codes past it read the last
+  // stream, so that the read stays inside the jobs of a three-stream build.
+  function automatic logic [STREAM_IDX_W-1:0] stream_bounded(input logic [STREAM_IDX_W-1:0] index);
+    return (index >= STREAM_IDX_W'(NUM_STREAMS - 1)) ? STREAM_IDX_W'(NUM_STREAMS - 1) : index;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ar_valid_q <= 1'b0;
@@ -315,7 +321,10 @@ module sm_wbuf_rd
     if (burst_issue) begin
       ar_stream_q <= STREAM_W'(burst_index);
       ar_addr_q <= DRAM_ADDR_W'({
-        job_q[burst_index].slot, job_q[burst_index].burst, BURST_W'(0), BEAT_BYTES_W'(0)
+        job_q[stream_bounded(burst_index)].slot,
+        job_q[stream_bounded(burst_index)].burst,
+        BURST_W'(0),
+        BEAT_BYTES_W'(0)
       });
     end
   end

@@ -54,7 +54,8 @@ module sm_wbuf_win
     output logic [OP_W-1:0] op_done,
 
     output logic busy,
-    output logic pass_out_of_order  // for the checker
+    output logic pass_out_of_order,  // for the checker
+    output logic pass_foreign        // for the checker
 );
 
   localparam int WL_RECIP = 683;  // floor(s * 683 / 8192) = s / 12 for s < 2048
@@ -159,13 +160,13 @@ module sm_wbuf_win
   logic                     seq_result_valid;
 
   // ISSUE
-  logic       [  NUM_SOURCES-1:0] source_request;
-  logic       [  NUM_SOURCES-1:0] source_grant;
-  logic                           source_advance;
-  logic                           issue_valid;
-  uop_t                           issue_uop;
-  logic                           uses_opslot;
-  logic       [OPSLOT_ADDR_W-1:0] issue_opslot_addr;
+  logic [  NUM_SOURCES-1:0] source_request;
+  logic [  NUM_SOURCES-1:0] source_grant;
+  logic                     source_advance;
+  logic                     issue_valid;
+  uop_t                     issue_uop;
+  logic                     uses_opslot;
+  logic [OPSLOT_ADDR_W-1:0] issue_opslot_addr;
 
   localparam int SRC_ATTACH = 0;
   localparam int SRC_EVENT = 1;
@@ -229,6 +230,7 @@ module sm_wbuf_win
       issue_valid      = 1'b1;
       issue_uop.kind   = UOP_PEEK;
       issue_uop.window = event_head.window;
+      issue_uop.chunk  = event_head.chunk;
     end
   end
 
@@ -347,7 +349,7 @@ module sm_wbuf_win
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WL_COUNT_W-1:0] result_count;
   logic                  result_release;
-  logic                  release_request;
+  logic                  owned;  // the window is attached to the micro-op's chunk
   logic                  lookup_hit;
 
   assign pass_base   = state.empty ? WL_COUNT_W'(modify_q.wl) : state.safe;
@@ -369,7 +371,7 @@ module sm_wbuf_win
   // release request from sm_chunk. A window only returns to sm_chunk's pool
   // through a release, which clears it here, so a new attach always finds
   // the window free.
-  assign release_request = state.valid && (state.chunk == modify_q.chunk);
+  assign owned = state.valid && (state.chunk == modify_q.chunk);
 
   always_comb begin
     state_wr_en    = 1'b0;
@@ -382,7 +384,7 @@ module sm_wbuf_win
       case (modify_q.kind)
         UOP_ATTACH: begin
           state_wr_en = 1'b1;
-          if (release_request) begin
+          if (owned) begin
             state_wr_data.valid = 1'b0;
             result_first        = state.safe;
             result_count        = state.empty ? '0 : state.passed - state.safe;
@@ -403,15 +405,15 @@ module sm_wbuf_win
           state_wr_data.safe   = pass_safe;
           state_wr_data.passed = pass_passed;
         end
-        // An erase of a window that was already released (its chunk filled
-        // before the erase started) does nothing, so the window is never
-        // released twice.
+        // An erase of a window that its chunk no longer holds (the chunk
+        // filled before the erase started) does nothing, so the window is
+        // never released twice.
         UOP_ERASE: begin
-          state_wr_en         = state.valid;
+          state_wr_en         = owned;
           state_wr_data.valid = 1'b0;
           result_first        = state.safe;
-          result_count        = (state.valid && !state.empty) ? state.passed - state.safe : '0;
-          result_release      = state.valid;
+          result_count        = (owned && !state.empty) ? state.passed - state.safe : '0;
+          result_release      = owned;
         end
         default: ;
       endcase
@@ -420,6 +422,8 @@ module sm_wbuf_win
 
   assign pass_out_of_order = modify_valid_q && (modify_q.kind == UOP_PASS)
                           && (!state.valid || (!state.empty && (state.passed != WL_COUNT_W'(modify_q.wl))));
+  assign pass_foreign = modify_valid_q && ((modify_q.kind == UOP_PASS) || (modify_q.kind == UOP_MOVE))
+                     && !owned;
 
   assign lookup_hit = state.valid && !state.empty && (state.chunk == modify_q.chunk)
                    && (WL_COUNT_W'(modify_q.wl) >= state.safe) && (WL_COUNT_W'(modify_q.wl) < state.passed);

@@ -62,6 +62,7 @@ module sm_wbuf_win_seq
   logic       [       DROP_W-1:0] seq_count_q;  // micro-ops left in this step
   logic                           seq_release_q;
   logic       [  CHUNK_IDX_W-1:0] seq_chunk_q;
+  logic       [  CHUNK_IDX_W-1:0] seq_owner_q;  // chunk of the event's op
   logic       [         OP_W-1:0] seq_op_q;
 
   // STEPS
@@ -70,9 +71,12 @@ module sm_wbuf_win_seq
   // safe. An erase start or a release request clears the window and drops
   // every ring slot.
   //
-  // A pass can reach an already released window when the erase start of its
-  // chunk overtook it on the way here. Its slots then only drop residency,
-  // like a failed word line, and the window stays as it is.
+  // A pass can reach a window that its chunk no longer holds: the erase
+  // start of its chunk overtook it on the way here, or the reset of its
+  // offline chunk released the window while the chunk's programs still
+  // drained, and the window may since hold another chunk. Its slots then
+  // only drop residency, like a failed word line, and the window stays as
+  // it is.
   logic                           seq_issue;
   logic       [   RING_POS_W-1:0] header_ring_pos;
   logic       [   RING_POS_W-1:0] result_ring_pos;
@@ -87,6 +91,7 @@ module sm_wbuf_win_seq
     seq_uop_valid     = 1'b0;
     seq_uop           = '0;
     seq_uop.window    = seq_window_q;
+    seq_uop.chunk     = seq_owner_q;
     seq_uop.wl        = seq_wl_q;
     seq_uop.ring_addr = seq_ring_addr_q;
     case (seq_state_q)
@@ -130,7 +135,8 @@ module sm_wbuf_win_seq
             endcase
           end
         end
-        SEQ_HEADER: seq_state_q <= state_valid ? SEQ_MOVE : SEQ_DROP_OP;
+        SEQ_HEADER:
+        seq_state_q <= (state_valid && (state_chunk == seq_owner_q)) ? SEQ_MOVE : SEQ_DROP_OP;
         SEQ_MOVE: begin
           if (seq_issue && (seq_count_q == DROP_W'(1))) begin
             seq_state_q <= SEQ_PASS;
@@ -188,6 +194,7 @@ module sm_wbuf_win_seq
                              + RING_ADDR_W'({event_head.window, 4'b0000});
           seq_opslot_addr_q <= OPSLOT_ADDR_W'({event_head.op, 3'b000}) + OPSLOT_ADDR_W'({event_head.op, 2'b00});
           seq_op_q <= event_head.op;
+          seq_owner_q <= event_head.chunk;
           seq_count_q <= DROP_W'(SECTORS_PER_WL);
         end
       end

@@ -45,9 +45,15 @@ module sm_wbuf_wrarb
       .grant_valid(grant_valid)
   );
 
+  // The owner is always below N. Codes past it read the last stream, so
+  // that the reads stay inside the vectors when N is not a power of two.
+  function automatic logic [IDX_W-1:0] bounded(input logic [IDX_W-1:0] index);
+    return (index >= IDX_W'(N - 1)) ? IDX_W'(N - 1) : index;
+  endfunction
+
   assign owner      = locked_q ? owner_q : grant_index;
-  assign out_valid  = locked_q ? in_valid[owner_q] : grant_valid;
-  assign out_beat   = in_beat[owner];
+  assign out_valid  = locked_q ? in_valid[bounded(owner_q)] : grant_valid;
+  assign out_beat   = in_beat[bounded(owner)];
   assign out_source = owner;
   assign burst_end  = out_beat.last || out_beat.cancel || (out_beat.beat[BURST_W-1:0] == '1);
   assign advance    = !locked_q && grant_valid && out_ready;

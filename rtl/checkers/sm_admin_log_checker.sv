@@ -21,7 +21,11 @@ module sm_admin_log_checker
     input logic                               note_push,
     input logic                               note_in_ready,
     input logic             [           63:0] header_seq,
-    input logic             [           63:0] mark
+    input logic             [           63:0] mark,
+    input logic             [           63:0] lost,
+    input logic                               local_beat_valid,
+    input logic             [ LOG_BEAT_W-1:0] local_beat_idx,
+    input logic             [            7:0] lid
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -117,6 +121,18 @@ module sm_admin_log_checker
   assert property (@(posedge clk) disable iff (!rst_n) mark <= header_seq)
   else $error("sm_admin_log: notification read mark above the header");
 
+  // LOST ENTRIES
+  // The header beat carries max(0, header - mark - 64), worked out in
+  // slices while the page waits to start.
+  logic [63:0] lost_expected;
+
+  assign lost_expected = (header_seq - mark >= 64'(NOTE_DEPTH)) ? header_seq - mark - 64'(NOTE_DEPTH) : '0;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   local_beat_valid && (lid == LID_CHUNK_NOTE) && (local_beat_idx == '0)
+                   |-> (lost == lost_expected))
+  else $error("sm_admin_log: %0d lost entries in the header, expected %0d", lost, lost_expected);
+
 endmodule
 
 bind sm_admin_log_beats sm_admin_log_checker u_log_checker (
@@ -137,5 +153,9 @@ bind sm_admin_log_beats sm_admin_log_checker u_log_checker (
     .note_push        (answer_valid_q),
     .note_in_ready    (note_in_ready),
     .header_seq       (header_seq_q),
-    .mark             (mark_q)
+    .mark             (mark_q),
+    .lost             (lost_q),
+    .local_beat_valid (local_beat_valid),
+    .local_beat_idx   (local_beat_idx),
+    .lid              (lid_q)
 );

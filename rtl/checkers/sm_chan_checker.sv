@@ -39,14 +39,23 @@ module sm_chan_checker
     input logic                        nand_dq_oe,
 
     // internal state
-    input logic        bus_dout,       // sequencer in a data-out phase
-    input logic [13:0] bus_left,       // words still wanted
-    input logic        bus_answer,     // an answer arrives this cycle
-    input logic [ 1:0] bus_unresolved  // read cycles still to be answered
+    input logic                            bus_dout,        // sequencer in a data-out phase
+    input logic                     [13:0] bus_left,        // words still wanted
+    input logic                            bus_answer,      // an answer arrives this cycle
+    input logic                     [ 1:0] bus_unresolved,  // read cycles still to be answered
+    input logic                            bus_load,        // a sequence is granted
+    input logic                            bus_first_cmd,   // first command cycle
+    input sm_op_t                          bus_pick_op,     // op and request of the granted die
+    input sm_op_t                          bus_run_op,      // the same of the running die
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sm_chan_pkg::sm_die_req_t        bus_pick_req,    // valid drops at the grant
+    input sm_chan_pkg::sm_die_req_t        bus_run_req
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int CW_BEAT_LAST = CW_BEATS64 - 1;
   localparam int PROG_WORDS = PAGE_PROG_BYTES / 2;
+  localparam int CW_WORDS = CW_BYTES / 2;
 
   // HANDSHAKES
   for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
@@ -181,17 +190,52 @@ module sm_chan_checker
                    bus_dout |-> bus_left >= 14'(bus_unresolved) + 14'(bus_answer))
   else $error("chan %0d: more read cycles outstanding than words wanted", CHANNEL);
 
+  // SEQUENCE SOURCES
+  // The sequencer sets up a sequence in its first command cycle from the
+  // running die's op and request, so both must still be those it granted.
+  sm_op_t                   granted_op_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sm_chan_pkg::sm_die_req_t granted_req_q;  // valid is not compared
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (bus_load) begin
+      granted_op_q  <= bus_pick_op;
+      granted_req_q <= bus_pick_req;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   bus_first_cmd |-> (bus_run_op == granted_op_q)
+                                     && (bus_run_req.kind == granted_req_q.kind)
+                                     && (bus_run_req.page == granted_req_q.page)
+                                     && (bus_run_req.plane == granted_req_q.plane)
+                                     && (bus_run_req.multi == granted_req_q.multi)
+                                     && (bus_run_req.second == granted_req_q.second)
+                                     && (bus_run_req.feature == granted_req_q.feature))
+  else $error("chan %0d: running die's op or request changed after its grant", CHANNEL);
+
   // PROGRAM PAGE LENGTH
-  // Every page program carries the codewords and the programmed mark.
-  logic [ 7:0] last_cmd_q;
+  // Every page program carries the codewords and the programmed mark. A
+  // record page carries its first codeword, moves with 85h, and then the
+  // two mark words.
+  logic [ 7:0] last_cmd_q;  // last command other than 85h
+  logic        moved_q;
   logic [13:0] data_words_q;
+  logic        move_cmd;
+
+  assign move_cmd = !nand_we_n && nand_cle && (nand_dq_o[7:0] == NAND_CHG_WR_COL);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_cmd_q   <= '0;
+      moved_q      <= 1'b0;
       data_words_q <= '0;
+    end else if (move_cmd) begin
+      moved_q <= 1'b1;
     end else if (!nand_we_n && nand_cle) begin
       last_cmd_q   <= nand_dq_o[7:0];
+      moved_q      <= 1'b0;
       data_words_q <= '0;
     end else if (!nand_we_n && !nand_ale && last_cmd_q == NAND_PROG_1) begin
       data_words_q <= data_words_q + 1'b1;
@@ -199,9 +243,13 @@ module sm_chan_checker
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !nand_we_n && nand_cle && last_cmd_q == NAND_PROG_1
-                   |-> data_words_q == 14'(PROG_WORDS))
+                   !nand_we_n && nand_cle && !move_cmd && last_cmd_q == NAND_PROG_1
+                   |-> data_words_q == (moved_q ? 14'(CW_WORDS + 2) : 14'(PROG_WORDS)))
   else $error("chan %0d: page program with %0d data words", CHANNEL, data_words_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   move_cmd |-> (last_cmd_q == NAND_PROG_1) && !moved_q && (data_words_q == 14'(CW_WORDS)))
+  else $error("chan %0d: column move after %0d data words of a program", CHANNEL, data_words_q);
 
   // CODEWORD STREAMS
   logic [7:0] dec_beat_q;
@@ -239,6 +287,7 @@ module sm_chan_checker
                   chan_sched_done_valid && chan_sched_done.status == OPST_TIMEOUT);
   cover property (@(posedge clk) disable iff (!rst_n)
                   chan_bch_dec_valid && chan_bch_dec_meta.erased);
+  cover property (@(posedge clk) disable iff (!rst_n) move_cmd);
 
 endmodule
 
@@ -277,5 +326,11 @@ bind sm_chan sm_chan_checker #(
     .bus_dout             (u_bus.phase_q == sm_chan_pkg::PH_DOUT),
     .bus_left             (u_bus.left_q),
     .bus_answer           (u_bus.answer),
-    .bus_unresolved       (u_bus.unresolved)
+    .bus_unresolved       (u_bus.unresolved),
+    .bus_load             (u_bus.load),
+    .bus_first_cmd        (u_bus.first_cmd),
+    .bus_pick_op          (u_bus.die_op[u_bus.pick_die]),
+    .bus_run_op           (u_bus.run_op),
+    .bus_pick_req         (u_bus.pick_req),
+    .bus_run_req          (u_bus.run_req)
 );

@@ -1,6 +1,7 @@
 // Assertions on the chunk table's handshakes and its update rules.
 module sm_chunk_checker
   import sm_pkg::*;
+  import sm_chunk_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -36,12 +37,25 @@ module sm_chunk_checker
     input logic                              chunk_recover_offline_ready,
 
     // pipeline
+    input logic                   s0_issue,
+    input logic [       PU_W-1:0] s0_pu,
+    input logic [    CHUNK_W-1:0] s0_row,
+    input logic                   s0_walk,
+    input logic                   s1_valid,
+    input logic [     NUM_PU-1:0] die_offline,
+    input logic                   e_open_left,        // the row leaves E open with no reset pending
     input logic                   e_valid,
     input logic                   e_is_program_pass,
     input logic                   e_is_erase_pass,
     input logic                   e_row_offline,
     input logic                   e_is_scan,
+    input logic                   e_is_scan_result,
+    input logic                   e_final,            // the row got its rebuilt value
     input logic [     SECTOR_W:0] e_wp_old,
+    input logic [       WL_W-1:0] e_wl,               // word line of an event
+    input logic [   SECTOR_W-1:0] e_sector,           // sector of a check
+    input logic [         WL_W:0] e_pending_old,
+    input logic                   e_is_erase_event,   // erase start, pass or fail
     input logic [     SECTOR_W:0] e_wp_new,
     input logic [   SECTOR_W-1:0] e_rp_old,
     input logic [   SECTOR_W-1:0] e_rp_new,
@@ -49,6 +63,8 @@ module sm_chunk_checker
     input logic                   e_pending_fault,
     input logic                   e_write_ok,
     input logic                   e_draining,
+    input logic                   e_pending_zero,     // the row as E read it has nothing pending
+    input logic                   e_is_drain_end,
     input logic                   e_die_off,
     input logic                   e_alloc,
     input logic                   e_can_alloc,
@@ -181,13 +197,39 @@ module sm_chunk_checker
   else $error("write pointer past the chunk end");
 
   // WRITE POINTER
-  // It moves forward on a passed program, back to 0 on a passed erase, and
-  // anywhere only while the scan rebuilds the row.
+  // It moves by one word line on a passed program, back to 0 on a passed
+  // erase, and anywhere only while the scan rebuilds the row. A program
+  // passes only at WP, and a write is reserved only right above the word
+  // lines already pending, so WP moves only by accepted writes at it.
   assert property (@(posedge clk) disable iff (!rst_n)
                    e_valid && (e_wp_new != e_wp_old)
-                   |-> (e_is_program_pass && (e_wp_new > e_wp_old)) || (e_is_erase_pass && (e_wp_new == '0))
-                    || e_is_scan)
+                   |-> (e_is_program_pass && (e_wp_new == e_wp_old + (SECTOR_W + 1)'(SECTORS_PER_WL)))
+                    || (e_is_erase_pass && (e_wp_new == '0)) || e_is_scan)
   else $error("write pointer moved from %0d to %0d outside a program pass", e_wp_old, e_wp_new);
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid |-> (e_wp_new <= (SECTOR_W + 1)'(SECTORS_PER_CHUNK)))
+  else $error("write pointer of chunk 0x%0h set past the chunk end", e_chunk);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_valid && e_is_program_pass |-> (e_wp_old == (SECTOR_W + 1)'(SECTORS_PER_WL) * (SECTOR_W + 1)'(e_wl)))
+  else $error("word line %0d of chunk 0x%0h passed with WP at %0d", e_wl, e_chunk, e_wp_old);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_valid && e_write_ok
+                   |-> ((SECTOR_W + 2)'(e_sector)
+                        == (SECTOR_W + 2)'(e_wp_old) + (SECTOR_W + 2)'(SECTORS_PER_WL) * (SECTOR_W + 2)'(e_pending_old)))
+  else
+    $error(
+        "write at sector %0d of chunk 0x%0h reserved with WP %0d and %0d word lines pending",
+        e_sector,
+        e_chunk,
+        e_wp_old,
+        e_pending_old
+    );
+
+  // An erase is queued behind every program of its chunk checked before it.
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_is_erase_event |-> (e_pending_old == '0))
+  else $error("erase event on chunk 0x%0h with word lines pending", e_chunk);
 
   // A chunk that went offline is never erased, so it cannot come back free.
   assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_is_erase_pass |-> !e_row_offline)
@@ -206,6 +248,14 @@ module sm_chunk_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_write_ok |-> !e_draining && !e_die_off)
   else $error("write reserved on a draining chunk or an offline die");
+
+  // A drain end answers a mark free, which only a draining row with nothing
+  // pending sends, and the row stays so until the drain end.
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_is_drain_end |-> e_draining && e_pending_zero)
+  else
+    $error(
+        "drain end for chunk %0h, which is not draining or still has word lines pending", e_chunk
+    );
 
   // WINDOWS
   logic [NUM_WINDOWS-1:0] window_used_q;
@@ -281,6 +331,64 @@ module sm_chunk_checker
   assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_went_offline && !e_is_scan |-> e_note)
   else $error("chunk %0h taken offline without a notification", e_chunk);
 
+  // DIE OFFLINE WALK
+  // Once its die is offline, every row of the unit passes the pipeline in
+  // order, once. From its walk request on, the row is never open without a
+  // reset pending, so every open chunk of the die goes offline.
+  logic [NUM_PU-1:0] walked_q;  // whole unit walked
+  logic              walk_on_q;
+  logic [  PU_W-1:0] walk_pu_q;
+  logic [ CHUNK_W:0] walk_next_q;
+  logic              s0_walked;
+  logic              s1_walked_q;
+  logic              e_walked_q;
+
+  assign s0_walked = walked_q[s0_pu] || s0_walk
+                  || (walk_on_q && (walk_pu_q == s0_pu) && ((CHUNK_W + 1)'(s0_row) < walk_next_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walked_q    <= '0;
+      walk_on_q   <= 1'b0;
+      walk_pu_q   <= '0;
+      walk_next_q <= '0;
+      s1_walked_q <= 1'b0;
+      e_walked_q  <= 1'b0;
+    end else begin
+      if (s0_issue && s0_walk) begin
+        walk_pu_q   <= s0_pu;
+        walk_next_q <= (CHUNK_W + 1)'(s0_row) + 1'b1;
+        walk_on_q   <= (s0_row != CHUNK_W'(CHUNKS_PER_PU - 1));
+        if (s0_row == CHUNK_W'(CHUNKS_PER_PU - 1)) begin
+          walked_q[s0_pu] <= 1'b1;
+        end
+      end
+      if (s0_issue) begin
+        s1_walked_q <= s0_walked;
+      end
+      if (s1_valid) begin
+        e_walked_q <= s1_walked_q;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) s0_issue && s0_walk |-> die_offline[s0_pu])
+  else $error("walk of unit %0d, whose die is not offline", s0_pu);
+
+  assert property (@(posedge clk) disable iff (!rst_n) s0_issue && s0_walk |-> !walked_q[s0_pu])
+  else $error("unit %0d walked twice", s0_pu);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s0_issue && s0_walk |-> (walk_on_q ? ((s0_pu == walk_pu_q) && ((CHUNK_W + 1)'(s0_row) == walk_next_q))
+                                                      : (s0_row == '0)))
+  else $error("walk skipped to row %0d of unit %0d", s0_row, s0_pu);
+
+  assert property (@(posedge clk) disable iff (!rst_n) s0_issue && s0_walk |-> chunk_regs_scan_done)
+  else $error("walk before the rebuild has written the rows");
+
+  assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_walked_q |-> !e_open_left)
+  else $error("chunk 0x%0h left open after its die's walk", e_chunk);
+
   // SCAN
   assert property (@(posedge clk) disable iff (!rst_n) chunk_regs_scan_done |=> chunk_regs_scan_done)
   else $error("scan done dropped");
@@ -292,6 +400,25 @@ module sm_chunk_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) scan_start |-> !chunk_regs_scan_done)
   else $error("second scan start");
+
+  // REBUILT ROWS
+  // The record chunks end offline at WP 0 even when their die timed out.
+  // Every other chunk whose probes end on a timed-out die is offline and full.
+  logic e_record_chunk;
+
+  assign e_record_chunk = (e_chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_valid && e_is_scan_result && e_final && e_record_chunk |-> e_new_offline && (e_wp_new == '0))
+  else $error("record chunk 0x%0h rebuilt with WP %0d", $sampled(e_chunk), $sampled(e_wp_new));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   e_valid && e_is_scan_result && e_final && e_die_off && !e_record_chunk
+                   |-> e_new_offline && (e_wp_new == (SECTOR_W + 1)'(SECTORS_PER_CHUNK)))
+  else
+    $error(
+        "chunk 0x%0h of a timed-out die rebuilt with WP %0d", $sampled(e_chunk), $sampled(e_wp_new)
+    );
 
 endmodule
 
@@ -327,13 +454,27 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .recover_chunk_offline_valid(recover_chunk_offline_valid),
     .recover_chunk_offline_die(recover_chunk_offline_die),
     .chunk_recover_offline_ready(chunk_recover_offline_ready),
+    .s0_issue(s0_issue),
+    .s0_pu(s0_pu),
+    .s0_row(s0_req.chunk[sm_pkg::CHUNK_W-1:0]),
+    .s0_walk(s0_req.kind == sm_chunk_pkg::REQ_OFFLINE),
+    .s1_valid(s1_valid_q),
+    .die_offline(die_offline_q),
+    .e_open_left((e_new.state == sm_pkg::CHUNK_OPEN) && !e_new.reset_pending),
     .e_valid(e_valid_q),
     .e_is_program_pass((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_PROGRAM_PASS)),
     .e_is_erase_pass((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_ERASE_PASS)),
     .e_row_offline(e_row.state == sm_pkg::CHUNK_OFFLINE),
     .e_is_scan               ((e_req_q.kind == sm_chunk_pkg::REQ_SCAN_START)
                             || ((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_SCAN_RESULT))),
+    .e_is_scan_result((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && (e_req_q.cev.kind == sm_pkg::CEV_SCAN_RESULT)),
+    .e_final(e_final),
     .e_wp_old(e_row.wp),
+    .e_wl(e_req_q.cev.wl),
+    .e_sector(e_req_q.check.sector),
+    .e_pending_old(e_row.pending),
+    .e_is_erase_event        ((e_req_q.kind == sm_chunk_pkg::REQ_EVENT) && ((e_req_q.cev.kind == sm_pkg::CEV_ERASE_START)
+                            || (e_req_q.cev.kind == sm_pkg::CEV_ERASE_PASS) || (e_req_q.cev.kind == sm_pkg::CEV_ERASE_FAIL))),
     .e_wp_new(e_new.wp),
     .e_rp_old(e_row.rp),
     .e_rp_new(e_new.rp),
@@ -342,6 +483,8 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .e_write_ok              ((e_req_q.kind == sm_chunk_pkg::REQ_CHECK) && ((e_req_q.check.kind == sm_pkg::CHK_WRITE)
                             || (e_req_q.check.kind == sm_pkg::CHK_COPY_DST)) && (e_rsp.status == sm_pkg::ST_SUCCESS)),
     .e_draining(e_row.draining),
+    .e_pending_zero(e_row.pending == '0),
+    .e_is_drain_end(e_req_q.kind == sm_chunk_pkg::REQ_DRAIN_END),
     .e_die_off(e_die_off_q),
     .e_alloc(e_attach),
     .e_can_alloc(can_alloc),

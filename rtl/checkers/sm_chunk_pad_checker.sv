@@ -2,18 +2,18 @@
 module sm_chunk_pad_checker
   import sm_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   op_valid,
-    input logic                   op_ready,
-    input sm_op_t                 op,
-    input logic                   end_taken,
-    input logic [$clog2(MEDIA_OPS+1)-1:0] in_flight,
-    input logic                   pad_valid,
-    input logic                   request_in_ready,
-    input logic                   walk_valid,
-    input logic                   walk_ready,
-    input logic [CHUNK_IDX_W-1:0] walk_chunk
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             op_valid,
+    input logic                             op_ready,
+    input sm_op_t                           op,
+    input logic                             end_taken,
+    input logic   [$clog2(MEDIA_OPS+1)-1:0] in_flight,
+    input logic                             pad_valid,
+    input logic                             request_in_ready,
+    input logic                             walk_valid,
+    input logic                             walk_ready,
+    input logic   [        CHUNK_IDX_W-1:0] walk_chunk
 );
 
   sm_hs_checker #(

@@ -2,21 +2,21 @@
 module sm_chunk_record_checker
   import sm_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     op_valid,
-    input logic                     op_ready,
-    input sm_op_t                   op,
-    input logic                     end_valid,
-    input logic                     end_ready,
-    input logic                     lookup_valid,
-    input logic                     lookup_ready,
-    input logic                     offline_valid,
-    input logic                     offline_in_ready,
-    input logic [NUM_DECODERS-1:0]  capture_push,
-    input logic [NUM_DECODERS-1:0]  capture_in_ready,
-    input logic                     waiting_end,
-    input logic [CHUNKS_PER_PU-1:0] image
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      op_valid,
+    input logic                      op_ready,
+    input sm_op_t                    op,
+    input logic                      end_valid,
+    input logic                      end_ready,
+    input logic                      lookup_valid,
+    input logic                      lookup_ready,
+    input logic                      offline_valid,
+    input logic                      offline_in_ready,
+    input logic   [NUM_DECODERS-1:0] capture_push,
+    input logic   [NUM_DECODERS-1:0] capture_in_ready,
+    input logic                      waiting_end,
+    input logic   [ RECORD_BITS-1:0] image
 );
 
   sm_hs_checker #(

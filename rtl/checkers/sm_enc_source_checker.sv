@@ -2,15 +2,15 @@
 module sm_enc_source_checker
   import sm_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        rd_valid,
-    input logic        rd_ready,
-    input sm_enc_req_t rd_req,
-    input logic        wbuf_rd_valid,
+    input logic           clk,
+    input logic           rst_n,
+    input logic           rd_valid,
+    input logic           rd_ready,
+    input sm_enc_req_t    rd_req,
+    input logic           wbuf_rd_valid,
     input sm_enc_source_e wbuf_rd_source,
-    input logic        order_push,
-    input logic        order_in_ready
+    input logic           order_push,
+    input logic           order_in_ready
 );
 
   sm_hs_checker #(

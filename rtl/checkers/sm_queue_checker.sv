@@ -93,6 +93,11 @@ module sm_queue_checker
     input logic                        coal_flush,
     input logic [NUM_VECTORS-1:0]      coal_counted,
     input logic [NUM_VECTORS-1:0]      coal_pending,
+    input logic [NUM_VECTORS-1:0]      coal_masked,
+    input logic [NUM_VECTORS-1:0]      coal_fire,
+    input logic [NUM_VECTORS-1:0]      coal_loaded,
+    input logic [NUM_VECTORS-1:0]      coal_bounced,
+    input logic [NUM_VECTORS-1:0][7:0] coal_owed,
     input logic [NUM_VECTORS-1:0][7:0] coal_count,
     input logic [NUM_VECTORS-1:0][7:0] coal_ticks,
     input logic                        queue_log_cqe_error_valid,
@@ -565,8 +570,7 @@ module sm_queue_checker
     );
 
   // COALESCING
-  // A count never passes the threshold it was counted against, and a
-  // waiting request has already taken over the count.
+  // A count never passes the threshold it was counted against.
   for (genvar v = 0; v < NUM_VECTORS; v++) begin : g_coal
     assert property (@(posedge clk) disable iff (!rst_n)
                      coal_counted[v] |=> (coal_count[v] <= $past(
@@ -574,8 +578,30 @@ module sm_queue_checker
     )))
     else $error("queue: vector %0d count %0d passes THR + 1", v, coal_count[v]);
 
-    assert property (@(posedge clk) disable iff (!rst_n) (coal_count[v] != '0) |-> !coal_pending[v])
-    else $error("queue: vector %0d counts while its request waits", v);
+    assert property (@(posedge clk) disable iff (!rst_n) (coal_masked[v] && $past(
+        coal_masked[v]
+    )) |-> (coal_owed[v] == '0))
+    else $error("queue: masked vector %0d owes %0d messages", v, coal_owed[v]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) (coal_fire[v] && coal_masked[v]) |=> coal_pending[v])
+    else $error("queue: message of masked vector %0d did not set its pending bit", v);
+
+    // An unmasked vector owes what it owed, plus a new message and an
+    // unmasked pending bit, less a request loaded. A masked one keeps all
+    // of that in its pending bit.
+    assert property (@(posedge clk) disable iff (!rst_n) (!coal_masked[v] && (coal_owed[v] < 8'd250))
+                     |=> (coal_owed[v] == $past(
+        coal_owed[v] + 8'(coal_fire[v]) + 8'(coal_pending[v]) - 8'(coal_loaded[v])
+    )))
+    else $error("queue: vector %0d owes %0d messages, not what its events gave", v, coal_owed[v]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) coal_masked[v] |=> (coal_pending[v] == $past(
+        coal_pending[v] || coal_fire[v] || (coal_owed[v] != '0) || coal_bounced[v]
+    )))
+    else $error("queue: pending bit of masked vector %0d does not follow its events", v);
+
+    assert property (@(posedge clk) disable iff (!rst_n) coal_owed[v] != '1)
+    else $error("queue: vector %0d owes more messages than its count holds", v);
 
     assert property (@(posedge clk) disable iff (!rst_n) (coal_count[v] != '0) |-> (coal_ticks[v] != '0))
     else $error("queue: vector %0d counts with no timer", v);
@@ -676,6 +702,11 @@ bind sm_queue sm_queue_checker u_queue_checker (
     .coal_flush                (u_irq.flush),
     .coal_counted              (u_irq.counted),
     .coal_pending              (u_irq.pending_q),
+    .coal_masked               (u_irq.masked),
+    .coal_fire                 (u_irq.fire),
+    .coal_loaded               (u_irq.loaded),
+    .coal_bounced              (u_irq.bounced),
+    .coal_owed                 (u_irq.owed_q),
     .coal_count                (u_irq.count_q),
     .coal_ticks                (u_irq.ticks_q),
     .queue_log_cqe_error_valid (queue_log_cqe_error_valid),

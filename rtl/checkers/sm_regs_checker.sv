@@ -37,7 +37,7 @@ module sm_regs_checker
     input logic                       table_start,
     input logic                       table_ready,
     input logic     [NUM_VECTORS-1:0] mask,
-    input logic     [NUM_VECTORS-1:0] pba,
+    input logic                       msg_idle,
     input logic                       chunk_regs_scan_done
 );
 
@@ -171,10 +171,9 @@ module sm_regs_checker
 
   assert property (@(posedge clk) disable iff (!rst_n)
                    (queue_regs_irq_valid && regs_queue_irq_ready && mask[queue_regs_irq_vector])
-                   |=> pba[$past(
-      queue_regs_irq_vector
-  )])
-  else $error("regs: masked vector %0d did not set its pending bit", $past(queue_regs_irq_vector));
+                   |=> msg_idle)
+  else
+    $error("regs: a request on masked vector %0d started a message", $past(queue_regs_irq_vector));
 
 endmodule
 
@@ -207,7 +206,7 @@ bind sm_regs sm_regs_checker u_regs_checker (
     .doorbell_open        (cc_q.en && rdy_q),
     .table_start          (table_start),
     .table_ready          (table_ready),
-    .mask                 (u_msix.mask_q),
-    .pba                  (u_msix.pba_q),
+    .mask                 (u_msix.mask_q | {NUM_VECTORS{u_msix.function_mask}}),
+    .msg_idle             (u_msix.msg_idle),
     .chunk_regs_scan_done (chunk_regs_scan_done)
 );

@@ -22,6 +22,12 @@ module sm_sched_checker
     input sm_fill_done_t wbuf_sched_fill,
     input logic          sched_wbuf_fill_ready,
 
+    input logic                   chunk_sched_mark_free_valid,
+    input logic [CHUNK_IDX_W-1:0] chunk_sched_mark_free,
+    input logic                   sched_chunk_mark_free_ready,
+    input logic                   sched_chunk_mark_done_valid,
+    input logic [CHUNK_IDX_W-1:0] sched_chunk_mark_done,
+
     input logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
     input sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
     input sm_op_pair_t [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair,
@@ -461,6 +467,49 @@ module sm_sched_checker
     end
   end
 
+  // MARK FREE ORDER
+  // A free clears the marks of word lines that ended before its chunk
+  // drained. No word line of the chunk may fail on the die or lose its data
+  // between the take of the free and its answer, since the free would clear
+  // that newer mark.
+  logic free_open_q[MARK_IDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int i = 0; i < MARK_IDS; i++) begin
+        free_open_q[i] <= 1'b0;
+      end
+    end else begin
+      if (sched_chunk_mark_done_valid) begin
+        free_open_q[sched_chunk_mark_done] <= 1'b0;
+      end
+      if (chunk_sched_mark_free_valid && sched_chunk_mark_free_ready) begin
+        free_open_q[chunk_sched_mark_free] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sched_chunk_mark_done_valid |-> free_open_q[sched_chunk_mark_done])
+  else
+    $error("sched: mark free answered for chunk %0h, which has none open", sched_chunk_mark_done);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   drop_valid && (drop_op.kind == OPK_PROGRAM) && fill_failed[drop_op.id] |-> !free_open_q[drop_index])
+  else
+    $error(
+        "sched: word line of chunk %0h dropped for its data while a mark free of the chunk is open",
+        drop_index
+    );
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_free_order
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     chan_sched_done_valid[ch] && sched_chan_done_ready[ch]
+                     && (chan_sched_done[ch].status == OPST_FAIL) && started_program_q[chan_sched_done[ch].id]
+                     |-> !free_open_q[started_chunk_q[chan_sched_done[ch].id]])
+    else $error("sched: program failed while a mark free of its chunk is open");
+  end
+
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_failed
     for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -505,46 +554,51 @@ module sm_sched_checker
 endmodule
 
 bind sm_sched sm_sched_checker u_sched_checker (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .cancel                   (cancel_q),
-    .sched_regs_idle          (sched_regs_idle),
-    .sched_vector_opid_valid  (sched_vector_opid_valid),
-    .sched_vector_opid        (sched_vector_opid),
-    .vector_sched_opid_ready  (vector_sched_opid_ready),
-    .vector_sched_op_valid    (vector_sched_op_valid),
-    .vector_sched_op          (vector_sched_op),
-    .sched_vector_op_ready    (sched_vector_op_ready),
-    .chunk_sched_scan_valid   (chunk_sched_scan_valid),
-    .chunk_sched_scan         (chunk_sched_scan),
-    .sched_chunk_scan_ready   (sched_chunk_scan_ready),
-    .wbuf_sched_fill_valid    (wbuf_sched_fill_valid),
-    .wbuf_sched_fill          (wbuf_sched_fill),
-    .sched_wbuf_fill_ready    (sched_wbuf_fill_ready),
-    .sched_chan_op_valid      (sched_chan_op_valid),
-    .sched_chan_op            (sched_chan_op),
-    .sched_chan_pair          (sched_chan_pair),
-    .chan_sched_op_ready      (chan_sched_op_ready),
-    .chan_sched_done_valid    (chan_sched_done_valid),
-    .chan_sched_done          (chan_sched_done),
-    .sched_chan_done_ready    (sched_chan_done_ready),
-    .sched_recover_start_valid(sched_recover_start_valid),
-    .sched_recover_start      (sched_recover_start),
-    .recover_sched_start_ready(recover_sched_start_ready),
-    .sched_recover_end_valid  (sched_recover_end_valid),
-    .sched_recover_end        (sched_recover_end),
-    .recover_sched_end_ready  (recover_sched_end_ready),
-    .recover_sched_free_valid (recover_sched_free_valid),
-    .recover_sched_free       (recover_sched_free),
-    .sched_recover_free_ready (sched_recover_free_ready),
-    .recover_sched_retry_valid(recover_sched_retry_valid),
-    .recover_sched_retry      (recover_sched_retry),
-    .sched_recover_retry_ready(sched_recover_retry_ready),
-    .fill_done                (u_alloc.fill_done_q),
-    .fill_failed              (u_alloc.fill_failed_q),
-    .allocated                (u_alloc.allocated_q),
-    .drop_valid               (drop_valid),
-    .drop_op                  (drop_op),
-    .enq_valid                (e1_valid_q && !e1_retry_q),
-    .enq_op                   (e1_op_q)
+    .clk                        (clk),
+    .rst_n                      (rst_n),
+    .cancel                     (cancel_q),
+    .sched_regs_idle            (sched_regs_idle),
+    .sched_vector_opid_valid    (sched_vector_opid_valid),
+    .sched_vector_opid          (sched_vector_opid),
+    .vector_sched_opid_ready    (vector_sched_opid_ready),
+    .vector_sched_op_valid      (vector_sched_op_valid),
+    .vector_sched_op            (vector_sched_op),
+    .sched_vector_op_ready      (sched_vector_op_ready),
+    .chunk_sched_scan_valid     (chunk_sched_scan_valid),
+    .chunk_sched_scan           (chunk_sched_scan),
+    .sched_chunk_scan_ready     (sched_chunk_scan_ready),
+    .wbuf_sched_fill_valid      (wbuf_sched_fill_valid),
+    .wbuf_sched_fill            (wbuf_sched_fill),
+    .sched_wbuf_fill_ready      (sched_wbuf_fill_ready),
+    .chunk_sched_mark_free_valid(chunk_sched_mark_free_valid),
+    .chunk_sched_mark_free      (chunk_sched_mark_free),
+    .sched_chunk_mark_free_ready(sched_chunk_mark_free_ready),
+    .sched_chunk_mark_done_valid(sched_chunk_mark_done_valid),
+    .sched_chunk_mark_done      (sched_chunk_mark_done),
+    .sched_chan_op_valid        (sched_chan_op_valid),
+    .sched_chan_op              (sched_chan_op),
+    .sched_chan_pair            (sched_chan_pair),
+    .chan_sched_op_ready        (chan_sched_op_ready),
+    .chan_sched_done_valid      (chan_sched_done_valid),
+    .chan_sched_done            (chan_sched_done),
+    .sched_chan_done_ready      (sched_chan_done_ready),
+    .sched_recover_start_valid  (sched_recover_start_valid),
+    .sched_recover_start        (sched_recover_start),
+    .recover_sched_start_ready  (recover_sched_start_ready),
+    .sched_recover_end_valid    (sched_recover_end_valid),
+    .sched_recover_end          (sched_recover_end),
+    .recover_sched_end_ready    (recover_sched_end_ready),
+    .recover_sched_free_valid   (recover_sched_free_valid),
+    .recover_sched_free         (recover_sched_free),
+    .sched_recover_free_ready   (sched_recover_free_ready),
+    .recover_sched_retry_valid  (recover_sched_retry_valid),
+    .recover_sched_retry        (recover_sched_retry),
+    .sched_recover_retry_ready  (sched_recover_retry_ready),
+    .fill_done                  (u_alloc.fill_done_q),
+    .fill_failed                (u_alloc.fill_failed_q),
+    .allocated                  (u_alloc.allocated_q),
+    .drop_valid                 (drop_valid),
+    .drop_op                    (drop_op),
+    .enq_valid                  (e1_valid_q && !e1_retry_q),
+    .enq_op                     (e1_op_q)
 );

@@ -93,6 +93,7 @@ module sm_wbuf_checker
     input logic                                      ref_overflow,
     input logic                                      fill_overflow,
     input logic                                      win_pass_out_of_order,
+    input logic                                      win_pass_foreign,
     input logic                                      rd_stray_data,
     input logic                                      free_in_ready,
     input logic                                      free_push,
@@ -332,6 +333,8 @@ module sm_wbuf_checker
   else $error("wbuf: fill report lost");
   assert property (@(posedge clk) disable iff (!rst_n) !win_pass_out_of_order)
   else $error("wbuf: word line passed out of order or on a released window");
+  assert property (@(posedge clk) disable iff (!rst_n) !win_pass_foreign)
+  else $error("wbuf: a program pass reached a window its chunk no longer holds");
   assert property (@(posedge clk) disable iff (!rst_n) !rd_stray_data)
   else $error("wbuf: read data with an unknown ID or no room");
 
@@ -525,6 +528,7 @@ bind sm_wbuf sm_wbuf_checker u_wbuf_checker (
     .ref_overflow                (ref_overflow),
     .fill_overflow               (fill_overflow),
     .win_pass_out_of_order       (win_pass_out_of_order),
+    .win_pass_foreign            (win_pass_foreign),
     .rd_stray_data               (rd_stray_data),
     .free_in_ready               (free_in_ready),
     .free_push                   (free_push),

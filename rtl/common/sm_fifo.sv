@@ -1,22 +1,22 @@
 // Synchronous valid/ready FIFO in flops, for shallow queues.
 module sm_fifo #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 4,
-  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int CNT_W = $clog2(DEPTH + 1)
+    parameter  int WIDTH = 32,
+    parameter  int DEPTH = 4,
+    localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             in_valid,
-  output logic             in_ready,
-  input  logic [WIDTH-1:0] in_data,
-  output logic             out_valid,
-  input  logic             out_ready,
-  output logic [WIDTH-1:0] out_data,
-  output logic [CNT_W-1:0] count
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [WIDTH-1:0] in_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [WIDTH-1:0] out_data,
+    output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem_q [DEPTH];
+  logic [WIDTH-1:0] mem_q    [DEPTH];
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [CNT_W-1:0] count_q;
@@ -25,10 +25,23 @@ module sm_fifo #(
 
   assign in_ready  = (count_q != CNT_W'(DEPTH));
   assign out_valid = (count_q != '0);
-  assign out_data  = mem_q[rd_ptr_q];
   assign count     = count_q;
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;
+
+  // READ
+  // Below a power of two the pointers never take the codes past the last
+  // entry. The read maps those codes to the last entry to keep synthesis
+  // from choosing a value there.
+  if (DEPTH == (1 << PTR_W)) begin : g_read
+    assign out_data = mem_q[rd_ptr_q];
+  end else begin : g_read_bounded
+    function automatic logic [PTR_W-1:0] bounded(input logic [PTR_W-1:0] pointer);
+      return (pointer > PTR_W'(DEPTH - 1)) ? PTR_W'(DEPTH - 1) : pointer;
+    endfunction
+
+    assign out_data = mem_q[bounded(rd_ptr_q)];
+  end
 
   // STORAGE
   always_ff @(posedge clk) begin

@@ -1,8 +1,8 @@
 // Asynchronous assert, synchronous release reset synchronizer.
 module sm_reset_sync (
-  input  logic clk,
-  input  logic rst_n_async,
-  output logic rst_n_sync
+    input  logic clk,
+    input  logic rst_n_async,
+    output logic rst_n_sync
 );
 
   logic [1:0] stage_q;

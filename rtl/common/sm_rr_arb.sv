@@ -1,30 +1,30 @@
 // Round-robin arbiter: one-hot grant, priority moves past the winner on advance.
 module sm_rr_arb #(
-  parameter int N = 4,
-  localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+    parameter int N = 4,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic [N-1:0]     request,
-  input  logic             advance,   // grant taken this cycle
-  output logic [N-1:0]     grant,
-  output logic [IDX_W-1:0] grant_index,
-  output logic             grant_valid
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic [    N-1:0] request,
+    input  logic             advance,      // grant taken this cycle
+    output logic [    N-1:0] grant,
+    output logic [IDX_W-1:0] grant_index,
+    output logic             grant_valid
 );
 
-  logic [N-1:0]   mask_q;             // requesters above the last winner
-  logic [N-1:0]   masked_request;
-  logic [N-1:0]   masked_grant;
-  logic [N-1:0]   plain_grant;
+  logic [N-1:0] mask_q;  // requesters above the last winner
+  logic [N-1:0] masked_request;
+  logic [N-1:0] masked_grant;
+  logic [N-1:0] plain_grant;
 
   assign masked_request = request & mask_q;
 
   // lowest set bit of each
-  assign masked_grant = masked_request & ~(masked_request - 1'b1);
-  assign plain_grant  = request & ~(request - 1'b1);
+  assign masked_grant   = masked_request & ~(masked_request - 1'b1);
+  assign plain_grant    = request & ~(request - 1'b1);
 
-  assign grant       = (masked_request != '0) ? masked_grant : plain_grant;
-  assign grant_valid = (request != '0);
+  assign grant          = (masked_request != '0) ? masked_grant : plain_grant;
+  assign grant_valid    = (request != '0);
 
   always_comb begin
     grant_index = '0;
