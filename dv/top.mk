@@ -9,18 +9,19 @@ TOP_DEFAULT_SUITES := top_bringup top_io top_traffic top_chunks top_media top_pe
                       top_fail top_fail_drops top_fail_die top_fail_load top_fail_reset top_record \
                       top_record_faults
 TOP_DEFAULT_SUITES += top_plane top_plane_fail top_plane_perf
-TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths
+TOP_DEFAULT_SUITES += top_copy top_copy_load top_copy_credit top_copy_paths top_copy_pages
 TOP_DEFAULT_SUITES += top_kills
 TOP_DEFAULT_SUITES += top_irq_quick
 TOP_DEFAULT_SUITES += top_admin_quick
 TOP_DEFAULT_SUITES += top_logs top_smart top_notes top_aer top_aer_smart top_abort
 TOP_DEFAULT_SUITES += top_irq top_irq_mask top_irq_time
+TOP_DEFAULT_SUITES += top_offline top_rates
 
 # SUITES IN PARTS
 # A long suite hands some of its tests to a part, a suite of its own over the
 # same test modules, so that make -j runs the two side by side. Each part
 # names the suite it came from and its tests.
-TOP_PARTS := top_copy_more top_kills_more top_plane_fail_more
+TOP_PARTS := top_copy_more top_kills_more top_plane_fail_more top_offline_more top_abort_more top_record_more
 
 top_copy_more_FROM        := top_copy
 top_copy_more_TESTS       := CopyAndResetOfSource CopySourceReleasedWhileCopied CopyDisableUnderTraffic
@@ -28,17 +29,25 @@ top_kills_more_FROM       := top_kills
 top_kills_more_TESTS      := HostBackpressure ProgramBehindQueuedReads
 top_plane_fail_more_FROM  := top_plane_fail
 top_plane_fail_more_TESTS := DisableDuringPairProgram RandomPairTraffic
+top_offline_more_FROM     := top_offline
+top_offline_more_TESTS    := RecordEraseFails PairProgramTimeout QueuedEraseTimeout
+top_abort_more_FROM       := top_abort
+top_abort_more_TESTS      := AbortsInReadTraffic
+top_record_more_FROM      := top_record
+top_record_more_TESTS     := ShutdownPaddingAcrossReset
 
 TOP_DEFAULT_SUITES += $(TOP_PARTS)
 $(foreach part,$(TOP_PARTS),$(eval $(part)_MODULES = $$($($(part)_FROM)_MODULES)))
 
-TOP_BUILD_SUITES   := top_min top_max
+TOP_BUILD_SUITES   := top_min top_max top_q3
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
 # make test starts these first, longest first, so that none of them is
-# left to run alone at the end.
-SUITES_FIRST := top_max top_copy top_kills_more top_copy_credit top_copy_more top_kills top_plane_fail \
-                top_plane_fail_more top_copy_paths top_copy_load top_review
+# left to run alone at the end. The default-build suites lead, because a
+# cycle of that build takes about twice the CPU time.
+SUITES_FIRST := top_max top_fail_load top_offline top_perf top_rates top_copy top_copy_more top_kills_more \
+                top_abort_more top_review top_record top_plane_perf top_record_faults top_record_more top_copy_credit \
+                top_kills top_min
 
 top_bringup_MODULES  := test_bringup
 top_io_MODULES       := test_io
@@ -64,6 +73,7 @@ top_copy_MODULES     := test_copy
 top_copy_load_MODULES := test_copy_load
 top_copy_credit_MODULES := test_copy_credit
 top_copy_paths_MODULES := test_copy_paths
+top_copy_pages_MODULES := test_copy_pages
 top_kills_MODULES    := test_mutant_kills
 top_irq_quick_MODULES := test_irq_quick
 top_admin_quick_MODULES := test_admin_quick
@@ -73,21 +83,41 @@ top_notes_MODULES    := test_notes
 top_aer_MODULES      := test_aer
 top_aer_smart_MODULES := test_aer_smart
 top_abort_MODULES    := test_abort
-top_irq_MODULES      := test_irq
+top_irq_MODULES      := test_irq test_irq_exact
 top_irq_mask_MODULES := test_irq_mask
 top_irq_time_MODULES := test_irq_time
+top_offline_MODULES  := test_offline
+top_rates_MODULES    := test_rates
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
+top_q3_MODULES       := test_builds test_queue_errors
 
-$(foreach suite,$(TOP_DEFAULT_SUITES),$(eval $(suite)_BUILD := default))
+# Suites that measure a target run on the default build. So does the offline
+# suite, whose records name chunks above 63 and whose rebuild timeout covers
+# the whole table of a die, while its part takes the tests that need neither.
+# The others run on the reduced build, whose dies have 64 chunks. Its rebuild
+# after rst_n takes about 11,600 cycles instead of 154,000, and a cycle takes
+# about half the CPU time.
+TOP_FULL_SUITES := top_perf top_fail_load top_offline top_rates
+
+$(foreach suite,$(TOP_DEFAULT_SUITES),$(eval $(suite)_BUILD := $(if $(filter $(suite),$(TOP_FULL_SUITES)),default,reduced)))
 top_min_BUILD := min
 top_max_BUILD := max
+top_q3_BUILD  := q3
 
 # The testbench reads the build from plusargs and checks them against the
 # port widths.
-TOP_PLUSARGS_default := +channels=8 +dies=4 +io_queues=16
-TOP_PLUSARGS_min     := +channels=2 +dies=1 +io_queues=2
-TOP_PLUSARGS_max     := +channels=16 +dies=8 +io_queues=64
+TOP_PLUSARGS_default := +channels=8 +dies=4 +io_queues=16 +chunks=1024
+TOP_PLUSARGS_reduced := +channels=8 +dies=4 +io_queues=16 +chunks=64
+TOP_PLUSARGS_min     := +channels=2 +dies=1 +io_queues=2 +chunks=1024
+TOP_PLUSARGS_max     := +channels=16 +dies=8 +io_queues=64 +chunks=1024
+TOP_PLUSARGS_q3      := +channels=2 +dies=1 +io_queues=3 +chunks=1024
+
+# The harness makes its own clock with a delay, which Verilator needs
+# timing support for. Every suite
+# of one build shares its Verilator model, so the flags are set before the
+# suites are.
+$(foreach suite,$(TOP_SUITES),$(eval $(suite)_VERILATOR_FLAGS := --timing))
 
 $(foreach suite,$(TOP_SUITES),$(eval \
   $(call cocotb_suite,$(suite),$(RTL_DIR)/build_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),,$(TOP_HARNESS))))
@@ -105,14 +135,34 @@ $(foreach suite,$(sort $(foreach part,$(TOP_PARTS),$($(part)_FROM))),$(eval \
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_DUT := sm_top))
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_PLUSARGS := $(TOP_PLUSARGS_$($(suite)_BUILD))))
 
-# The harness makes its own clock with a delay, which Verilator needs
-# timing support for.
-$(foreach suite,$(TOP_SUITES),$(eval $(suite)_VERILATOR_FLAGS := --timing))
+# TIME LIMITS
+# A suite's limit is at least four times its CPU time on the simulator,
+# which is about its wall time on a two-core machine under make -j2, and
+# never under 900 s. The suites listed took 50 to 205 CPU seconds on the
+# reduced build. The limits below come from the CPU or wall time of loaded
+# runs, and the other suites keep 2,400 s.
+TOP_MEASURED_SUITES := top_admin_quick top_logs top_irq_quick top_irq_mask top_bringup top_aer top_aer_smart \
+                       top_smart top_irq_time top_abort top_notes top_fail_reset top_powercut top_offline_more
 
-# A suite of the default build scans the media once or a few times, at
-# about 190,000 cycles a scan, so the limit is well above the usual run.
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_TIMEOUT := 2400))
-top_review_TIMEOUT := 3600
+$(foreach suite,$(TOP_MEASURED_SUITES),$(eval $(suite)_TIMEOUT := 900))
+top_media_TIMEOUT         := 1200
+top_host_TIMEOUT          := 1200
+top_io_TIMEOUT            := 1500
+top_record_faults_TIMEOUT := 1500
+top_chunks_TIMEOUT        := 1800
+top_copy_TIMEOUT          := 3000
+top_record_TIMEOUT        := 3000
+top_plane_perf_TIMEOUT    := 3000
+top_rates_TIMEOUT         := 3000
+top_copy_credit_TIMEOUT   := 3600
+top_review_TIMEOUT        := 3600
+top_offline_TIMEOUT       := 3600
+top_fail_load_TIMEOUT     := 3600
+
+# The max build simulates 128 dies, and its rebuild alone outlasted a limit
+# of 2,400 s in a loaded run, so it gets three times that.
+top_max_TIMEOUT           := 7200
 
 .PHONY: test-top
 test-top: $(foreach suite,$(filter $(TOP_SUITES),$(SUITES_FIRST)) $(TOP_SUITES),$(BUILD)/$(suite)/results.xml)

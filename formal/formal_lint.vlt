@@ -5,3 +5,11 @@
 // from it.
 lint_off -rule PROCASSINIT -file "*formal/*_formal.sv"
 lint_off -rule SYNCASYNCNET -file "*formal/*_formal.sv"
+
+// A harness that takes one unit of the chunk table leaves the table's other
+// constants in the shared package unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/sm_chunk_pkg.sv"
+
+// The log harnesses take one module of the log pages, which leaves the
+// other constants of the log package unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/sm_admin_log_pkg.sv"

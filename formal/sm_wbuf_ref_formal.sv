@@ -174,9 +174,9 @@ module sm_wbuf_ref_formal
     if (rst_n && swept_q) begin
       if (last_watch_q) begin
         assert (u_dut.new_count == count_q);
-        assert (u_dut.u_count_ram.mem[watch_slot] == count_q - COUNT_W'(last_delta_q));
+        assert (u_dut.u_count_ram.g_model.mem[watch_slot] == count_q - COUNT_W'(last_delta_q));
       end else begin
-        assert (u_dut.u_count_ram.mem[watch_slot] == count_q);
+        assert (u_dut.u_count_ram.g_model.mem[watch_slot] == count_q);
       end
       assert (!(last_watch_q && last_valid_q && (underflow || overflow)));
     end

@@ -60,6 +60,7 @@ module sm_wbuf_win_formal
   logic [OP_W-1:0] op_done;
   logic busy;
   logic pass_out_of_order;
+  logic pass_foreign;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sm_wbuf_win u_dut (
@@ -98,7 +99,8 @@ module sm_wbuf_win_formal
       .op_done_valid     (op_done_valid),
       .op_done           (op_done),
       .busy              (busy),
-      .pass_out_of_order (pass_out_of_order)
+      .pass_out_of_order (pass_out_of_order),
+      .pass_foreign      (pass_foreign)
   );
 
   // LOOKUPS IN FLIGHT

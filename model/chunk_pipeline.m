@@ -9,7 +9,9 @@
 --
 -- A reserved word line ends by a pass or by a drop. The row counts the word
 -- lines reserved and not yet ended, and a drop makes the chunk drain: writes
--- fail until the count is back at zero, and RP then equals WP. Ghost flags
+-- fail until the count is back at zero and the scheduler has answered the
+-- mark free that this sends, and RP then equals WP. The answer comes back as
+-- a drain end request at any later cycle. Ghost flags
 -- outside the pipeline record which word lines are reserved, so a second
 -- reservation of a word line still pending is caught. Program failure is a
 -- drop here, because both end the word line without moving WP. To keep the
@@ -25,7 +27,7 @@ type
   chunk_t: 0..NCHUNK-1;
   ptr_t:   0..MAXPTR;
   wl_t:    0..MAXPTR-1;
-  cop_t:   enum { C_NONE, C_WRITE, C_READ, C_RESET, C_PASS, C_DROP, C_ERASED };
+  cop_t:   enum { C_NONE, C_WRITE, C_READ, C_RESET, C_PASS, C_DROP, C_ERASED, C_DRAIN_END };
 
   row_t: record
     rp:      ptr_t;
@@ -76,13 +78,12 @@ begin
   case C_PASS:
     if r.wp < r.rp then n.wp := r.wp + 1; endif;
     if r.resv > 0 then n.resv := r.resv - 1; endif;
-    if r.drain & n.resv = 0 then n.rp := n.wp; n.drain := false; endif;
   case C_DROP:
     if r.resv > 0 then n.resv := r.resv - 1; endif;
-    if n.resv = 0 then
+    n.drain := true;
+  case C_DRAIN_END:
+    if r.drain & r.resv = 0 then
       n.rp := r.wp; n.drain := false;
-    else
-      n.drain := true;
     endif;
   case C_ERASED:
     if r.pending & r.resv = 0 then
@@ -140,8 +141,9 @@ ruleset cop: cop_t; ch: chunk_t; arg: ptr_t do
     (cop != C_PASS   | (oldest(ch) = atomic[ch].wp & atomic[ch].wp < dropped[ch]))
     & (cop != C_DROP | (arg < MAXPTR & reserved[ch][arg] & below(ch, arg) <= 1))
     & (cop != C_ERASED | (atomic[ch].pending & atomic[ch].resv = 0))
+    & (cop != C_DRAIN_END | (atomic[ch].drain & atomic[ch].resv = 0))
     & ((cop = C_WRITE | cop = C_READ | cop = C_DROP) | arg = 0)
-    & ((cop != C_DROP & cop != C_RESET & cop != C_ERASED) | ch = 0)
+    & ((cop != C_DROP & cop != C_RESET & cop != C_ERASED & cop != C_DRAIN_END) | ch = 0)
     & (cop != C_READ | ch = 1)
     & (cop != C_NONE | (ch = 0 & arg = 0))
   ==>
@@ -247,9 +249,9 @@ invariant "every reserved word line lies below RP"
     reserved[c][w] -> w < atomic[c].rp
   endforall endforall;
 
-invariant "a chunk with nothing pending has RP at WP"
+invariant "a chunk with nothing pending and no drain left has RP at WP"
   forall c: chunk_t do
-    atomic[c].resv = 0 -> (atomic[c].rp = atomic[c].wp & !atomic[c].drain)
+    (atomic[c].resv = 0 & !atomic[c].drain) -> atomic[c].rp = atomic[c].wp
   endforall;
 
 invariant "write pointer never passes the reservation pointer"

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 import argparse
-import concurrent.futures
 import csv
+import json
 import os
 import pathlib
 import re
@@ -365,25 +365,18 @@ def read_seconds():
     return seconds
 
 
-def command_run(args):
-    rows = read_table()
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids]
-    if not rows:
-        print("mutants: no rows to run")
-        return 1
-    out = (ROOT / args.build).resolve()
-    out.mkdir(parents=True, exist_ok=True)
-    start = time.monotonic()
-    waived = read_waivers()
-    known = read_waivers("Known survivors")
-    if len(waived) > MAX_WAIVERS:
-        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
-        return 1
+def clean_key(test):
+    return re.sub(r"\W+", "_", test)
 
-    # The clean runs go into the same pool as the mutants. A mutant counts
-    # only when the clean run of its test passed, because a test that fails
-    # on the clean RTL can kill nothing.
+
+def select_rows(ids):
+    rows = read_table()
+    return [row for row in rows if row["id"] in ids] if ids else rows
+
+
+def plan(rows):
+    """Row ids and clean tests to run, longest first, and the tests that need a clean run."""
+    waived = read_waivers()
     proved = {path.stem for path in EQUIV.glob("*.eqy")}
     tests = sorted({row["test"] for row in rows if row["id"] not in waived | proved})
 
@@ -393,52 +386,109 @@ def command_run(args):
     # with no record start first, since they may be the longest.
     recorded = read_seconds()
     unknown = float("inf")
-    jobs = [(recorded.get(row["id"], unknown), "row", row) for row in rows]
-    if not args.no_baseline:
-        for test in tests:
-            times = [recorded.get(row["id"], unknown) for row in rows if row["test"] == test]
-            jobs.append((max(times), "clean", test))
+    jobs = [(recorded.get(row["id"], unknown), "row", row["id"]) for row in rows]
+    for test in tests:
+        times = [recorded.get(row["id"], unknown) for row in rows if row["test"] == test]
+        jobs.append((max(times), "clean", test))
     jobs.sort(key=lambda job: -job[0])
+    return jobs, tests
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        clean = {}
-        mutant = {}
-        for _, kind, item in jobs:
-            if kind == "clean":
-                build = out / "baseline" / re.sub(r"\W+", "_", item)
-                clean[item] = pool.submit(timed, run_test, item, build, ROOT / "rtl", args.timeout)
-            else:
-                mutant[item["id"]] = pool.submit(timed, run_row, item, out, args.timeout, item["id"] in waived)
 
-        baseline = {}
-        for test in tests:
-            if test in clean:
-                outcome, detail, seconds = clean[test].result()
-                baseline[test] = outcome == "survived"
-                verdict = "passes" if baseline[test] else f"fails, {outcome}: {detail}"
-                print(f"clean {test}: {verdict} ({seconds:.0f} s)")
-            else:
-                baseline[test] = True
+def write_outcome(path, outcome, detail, seconds):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text(json.dumps({"outcome": outcome, "detail": detail, "seconds": round(seconds)}) + "\n")
 
-        results = []
-        for row in rows:
-            outcome, detail, seconds = mutant[row["id"]].result()
-            if row["id"] not in waived | proved and not baseline.get(row["test"], True):
-                outcome, detail = "clean fails", f"{row['test']} fails on the clean RTL"
-            elif outcome == "survived" and row["id"] in known:
-                outcome, detail = "known survivor", "listed in README.rst"
-            results.append((row, outcome, detail, seconds))
+
+def read_outcome(path):
+    try:
+        return json.loads(path.read_text())
+    except (OSError, ValueError):
+        return {"outcome": "no outcome", "detail": f"{path.name} missing or unreadable", "seconds": 0}
+
+
+def command_targets(args):
+    """Make targets of every run, longest first, one a line."""
+    out = pathlib.Path(args.build)
+    jobs, _ = plan(select_rows(args.ids))
+    for _, kind, item in jobs:
+        if kind == "row":
+            print(out / item / "outcome.json")
+        else:
+            print(out / "baseline" / clean_key(item) / "outcome.json")
+    return 0
+
+
+def command_row(args):
+    rows = [row for row in read_table() if row["id"] == args.id]
+    if not rows:
+        print(f"mutants: no row {args.id}")
+        return 1
+    row = rows[0]
+    out = (ROOT / args.build).resolve()
+    outcome, detail, seconds = timed(run_row, row, out, args.timeout, row["id"] in read_waivers())
+    write_outcome(out / row["id"] / "outcome.json", outcome, detail, seconds)
+    print(f"mutant {row['id']}: {outcome} ({seconds:.0f} s) {row['test']} {detail}".rstrip())
+    return 0
+
+
+def command_clean(args):
+    tests = {clean_key(row["test"]): row["test"] for row in read_table()}
+    if args.key not in tests:
+        print(f"mutants: no test for {args.key}")
+        return 1
+    test = tests[args.key]
+    out = (ROOT / args.build).resolve()
+    build = out / "baseline" / args.key
+    outcome, detail, seconds = timed(run_test, test, build, ROOT / "rtl", args.timeout)
+    write_outcome(build / "outcome.json", outcome, detail, seconds)
+    verdict = "passes" if outcome == "survived" else f"fails, {outcome}: {detail}"
+    print(f"clean {test}: {verdict} ({seconds:.0f} s)")
+    return 0
+
+
+def command_summary(args):
+    rows = select_rows(args.ids)
+    if not rows:
+        print("mutants: no rows to run")
+        return 1
+    out = (ROOT / args.build).resolve()
+    waived = read_waivers()
+    known = read_waivers("Known survivors")
+    if len(waived) > MAX_WAIVERS:
+        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
+        return 1
+    proved = {path.stem for path in EQUIV.glob("*.eqy")}
+    _, tests = plan(rows)
+
+    # A mutant counts only when the clean run of its test passed, because a
+    # test that fails on the clean RTL can kill nothing.
+    baseline = {}
+    for test in tests:
+        clean = read_outcome(out / "baseline" / clean_key(test) / "outcome.json")
+        baseline[test] = clean["outcome"] == "survived"
+        verdict = "passes" if baseline[test] else f"fails, {clean['outcome']}: {clean['detail']}"
+        print(f"clean {test}: {verdict} ({clean['seconds']} s)")
+
+    results = []
+    for row in rows:
+        result = read_outcome(out / row["id"] / "outcome.json")
+        outcome, detail = result["outcome"], result["detail"]
+        if row["id"] not in waived | proved and not baseline.get(row["test"], True):
+            outcome, detail = "clean fails", f"{row['test']} fails on the clean RTL"
+        elif outcome == "survived" and row["id"] in known:
+            outcome, detail = "known survivor", "listed in README.rst"
+        results.append((row, outcome, detail, result["seconds"]))
 
     for row, outcome, detail, seconds in results:
         place = f"{row['file']}:{row['line']}"
-        print(f"{row['id']:>4} {row['kind']:<7} {outcome:<12} {seconds:5.0f} s  {place}  {row['test']}  {detail}".rstrip())
+        print(f"{row['id']:>4} {row['kind']:<7} {outcome:<12} {seconds:5d} s  {place}  {row['test']}  {detail}".rstrip())
 
     summary = out / "summary.csv"
     with summary.open("w", newline="") as handle:
         writer = csv.writer(handle, lineterminator="\n")
         writer.writerow(["id", "kind", "test", "outcome", "seconds", "detail"])
         for row, outcome, detail, seconds in results:
-            writer.writerow([row["id"], row["kind"], row["test"], outcome, f"{seconds:.0f}", detail])
+            writer.writerow([row["id"], row["kind"], row["test"], outcome, seconds, detail])
 
     counts = {}
     for _, outcome, _, _ in results:
@@ -449,7 +499,8 @@ def command_run(args):
               + counts.get("known survivor", 0))
     listing = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     verdict = "PASS" if passed == len(results) else "FAIL"
-    print(f"mutants: {verdict}, {len(results)} rows: {listing} ({time.monotonic() - start:.0f} s)")
+    total = sum(seconds for _, _, _, seconds in results)
+    print(f"mutants: {verdict}, {len(results)} rows: {listing} ({total} s of runs)")
     return 0 if passed == len(results) else 1
 
 
@@ -457,13 +508,27 @@ def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
 
-    run = commands.add_parser("run")
-    run.add_argument("ids", nargs="*")
-    run.add_argument("--build", default="build/mutants")
-    run.add_argument("--timeout", type=int, default=1800)
-    run.add_argument("--jobs", type=int, default=1)
-    run.add_argument("--no-baseline", action="store_true")
-    run.set_defaults(handler=command_run)
+    targets = commands.add_parser("targets")
+    targets.add_argument("ids", nargs="*")
+    targets.add_argument("--build", default="build/mutants")
+    targets.set_defaults(handler=command_targets)
+
+    row = commands.add_parser("row")
+    row.add_argument("id")
+    row.add_argument("--build", default="build/mutants")
+    row.add_argument("--timeout", type=int, default=1800)
+    row.set_defaults(handler=command_row)
+
+    clean = commands.add_parser("clean")
+    clean.add_argument("key")
+    clean.add_argument("--build", default="build/mutants")
+    clean.add_argument("--timeout", type=int, default=1800)
+    clean.set_defaults(handler=command_clean)
+
+    summary = commands.add_parser("summary")
+    summary.add_argument("ids", nargs="*")
+    summary.add_argument("--build", default="build/mutants")
+    summary.set_defaults(handler=command_summary)
 
     candidates = commands.add_parser("candidates")
     candidates.add_argument("files", nargs="+")

@@ -1,6 +1,7 @@
 import collections
 import dataclasses
 
+from . import coverage
 from .ticker import Port
 
 RESP_OKAY = 0
@@ -279,6 +280,7 @@ class AxiSlaveModel:
         for beat_address in burst.beat_addresses:
             error = self._error_at(beat_address, False)
             if error is not None:
+                coverage.sample_host_error({RESP_SLVERR: "slverr", RESP_DECERR: "decerr"}[error.resp])
                 burst.resps.append(error.resp)
                 burst.data.append(0)
             else:

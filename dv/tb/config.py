@@ -149,6 +149,7 @@ NAND_READ_2 = 0x30
 NAND_CHANGE_COLUMN_1 = 0x06
 NAND_CHANGE_COLUMN_2 = 0xE0
 NAND_PROGRAM_1 = 0x80
+NAND_CHANGE_WRITE_COLUMN = 0x85
 NAND_PROGRAM_PAGE_NEXT = 0x1A
 NAND_PROGRAM_PLANE_NEXT = 0x11
 NAND_PROGRAM_2 = 0x10
@@ -174,6 +175,23 @@ class Build:
     channels: int = 8
     dies: int = 4
     io_queues: int = 16
+    chunks: int = CHUNKS_PER_PU
+
+    @property
+    def blocks(self):
+        return self.chunks // PLANES
+
+    @property
+    def record_block(self):
+        return self.blocks - 1
+
+    @property
+    def record_chunks(self):
+        return (2 * self.record_block, 2 * self.record_block + 1)
+
+    @property
+    def chunk_bits(self):
+        return field_bits(self.chunks)
 
     @property
     def queues(self):
@@ -197,11 +215,11 @@ class Build:
 
     @property
     def pu_offset(self):
-        return 20
+        return self.chunk_offset + self.chunk_bits
 
     @property
     def group_offset(self):
-        return 20 + self.pu_bits
+        return self.pu_offset + self.pu_bits
 
     @property
     def lba_bits(self):
@@ -209,24 +227,27 @@ class Build:
 
     @property
     def total_chunks(self):
-        return self.units * CHUNKS_PER_PU
+        return self.units * self.chunks
 
     def lba(self, group, pu, chunk, sector=0):
+        # A chunk number past the field would land in the pu field.
+        if not 0 <= chunk < self.chunks:
+            raise ValueError(f"chunk {chunk} of a build with {self.chunks} chunks per parallel unit")
         return (group << self.group_offset) | (pu << self.pu_offset) | (chunk << self.chunk_offset) | sector
 
     def split_lba(self, lba):
         sector = lba & 0x3FF
-        chunk = (lba >> self.chunk_offset) & 0x3FF
+        chunk = (lba >> self.chunk_offset) & ((1 << self.chunk_bits) - 1)
         pu = (lba >> self.pu_offset) & ((1 << self.pu_bits) - 1)
         group = (lba >> self.group_offset) & ((1 << self.group_bits) - 1)
         upper = lba >> self.lba_bits
         return group, pu, chunk, sector, upper
 
     def chunk_index(self, group, pu, chunk):
-        return (group * self.dies + pu) * CHUNKS_PER_PU + chunk
+        return (group * self.dies + pu) * self.chunks + chunk
 
     def chunk_address(self, index):
-        unit, chunk = divmod(index, CHUNKS_PER_PU)
+        unit, chunk = divmod(index, self.chunks)
         group, pu = divmod(unit, self.dies)
         return group, pu, chunk
 
@@ -242,4 +263,5 @@ def build_from_plusargs():
         channels=number("channels", 8),
         dies=number("dies", 4),
         io_queues=number("io_queues", 16),
+        chunks=number("chunks", CHUNKS_PER_PU),
     )

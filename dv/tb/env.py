@@ -150,6 +150,7 @@ class SmEnv(pyuvm.uvm_env):
         self.dram_axi = self.dram_agent.axi
         self.nand = self.nand_agent.array
         self.regs = self.register_component.agent
+        self.regs.traffic = self.io_outstanding
         if self.reuse:
             self.model = SESSION["model"]
             self.host = SESSION["host"]
@@ -184,8 +185,13 @@ class SmEnv(pyuvm.uvm_env):
         raise WatchdogTimeout(f"no end after {cycles} cycles; outstanding: {pending}")
 
     # RESET
+    def io_outstanding(self):
+        return any(qid for qid, _ in self.host.outstanding)
+
     async def reset(self, cycles=10, check=True, power_cut=False, clear_port=True):
         tb = self.tb
+        if self.io_outstanding():
+            coverage.sample_reset("rst_n")
         self.ticker.stop()
         tb.rst_n.value = 0
         if clear_port:
@@ -243,7 +249,7 @@ class SmEnv(pyuvm.uvm_env):
             elif REG_RETRY_OFFSET <= address < REG_RETRY_OFFSET + 32:
                 self.vendor["retry_offsets"][(address - REG_RETRY_OFFSET) // 4] = value & 0xFF
 
-    async def start(self, vendor=None, pairs=None, queue_size=64, scan_limit=3_000_000, interrupts=True, ams=0):
+    async def start(self, vendor=None, pairs=None, queue_size=64, scan_limit=None, interrupts=True, ams=0):
         """Reset, then bring the controller up with the scan and queues."""
         if self.reuse:
             return await self.resume(vendor, pairs, queue_size, interrupts, ams)
@@ -266,8 +272,12 @@ class SmEnv(pyuvm.uvm_env):
         values.update(self.functional_vendor() if vendor is None else vendor)
         return await self.bring_up(values, pairs, queue_size, 20_000, interrupts, ams, scan=False)
 
-    async def bring_up(self, vendor=None, pairs=None, queue_size=64, scan_limit=3_000_000, interrupts=True,
+    async def bring_up(self, vendor=None, pairs=None, queue_size=64, scan_limit=None, interrupts=True,
                        ams=0, scan=True):
+        # The rebuild takes about 150 cycles a chunk of a die, so the limit
+        # leaves it a margin of more than ten in every build.
+        if scan_limit is None:
+            scan_limit = 3_000 * self.build.chunks
         self.host.start()
         if not scan:
             self.model.controller_reset()
@@ -276,6 +286,9 @@ class SmEnv(pyuvm.uvm_env):
         scan_cycles = await self.host.enable(ams=ams, limit=scan_limit)
         self.log.info("CSTS.RDY after %d cycles", scan_cycles)
         if scan:
+            # A chunk taken offline by the record comes back at WP 0, so the
+            # pointers seen before rst_n no longer bound the new table.
+            self.scoreboard.seen_wp.clear()
             self.model.power_on_scan()
         pairs = self.build.io_queues if pairs is None else pairs
         if interrupts:

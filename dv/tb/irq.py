@@ -1,4 +1,3 @@
-import bisect
 import dataclasses
 
 from cocotb.triggers import Timer
@@ -15,7 +14,7 @@ MESSAGE_LATENCY = 48                # cycles from the event that owes a message 
 SET_SAVE = 1 << 31
 DISABLE_SLACK = 100                 # cycles of the CC read and write behind a disable
 TICK_SLACK = 16                     # cycles between rst_n rising and the tick counter starting
-COVER_WINDOW = 16                   # cycles before a message write in which covering a completion is free
+MASK_WINDOW = 100                   # cycles before a mask is set in which an owed message may still be written
 
 
 @dataclasses.dataclass
@@ -36,16 +35,16 @@ class VectorState:
     masked: bool = False
     owed: tuple = ()                # (cycle of the event, deadline) of each message still owed
     phase: frozenset = None         # tick phases that the timer messages so far allow
-    covered: int = 0                # completions taken by a request already waiting
+    late: int = 0                   # owed messages that a mask found inside MASK_WINDOW and may still be written
     timer_messages: int = 0
 
     def key(self):
-        return (self.count, self.first, self.timer, self.pending, self.masked, len(self.owed), self.phase)
+        return (self.count, self.first, self.timer, self.pending, self.masked, len(self.owed), self.phase, self.late)
 
     def merge(self, other):
         """Take the looser deadline of each owed message, so the merged outcome allows what either did."""
         owed = tuple(max(mine, theirs, key=lambda entry: entry[1]) for mine, theirs in zip(self.owed, other.owed))
-        return dataclasses.replace(self, owed=owed, covered=max(self.covered, other.covered))
+        return dataclasses.replace(self, owed=owed)
 
 
 class InterruptModel:
@@ -55,21 +54,21 @@ class InterruptModel:
     model. Each message seen on the host port must be owed by it, either at
     once (a threshold reached, coalescing off, an unmask with the pending
     bit set) or by the aggregation time, and every owed message must come
-    within MESSAGE_LATENCY cycles. A completion acknowledged while a message
-    of its vector is owed is covered by that message. On a coalesced vector
-    it may also be counted in the last COVER_WINDOW cycles before the
-    message write, and on any other vector at any time. The model follows
-    both outcomes until later messages rule one out.
+    within MESSAGE_LATENCY cycles of the one before. Every completion is
+    counted, and owed messages are never merged, so message counts are
+    exact. The only free outcomes are the tick phase and a message owed
+    within MASK_WINDOW cycles before its vector is masked, which may be
+    written or set the pending bit; the model follows both until later
+    events rule one out.
     """
 
     # Ranks: a message and an acknowledgement in one cycle are never linked.
-    RANK = {"message": 0, "config": 1, "cd": 1, "disable": 1, "mask": 2, "ack": 3}
+    RANK = {"message": 0, "config": 1, "cd": 1, "disable": 1, "mask": 2, "function": 2, "ack": 3}
     MAX_OUTCOMES = 256
 
-    def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None, cover_window=COVER_WINDOW):
+    def __init__(self, vectors, latency=MESSAGE_LATENCY, reset_release=None):
         self.vectors = vectors
         self.latency = latency
-        self.cover_window = cover_window
         self.start_phase = None
         if reset_release is not None:
             # The tick counter runs from rst_n.
@@ -87,8 +86,8 @@ class InterruptModel:
         outcomes = {vector: [VectorState(phase=self.start_phase)] for vector in range(self.vectors)}
         threshold, time = 0, 0
         disabled = {0}
-        messages = {vector: sorted(event.cycle for event in events if event.kind == "message"
-                                   and event.vector == vector) for vector in outcomes}
+        vector_masks = set()
+        function_mask = False
         for event in sorted(events, key=lambda item: (item.cycle, item.rank)):
             for vector in outcomes:
                 outcomes[vector] = self._step(vector, outcomes[vector], self._expire, event.cycle)
@@ -103,16 +102,19 @@ class InterruptModel:
                 disabled = {0}
                 for vector in outcomes:
                     outcomes[vector] = self._step(vector, outcomes[vector], self._flush, event.cycle + event.value)
-            elif event.kind == "mask":
-                outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._mask, event.cycle,
-                                                    event.value)
+            elif event.kind in ("mask", "function"):
+                # A vector is masked by its own bit or by the function mask.
+                if event.kind == "mask":
+                    (vector_masks.add if event.value else vector_masks.discard)(event.vector)
+                else:
+                    function_mask = bool(event.value)
+                for vector in outcomes:
+                    outcomes[vector] = self._step(vector, outcomes[vector], self._mask, event.cycle,
+                                                  function_mask or vector in vector_masks)
             elif event.kind == "ack":
                 coalesced = event.vector not in disabled and time != 0
-                following = messages[event.vector]
-                position = bisect.bisect_right(following, event.cycle)
-                free = position < len(following) and following[position] - self.cover_window <= event.cycle
                 outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._ack, event.cycle,
-                                                    coalesced, threshold, time, free)
+                                                    coalesced, threshold, time)
             elif event.kind == "message":
                 outcomes[event.vector] = self._step(event.vector, outcomes[event.vector], self._message,
                                                     event.cycle)
@@ -147,13 +149,7 @@ class InterruptModel:
         else:
             state.owed = state.owed + ((cycle, cycle + self.latency * (1 + len(state.owed))),)
 
-    def _ack(self, state, cycle, coalesced, threshold, time, free):
-        outcomes = []
-        if state.owed:
-            covered = dataclasses.replace(state, covered=state.covered + 1)
-            outcomes.append((covered, None))
-            if coalesced and not free:
-                return outcomes
+    def _ack(self, state, cycle, coalesced, threshold, time):
         if not coalesced:
             self._owe(state, cycle)
         else:
@@ -163,8 +159,7 @@ class InterruptModel:
                 state.timer = time
             if state.count >= threshold + 1:
                 self._owe(state, cycle)
-        outcomes.append((state, None))
-        return outcomes
+        return [(state, None)]
 
     def _flush(self, state, cycle):
         if state.count:
@@ -172,10 +167,21 @@ class InterruptModel:
         return [(state, None)]
 
     def _mask(self, state, cycle, masked):
-        state.masked = masked
+        was_masked, state.masked = state.masked, masked
+        if masked == was_masked:
+            return [(state, None)]
+        if masked and not was_masked and state.owed:
+            # Owed messages set the pending bit. One owed just before the mask may still be written.
+            late = sum(1 for origin, _ in state.owed if origin >= cycle - MASK_WINDOW)
+            pended = dataclasses.replace(state, owed=(), pending=True, late=0)
+            if not late:
+                return [(pended, None)]
+            kept = dataclasses.replace(state, owed=state.owed[-late:], pending=True, late=late)
+            return [(pended, None), (kept, None)]
         if not masked and state.pending:
             state.pending = False
-            state.owed = state.owed + ((cycle, cycle + self.latency),)
+            state.late = 0
+            state.owed = state.owed + ((cycle, cycle + self.latency * (1 + len(state.owed))),)
         return [(state, None)]
 
     @staticmethod
@@ -192,7 +198,10 @@ class InterruptModel:
         error = None
         if state.owed and state.owed[0][1] < cycle:
             (origin, deadline), state.owed = state.owed[0], state.owed[1:]
-            error = f"no MSI-X message by cycle {deadline} for the event of cycle {origin}"
+            if state.masked and state.late:
+                state.late -= 1
+            else:
+                error = f"no MSI-X message by cycle {deadline} for the event of cycle {origin}"
         if not state.count:
             return [(state, error)]
         earliest, latest = self._timer_window(state)
@@ -213,6 +222,10 @@ class InterruptModel:
         return [(fired, error), (state, error)]
 
     def _message(self, state, cycle):
+        if state.masked and state.owed and state.late:
+            state.owed = state.owed[1:]
+            state.late -= 1
+            return [(state, None)]
         if state.masked:
             return [(state, f"MSI-X message at cycle {cycle} while the vector is masked")]
         if state.owed:
@@ -253,12 +266,12 @@ class InterruptModel:
 class InterruptMonitor:
     """Records CQE acknowledgements, MSI-X messages, features and masks, and checks them against the model."""
 
-    def __init__(self, env, latency=MESSAGE_LATENCY, cover_window=COVER_WINDOW):
+    def __init__(self, env, latency=MESSAGE_LATENCY):
         self.env = env
         self.host = env.host
         self.start = cycle_now()
         self.vectors = env.build.io_queues + 1
-        self.model = InterruptModel(self.vectors, latency, SESSION.get("reset_release"), cover_window)
+        self.model = InterruptModel(self.vectors, latency, SESSION.get("reset_release"))
         self.queues = {}
         self.ack_marks = {}
         self.message_mark = len(self.host.msi_messages)
@@ -325,6 +338,14 @@ class InterruptMonitor:
         await self.host.mask(vector, masked)
         self._add("mask", vector, masked)
 
+    async def function_mask(self, masked=True):
+        """Drive the endpoint's function mask, which takes effect two cycles later."""
+        self.env.tb.msix_function_mask.value = int(masked)
+        if masked:
+            self.host.masked_ever.update(range(self.vectors))
+        await cycles(2)
+        self._add("function", value=masked)
+
     # CHECKS
     def check(self):
         """Replay everything recorded so far and fail on the first difference."""
@@ -333,7 +354,7 @@ class InterruptMonitor:
         if self.model.errors:
             self.env.fail("; ".join(self.model.errors[:4]))
         if self.model.truncated:
-            self.env.fail(f"test setup: more than {self.model.MAX_OUTCOMES} outcomes of covered completions")
+            self.env.fail(f"test setup: more than {self.model.MAX_OUTCOMES} outcomes of messages owed at a mask")
         return self.states
 
     def messages(self, vector, since=None):
@@ -358,8 +379,8 @@ class InterruptMonitor:
         """A field of the model's state of a vector, the same in every outcome the events allow."""
         values = {getattr(state, field) for state in self.check()[vector]}
         if len(values) != 1:
-            self.env.fail(f"test setup: vector {vector} has {field} {sorted(values)} depending on whether a waiting "
-                          f"request covered a completion")
+            self.env.fail(f"test setup: vector {vector} has {field} {sorted(values)} depending on whether a message "
+                          f"owed just before a mask was written")
         return values.pop()
 
     def expected_pending(self):
@@ -379,7 +400,7 @@ class InterruptMonitor:
                           f"0x{expected & mask:x}")
 
     def counted(self, vector):
-        """Completions the model holds uncovered on a vector."""
+        """Completions the model holds counted and not yet signalled on a vector."""
         return self.settled(vector, "count")
 
     def settle(self):
@@ -410,7 +431,7 @@ class IrqTest(SmTest):
 
     def unwritten_lba(self, number):
         build = self.env.build
-        return build.lba(number % build.channels, (number // build.channels) % build.dies, 600 + number % 50, 0)
+        return build.lba(number % build.channels, (number // build.channels) % build.dies, 10 + number % 20, 0)
 
     async def open(self, queues, size=64, sq_size=None, **monitor_options):
         """Bring the controller up with one SQ per CQ, each CQ on the vector the map gives (None: no interrupts)."""

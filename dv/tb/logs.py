@@ -164,14 +164,20 @@ class LogModel:
     def disabled(self, unsafe):
         if unsafe:
             self.unsafe_shutdowns += 1
-        for command in self.outstanding:
-            command.aer_expect = (ST_ABORT_SQ_DELETED, None)
+        self._drain_requests()
         self.controller_disabled()
 
     def abrupt_shutdown(self):
+        self._drain_requests()
+        self.outstanding = []
+
+    def _drain_requests(self):
+        # Only a fetched request is owed its 0x008. One the host rang but the
+        # controller never read gets no completion, so the verdict waits for
+        # the fetch record of the command.
         for command in self.outstanding:
             command.aer_expect = (ST_ABORT_SQ_DELETED, None)
-        self.outstanding = []
+            command.aer_drained = True
 
     # SMART COUNTERS
     def _io_stat(self, command):
@@ -557,6 +563,8 @@ class LogAgent:
         """Every AER that completed matches the model, and every other one is still owed nothing."""
         for command in self.aers if commands is None else commands:
             expected = command.aer_expect
+            if getattr(command, "aer_drained", False) and command.fetch_cycle is None:
+                expected = None
             if not command.done.is_set():
                 if expected is not None:
                     self.env.fail(f"AER cid {command.cid} has not completed, expected "

@@ -1,6 +1,6 @@
 import dataclasses
 
-from . import bch, record
+from . import bch, coverage, record
 from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_STATE_NAMES, CODEWORDS_PER_SECTOR,
                      CODEWORD_BYTES, MARKER_COLUMN, MARK_COLUMN, MAX_OPEN_PER_PU, MAX_OPEN_TOTAL, OPC_CHUNK_RESET,
                      OPC_VECTOR_READ, OPC_VECTOR_WRITE, PAGES_PER_WORDLINE, SECTORS_PER_CHUNK, SECTORS_PER_PAGE,
@@ -8,7 +8,7 @@ from .config import (CHUNK_CLOSED, CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, CHUNK_
                      ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_OFFLINE_CHUNK, ST_SUCCESS, ST_TOO_MANY_OPEN,
                      ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT, ST_WRITE_NEXT_UNIT, WORDLINES_PER_BLOCK,
                      status_name)
-from .config import OPC_VECTOR_COPY
+from .config import OPC_VECTOR_COPY, ST_COPY_SOURCE_FAILED
 from .copy_model import CopyModel
 
 CORRECTABLE = 40
@@ -91,7 +91,7 @@ class Model(CopyModel):
         chunk = self.chunks.get(index)
         if chunk is None:
             chunk = Chunk(index)
-            if record.is_record_chunk(index % 1024):
+            if index % self.build.chunks in self.build.record_chunks:
                 chunk.state = CHUNK_OFFLINE
             elif self.unit_of(index) in self.scan_lost:
                 # Its state is unknown, so every sector reads as lost.
@@ -101,7 +101,7 @@ class Model(CopyModel):
         return chunk
 
     def unit_of(self, index):
-        return index // 1024
+        return index // self.build.chunks
 
     def die_of(self, index):
         group, pu, chunk = self.build.chunk_address(index)
@@ -120,14 +120,22 @@ class Model(CopyModel):
         self.stuck_units.add(unit)
 
     def die_timeout(self, unit):
-        """The timeout has been handled: the die is offline until rst_n."""
+        """The timeout has been handled: the die is offline until rst_n.
+
+        Every open chunk of the die goes offline, whether it was written
+        since rst_n or found open by the rebuild, and so does every free
+        chunk with word lines reserved. Returns the chunks taken offline here.
+        """
         self.stuck_units.discard(unit)
         self.offline_units.add(unit)
+        taken = []
         for chunk in self.chunks.values():
             if self.unit_of(chunk.index) != unit:
                 continue
             if chunk.state == CHUNK_OPEN or chunk.state == CHUNK_FREE and chunk.pending:
                 self.set_state(chunk, CHUNK_OFFLINE)
+                taken.append(chunk.index)
+        return sorted(taken)
 
     def die_lost(self, chunk):
         unit = self.unit_of(chunk.index)
@@ -143,7 +151,7 @@ class Model(CopyModel):
         if chunk.state != state:
             self.transitions.append((chunk.state, state))
             if state == CHUNK_OFFLINE:
-                self.recorded.setdefault(self.unit_of(chunk.index), set()).add(chunk.index % 1024)
+                self.recorded.setdefault(self.unit_of(chunk.index), set()).add(chunk.index % self.build.chunks)
         chunk.state = state
 
     # NORMAL SHUTDOWN
@@ -501,6 +509,9 @@ class Model(CopyModel):
             if passed is not None:
                 chunk.wp = max(chunk.wp, passed + 1)
             if first_failed is not None:
+                cause = self._drop_cause(chunk, group, outcome)
+                if cause is not None:
+                    coverage.sample_drop(cause)
                 chunk.drop_seen = True
             elif chunk.busy_commands == 0:
                 chunk.doom = chunk.doom_status = None
@@ -519,6 +530,21 @@ class Model(CopyModel):
             elif was_empty and not chunk.pending:
                 chunk.window = False
         return errors
+
+    def _drop_cause(self, chunk, group, outcome):
+        """Cause of the word lines of one completion that were dropped, or None."""
+        failed = [entry for entry in group if outcome[entry.index] != ST_SUCCESS]
+        if chunk.doom is None:
+            aborted = any(outcome[entry.index] == ST_ABORT_SQ_DELETED for entry in failed)
+            return "cc_en" if aborted else None
+        if chunk.doom_status == ST_WRITE_FAULT:
+            # The failed word line itself was programmed, so only later ones count.
+            if not any(entry.wordline > chunk.doom for entry in failed):
+                return None
+            return "program_timeout" if self.die_lost(chunk) else "program_failure"
+        if not any(entry.wordline >= chunk.doom for entry in failed):
+            return None
+        return {ST_DATA_XFER_ERROR: "transfer_error", ST_COPY_SOURCE_FAILED: "copy_source"}.get(chunk.doom_status)
 
     def _apply_reset(self, expectation, outcome):
         for entry in expectation.entries:
@@ -586,25 +612,27 @@ class Model(CopyModel):
                 die = self.nand.die(channel, lun)
                 unit = channel * self.build.dies + lun
                 for block, plane in die.bad_blocks:
-                    indices.add(unit * 1024 + 2 * block + plane)
+                    indices.add(unit * self.build.chunks + 2 * block + plane)
                 for block, plane, page in die.pages:
-                    indices.add(unit * 1024 + 2 * block + plane)
+                    indices.add(unit * self.build.chunks + 2 * block + plane)
                 if self.image is not None:
                     for number in self.image.chunks_of(channel, lun):
-                        indices.add(unit * 1024 + number)
+                        indices.add(unit * self.build.chunks + number)
         recorded = {}
         for channel in range(self.build.channels):
             for lun in range(self.build.dies):
                 unit = channel * self.build.dies + lun
                 recorded[unit] = record.media_record(self.nand.die(channel, lun))
-                indices.update(unit * 1024 + number for number in recorded[unit])
-                indices.update(unit * 1024 + number for number in record.RECORD_CHUNKS)
+                # The rebuilt record is the die's record, so later writes carry its bits.
+                self.recorded.setdefault(unit, set()).update(recorded[unit])
+                indices.update(unit * self.build.chunks + number for number in recorded[unit])
+                indices.update(unit * self.build.chunks + number for number in self.build.record_chunks)
         for index in sorted(indices):
             old = previous.get(index)
             chunk = self.chunk(index)
             if self.unit_of(index) in self.scan_lost:
                 continue
-            if index % 1024 in recorded[self.unit_of(index)]:
+            if index % self.build.chunks in recorded[self.unit_of(index)]:
                 # The record makes the chunk offline without probes.
                 chunk.state = CHUNK_OFFLINE
                 continue
@@ -622,7 +650,7 @@ class Model(CopyModel):
 
     def scan_chunk(self, index):
         die, block, plane = self.die_of(index)
-        if record.is_record_chunk(index % 1024):
+        if index % self.build.chunks in self.build.record_chunks:
             return CHUNK_OFFLINE, 0, set()
         if (block, plane) in die.bad_blocks:
             return CHUNK_OFFLINE, 0, set()
@@ -678,7 +706,7 @@ class Model(CopyModel):
         if index in self.chunks or self.unit_of(index) in self.scan_lost:
             chunk = self.chunk(index)
         else:
-            chunk = Chunk(index, CHUNK_OFFLINE if record.is_record_chunk(number) else CHUNK_FREE)
+            chunk = Chunk(index, CHUNK_OFFLINE if number in self.build.record_chunks else CHUNK_FREE)
         start = self.build.lba(group, pu, number, 0)
         return {"state": chunk.state, "type": 0x01, "wear": chunk.wear & 0xFF, "slba": start,
                 "sectors": SECTORS_PER_CHUNK, "wp": start + chunk.wp}

@@ -1,21 +1,21 @@
 import collections
 import dataclasses
 
-from . import bch
+from . import bch, coverage
 from .config import (BLOCKS_PER_PLANE, CODEWORDS_PER_SECTOR, CODEWORD_BYTES, MARKER_COLUMN, MARK_COLUMN,
-                     NAND_CHANGE_COLUMN_1, NAND_CHANGE_COLUMN_2, NAND_ERASE_1, NAND_ERASE_2, NAND_FEATURE_READ_OFFSET,
+                     NAND_CHANGE_COLUMN_1, NAND_CHANGE_COLUMN_2, NAND_CHANGE_WRITE_COLUMN, NAND_ERASE_1, NAND_ERASE_2, NAND_FEATURE_READ_OFFSET,
                      NAND_PROGRAM_1, NAND_PROGRAM_2, NAND_PROGRAM_PAGE_NEXT, NAND_PROGRAM_PLANE_NEXT, NAND_READ_1,
                      NAND_READ_2, NAND_SET_FEATURES, NAND_STATUS_ENHANCED, PAGES_PER_BLOCK, PAGES_PER_WORDLINE,
                      PAGE_BYTES, PAGE_PROGRAM_BYTES, SECTORS_PER_PAGE, SECTOR_RAW_BYTES)
 from .ticker import Port
 
 FOREVER = 1 << 62
+CORRECTABLE_BITS = 40
 STATUS_FAIL = 0x01
 STATUS_PLANE0_FAIL = 0x04
 STATUS_PLANE1_FAIL = 0x08
 STATUS_ARDY = 0x20
 STATUS_RDY = 0x40
-PROGRAM_WORDS = PAGE_PROGRAM_BYTES // 2
 ERASED_PAGE = bytes([0xFF]) * PAGE_BYTES
 STROBES = (1 << 26) | (1 << 27)
 OUTPUT_ENABLE = 1 << 28
@@ -70,9 +70,10 @@ def decode_row(row):
 class Die:
     """One NAND die: page storage, array timing, status and failures."""
 
-    def __init__(self, channel, lun, timing, rng, fail, events):
+    def __init__(self, channel, lun, timing, rng, fail, events, blocks=BLOCKS_PER_PLANE):
         self.channel = channel
         self.lun = lun
+        self.blocks = blocks
         self.timing = timing
         self.rng = rng
         self.fail = fail
@@ -90,6 +91,7 @@ class Die:
         self.tear_mode = "erased"
         self.hide_plane_flags = False
         self.operations = []
+        self.data_words = {}    # (block, plane, page): words latched by its last program
         self.reset_counters()
         self.power_on()
 
@@ -115,6 +117,7 @@ class Die:
         self.program_pages = []
         self.program_data = None
         self.program_row = None
+        self.program_words = 0
         self.erase_rows = []
         self.feature_data = []
 
@@ -191,16 +194,19 @@ class Die:
         if self.busy_until > cycle:
             self.busy_until = cycle
 
-    def _go_busy(self, cycle, kind, duration, detail=None):
+    def _go_busy(self, cycle, kind, duration, detail=None, pair=False):
         self.busy_kind = kind
         if kind in self.stuck_kinds:
             self.busy_until = FOREVER
+            coverage.sample_media_error(f"pair_{kind}" if pair else kind, "busy_timeout")
             return
         for trigger in self.stuck_triggers:
             if trigger.kind == kind and not trigger.fired and (trigger.match is None or trigger.match(detail)):
                 trigger.fired_cycle = cycle
                 trigger.detail = detail
                 self.busy_until = FOREVER if trigger.cycles is None else cycle + trigger.cycles
+                if trigger.cycles is None:
+                    coverage.sample_media_error(f"pair_{kind}" if pair else kind, "busy_timeout")
                 return
         self.busy_until = cycle + max(1, duration)
 
@@ -256,6 +262,15 @@ class Die:
             if self.state != "program_next":
                 self.program_pages = []
             self._expect("program", 5, keep_pages=True)
+        elif byte == NAND_CHANGE_WRITE_COLUMN:
+            # Moves the column of a page's data input. The columns passed over
+            # keep the erased value that 80h put in the page register.
+            if self.state != "program_data":
+                self.fail(f"{self.name}: 85h in state {self.state}, outside a program's data input")
+                return
+            self.state = "write_column"
+            self.address_count = 2
+            self.address = []
         elif byte in (NAND_PROGRAM_PAGE_NEXT, NAND_PROGRAM_PLANE_NEXT, NAND_PROGRAM_2):
             self._end_program_page(cycle, byte)
         elif byte == NAND_ERASE_1:
@@ -294,7 +309,7 @@ class Die:
             self.fail(f"{self.name}: 0x{byte:02x} after {self.state} with {len(self.address)} address cycles")
 
     def address_cycle(self, cycle, byte):
-        if self.state not in ("read", "column", "program", "erase", "status", "feature"):
+        if self.state not in ("read", "column", "write_column", "program", "erase", "status", "feature"):
             self.fail(f"{self.name}: address cycle in state {self.state}")
             return
         if len(self.address) >= self.address_count:
@@ -309,6 +324,8 @@ class Die:
                 self._check_status_row(cycle)
             elif self.state == "program":
                 self._begin_program_page()
+            elif self.state == "write_column":
+                self._move_write_column()
             elif self.state == "feature":
                 if byte != NAND_FEATURE_READ_OFFSET:
                     self.fail(f"{self.name}: feature address 0x{byte:02x}")
@@ -321,6 +338,10 @@ class Die:
         if operation is None or not operation.paired or self.ready(cycle):
             return
         block, plane, _ = self._row_checked(self._row())
+        # After the pair has timed out, the record op of the die polls with
+        # its own row while the pair may still hold the die busy.
+        if block == self.blocks - 1:
+            return
         if (block, plane) != operation.targets[0][:2]:
             self.fail(f"{self.name}: status poll of block {block} plane {plane} while the pair of block "
                       f"{operation.targets[0][0]} is busy, expected its plane 0 row")
@@ -335,7 +356,7 @@ class Die:
 
     def _row_checked(self, row):
         block, plane, page, upper = decode_row(row)
-        if upper or block >= BLOCKS_PER_PLANE or page >= PAGES_PER_BLOCK:
+        if upper or block >= self.blocks or page >= PAGES_PER_BLOCK:
             self.fail(f"{self.name}: row 0x{row:06x} out of range")
         return block, plane, page
 
@@ -351,6 +372,8 @@ class Die:
                                             self.read_offset)
                 if positions:
                     bch.flip_bits(content, codeword_column(sector, codeword), positions)
+                if len(positions) > CORRECTABLE_BITS:
+                    coverage.sample_media_error("read", "uncorrectable")
         self.registers[plane] = (block, page, content)
         self.state = "idle"
         self.in_progress = None
@@ -380,6 +403,15 @@ class Die:
         self.events.program_page(self, *self.program_row)
         self.program_data = bytearray([0xFF]) * PAGE_BYTES
         self.column = 0
+        self.program_words = 0
+        self.state = "program_data"
+
+    def _move_write_column(self):
+        column = self.address[0] | (self.address[1] << 8)
+        # The controller never latches a column twice or past the marks.
+        if column < self.column or column >= PAGE_PROGRAM_BYTES or column % 2:
+            self.fail(f"{self.name}: 85h to column {column} after data up to column {self.column}")
+        self.column = column
         self.state = "program_data"
 
     def data_cycle(self, cycle, word):
@@ -392,6 +424,7 @@ class Die:
             self.program_data[self.column] = word & 0xFF
             self.program_data[self.column + 1] = word >> 8
             self.column += 2
+            self.program_words += 1
         elif self.state == "feature_data":
             self.feature_data.append(word)
             if len(self.feature_data) == 2:
@@ -409,7 +442,9 @@ class Die:
             self.state = "idle"
             return
         if self.column != PAGE_PROGRAM_BYTES:
-            self.fail(f"{self.name}: page program of {self.column // 2} data cycles, expected {PROGRAM_WORDS}")
+            self.fail(f"{self.name}: page program data input ends at column {self.column}, expected "
+                      f"{PAGE_PROGRAM_BYTES} after the marks")
+        self.data_words[self.program_row] = self.program_words
         self.program_pages.append((self.program_row, self.program_data, byte))
         self.program_data = None
         if byte != NAND_PROGRAM_2:
@@ -483,8 +518,10 @@ class Die:
             targets.append((block, plane, wordline, not failed))
             self.events.program(self, block, plane, wordline, datas, not failed, cycle)
         self._set_status(failed_planes)
+        if failed_planes:
+            coverage.sample_media_error("pair_program" if len(wordlines) == 2 else "program", "fail_status")
         detail = (wordlines[0][0], wordlines[0][1], wordlines[0][2]) if wordlines else None
-        self._go_busy(cycle, "program", self.timing.program, detail)
+        self._go_busy(cycle, "program", self.timing.program, detail, pair=len(wordlines) == 2)
         self.in_progress = ("program", committed)
         self._log_operation("program", cycle, targets)
 
@@ -537,7 +574,10 @@ class Die:
             detail.append((block, plane, saved, was_erased))
             targets.append((block, plane, None, not failed))
         self._set_status(failed_planes)
-        self._go_busy(cycle, "erase", self.timing.erase, (rows[0][0], rows[0][1]) if rows else None)
+        if failed_planes:
+            coverage.sample_media_error("pair_erase" if len(rows) == 2 else "erase", "fail_status")
+        self._go_busy(cycle, "erase", self.timing.erase, (rows[0][0], rows[0][1]) if rows else None,
+                      pair=len(rows) == 2)
         self.in_progress = ("erase", detail)
         for block, plane, _, passed in targets:
             self.events.erase(self, block, plane, passed, cycle)
@@ -696,7 +736,7 @@ class NandArray:
         self.tb = tb
         self.events = events
         self.active = Port(tb.nand_active)
-        self.dies = [[Die(channel, lun, dataclasses.replace(timing), rng, fail, events)
+        self.dies = [[Die(channel, lun, dataclasses.replace(timing), rng, fail, events, build.blocks)
                       for lun in range(build.dies)] for channel in range(build.channels)]
         self.channels = [Channel(tb, channel, self.dies[channel], fail, events) for channel in range(build.channels)]
         self.driving = 0

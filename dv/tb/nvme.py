@@ -4,6 +4,7 @@ import struct
 import cocotb
 from cocotb.triggers import Event, Timer
 
+from . import coverage
 from .config import (CLOCK_PERIOD_PS, HOST_PAGE, OPC_CREATE_CQ, OPC_CREATE_SQ, OPC_DELETE_CQ, OPC_DELETE_SQ,
                      OPC_GEOMETRY, OPC_GET_FEATURES, OPC_GET_LOG, OPC_IDENTIFY, OPC_SET_FEATURES, REG_ACQ, REG_AQA,
                      REG_ASQ, REG_CC, REG_CSTS, REG_DOORBELL, REG_MSIX_TABLE, SECTOR_BYTES, status_name)
@@ -53,6 +54,7 @@ class Command:
         self.prepare = None
         self.flags = 0                 # FUSE [1:0] and PSDT [7:6] of DW0 bits 15:8
         self.slot = None
+        self.fetch_cycle = None        # first SQ read that covered the entry
         self.complete_cycle = None
 
     @property
@@ -403,6 +405,10 @@ class NvmeHost:
         self.memory.write(sq.base + sq.tail * SQE_BYTES, self._sqe(command))
         command.slot = sq.tail
         sq.tail = (sq.tail + 1) % sq.size
+        if sq.tail == 0:
+            coverage.sample_queue("sq_wrap")
+        if (sq.tail + 1) % sq.size == sq.head:
+            coverage.sample_queue("sq_full")
         self.outstanding[(sq.qid, command.cid)] = command
         command.submit_cycle = cycle_now()
         for listener in self.listeners:
@@ -441,6 +447,8 @@ class NvmeHost:
         if (cq.tail_expected + 1) % cq.size == cq.doorbell_head:
             self.fail(f"CQ {cq.qid}: CQE posted into a full queue (slot {slot}, head doorbell {cq.doorbell_head})")
         cq.tail_expected = (cq.tail_expected + 1) % cq.size
+        if (cq.tail_expected + 1) % cq.size == cq.doorbell_head:
+            coverage.sample_queue("cq_full")
         cq.unconsumed += 1
         cq.written += 1
         if not cq.held:
@@ -461,6 +469,7 @@ class NvmeHost:
             cq.head = (cq.head + 1) % cq.size
             if cq.head == 0:
                 cq.phase ^= 1
+                coverage.sample_queue("cq_wrap")
             cq.unconsumed -= 1
             taken += 1
             self._complete(cq, completion)
@@ -599,4 +608,11 @@ class NvmeHost:
                 first = (burst.address - low) // SQE_BYTES
                 count = (burst.beats * 16) // SQE_BYTES
                 self.fetch_log.append((cycle, sq.qid, first, count, burst))
+                self._mark_fetched(sq.qid, first, count, cycle)
                 return
+
+    def _mark_fetched(self, sqid, first, count, cycle):
+        for command in self.outstanding.values():
+            if command.sqid == sqid and command.fetch_cycle is None and first <= command.slot < first + count \
+                    and command.submit_cycle <= cycle:
+                command.fetch_cycle = cycle

@@ -2,17 +2,13 @@ from . import bch
 from .config import (CODEWORD_BYTES, CODEWORD_DATA_BYTES, MARK_COLUMN, PAGES_PER_WORDLINE, SECTORS_PER_PAGE,
                      SECTORS_PER_WORDLINE, SECTOR_RAW_BYTES, WORDLINES_PER_BLOCK)
 
-RECORD_BLOCK = 511
-RECORD_CHUNKS = (2 * RECORD_BLOCK, 2 * RECORD_BLOCK + 1)
 PADDING_COLUMN = MARK_COLUMN + 2
 SIGNATURE = b"RECD"
 BITMAP_BYTES = 128
 GENERATION_BYTE = BITMAP_BYTES + len(SIGNATURE)
 ZERO_CODEWORD = bch.encode_codeword(bytes(CODEWORD_DATA_BYTES))
-
-
-def is_record_chunk(number):
-    return number in RECORD_CHUNKS
+# A record page latches its first codeword and the two mark words only.
+RECORD_DATA_WORDS = CODEWORD_BYTES // 2 + 2
 
 
 def mark_set(content, column):
@@ -46,17 +42,18 @@ def last_programmed(die, block, plane):
 
 def media_record(die):
     """The record that the rebuild must take from the two record blocks of a die."""
+    record_block = die.blocks - 1
     copies = []
     for plane in (0, 1):
-        if (RECORD_BLOCK, plane) in die.bad_blocks:
+        if (record_block, plane) in die.bad_blocks:
             continue
-        last = last_programmed(die, RECORD_BLOCK, plane)
+        last = last_programmed(die, record_block, plane)
         # Only the last record program can have been cut short, so the word
         # line below it stands in when it does not decode.
         for wordline in (last, last - 1):
             if wordline < 0:
                 break
-            content = die.page_content(RECORD_BLOCK, plane, PAGES_PER_WORDLINE * wordline)
+            content = die.page_content(record_block, plane, PAGES_PER_WORDLINE * wordline)
             raw = bytes(content[:CODEWORD_BYTES])
             if bch.is_codeword(raw):
                 parsed = parse(raw[:CODEWORD_DATA_BYTES])
@@ -81,7 +78,7 @@ class MediaPrograms:
     def check(self, die, block, plane, wordline, datas, passed, cycle):
         """True when the program was a record write or padding, after checking it."""
         padding = [is_padding(content) for content in datas]
-        if block == RECORD_BLOCK:
+        if block == self.env.build.record_block:
             if any(padding):
                 self.env.fail(f"{die.name}: record program of word line {wordline} plane {plane} with the "
                               f"padding mark")
@@ -99,7 +96,7 @@ class MediaPrograms:
                     if bytes(content[column:column + CODEWORD_BYTES]) != ZERO_CODEWORD:
                         self.env.fail(f"{die.name}: padding page {3 * wordline + page} of block {block} plane "
                                       f"{plane} holds other than zero data with its parity")
-        index = (die.channel * self.env.build.dies + die.lun) * 1024 + 2 * block + plane
+        index = (die.channel * self.env.build.dies + die.lun) * self.env.build.chunks + 2 * block + plane
         chunk = self.env.model.chunk(index)
         first = chunk.wp // SECTORS_PER_WORDLINE
         if chunk.pending or not first <= wordline <= min(first + 2, WORDLINES_PER_BLOCK - 1):
@@ -119,22 +116,22 @@ class MediaPrograms:
         unit = die.channel * env.build.dies + die.lun
         copies = set()
         for page, content in enumerate(datas):
-            for slot in range(SECTORS_PER_PAGE):
-                for codeword in range(4):
-                    column = slot * SECTOR_RAW_BYTES + codeword * CODEWORD_BYTES
-                    raw = bytes(content[column:column + CODEWORD_BYTES])
-                    if not bch.is_codeword(raw):
-                        env.fail(f"{die.name}: record page {3 * wordline + page} codeword {4 * slot + codeword} "
-                                 f"has parity that differs from the reference encoder")
-                    if slot == 0 and codeword == 0:
-                        parsed = parse(raw[:CODEWORD_DATA_BYTES])
-                        if parsed is None or any(raw[GENERATION_BYTE + 1:CODEWORD_DATA_BYTES]):
-                            env.fail(f"{die.name}: record page {3 * wordline + page} does not hold the record "
-                                     f"layout in its first codeword")
-                        copies.add(parsed)
-                    elif raw != ZERO_CODEWORD:
-                        env.fail(f"{die.name}: record page {3 * wordline + page} codeword {4 * slot + codeword} "
-                                 f"is not zero")
+            number = PAGES_PER_WORDLINE * wordline + page
+            raw = bytes(content[:CODEWORD_BYTES])
+            if not bch.is_codeword(raw):
+                env.fail(f"{die.name}: record page {number} has parity that differs from the reference encoder")
+            parsed = parse(raw[:CODEWORD_DATA_BYTES])
+            if parsed is None or any(raw[GENERATION_BYTE + 1:CODEWORD_DATA_BYTES]):
+                env.fail(f"{die.name}: record page {number} does not hold the record layout in its first codeword")
+            copies.add(parsed)
+            if any(byte != 0xFF for byte in content[CODEWORD_BYTES:MARK_COLUMN]):
+                env.fail(f"{die.name}: record page {number} is not erased past its first codeword")
+            if not mark_set(content, MARK_COLUMN):
+                env.fail(f"{die.name}: record page {number} programmed without the mark")
+            words = die.data_words.get((env.build.record_block, plane, number))
+            if words != RECORD_DATA_WORDS:
+                env.fail(f"{die.name}: record page {number} latched {words} data words, expected "
+                         f"{RECORD_DATA_WORDS} (its first codeword and the marks)")
         if len(copies) != 1:
             env.fail(f"{die.name}: the three pages of record word line {wordline} differ")
         bits, generation = copies.pop()

@@ -5,6 +5,8 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster
 from cocotbext.axi.constants import AxiResp
 
+from . import coverage
+from .config import REG_CC
 from .ticker import cycle_now
 
 
@@ -18,6 +20,7 @@ class RegisterAgent:
         warnings.filterwarnings("ignore", category=DeprecationWarning, module=r"cocotbext\.axi.*")
         self.master = AxiLiteMaster(AxiLiteBus.from_prefix(tb, "s_axil"), tb.clk)
         self.log = []
+        self.traffic = None        # tells whether I/O commands are outstanding
 
     async def read(self, address):
         response = await self.master.read(address, 4)
@@ -26,6 +29,12 @@ class RegisterAgent:
         return int.from_bytes(response.data, "little")
 
     async def write(self, address, value):
+        if address == REG_CC and self.traffic is not None and self.traffic():
+            shutdown = (value >> 14) & 3
+            if shutdown:
+                coverage.sample_reset("shutdown_normal" if shutdown == 1 else "shutdown_abrupt")
+            elif not value & 1:
+                coverage.sample_reset("cc_en")
         response = await self.master.write(address, (value & 0xFFFFFFFF).to_bytes(4, "little"))
         if response.resp != AxiResp.OKAY:
             self.fail(f"register write at 0x{address:04x} answered {response.resp}")

@@ -37,6 +37,7 @@ class Scoreboard(pyuvm.uvm_component):
         completion = command.completion
         if command.sqid == 0:
             coverage.sample_admin(command)
+            coverage.sample_admin_status(command.opcode, completion.status)
             return
         expectation = command.expect
         if expectation is None:
@@ -45,6 +46,7 @@ class Scoreboard(pyuvm.uvm_component):
         if errors:
             fail(f"{command}: " + "; ".join(errors))
         coverage.sample_io(command)
+        coverage.sample_io_status(command.opcode, completion.status)
         if command.opcode == OPC_VECTOR_READ:
             self._check_read(command)
         for pair in self.env.model.transitions:
@@ -105,7 +107,7 @@ class Scoreboard(pyuvm.uvm_component):
         if self.media_programs.check(die, block, plane, wordline, datas, passed, cycle):
             return
         model = self.env.model
-        index = (die.channel * self.env.build.dies + die.lun) * 1024 + 2 * block + plane
+        index = (die.channel * self.env.build.dies + die.lun) * self.env.build.chunks + 2 * block + plane
         chunk = model.chunk(index)
         for page_index, content in enumerate(datas):
             if content[MARK_COLUMN:MARK_COLUMN + 2] != b"\x00\x00":

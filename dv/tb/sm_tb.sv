@@ -105,26 +105,54 @@ module sm_tb
   logic [NUM_CHANNELS-1:0][NAND_DQ_W-1:0]        nand_dq_i;
   logic [NUM_CHANNELS-1:0]                       nand_dqs_i;
 
+`ifdef VERILATOR
+  // Register port outputs as the design drives them, before the copies
+  // that the register master reads (see MODEL READS)
+  logic        axil_awready;
+  logic        axil_wready;
+  logic [1:0]  axil_bresp;
+  logic        axil_bvalid;
+  logic        axil_arready;
+  logic [31:0] axil_rdata;
+  logic [1:0]  axil_rresp;
+  logic        axil_rvalid;
+`endif
+
+  // The testbench drives the function mask of the endpoint.
+  logic msix_function_mask = 1'b0;
+
   sm_top dut (
     .clk           (clk),
     .rst_n         (rst_n),
+    .msix_function_mask(msix_function_mask),
     .s_axil_awaddr (s_axil_awaddr),
     .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
     .s_axil_wdata  (s_axil_wdata),
     .s_axil_wstrb  (s_axil_wstrb),
     .s_axil_wvalid (s_axil_wvalid),
-    .s_axil_wready (s_axil_wready),
-    .s_axil_bresp  (s_axil_bresp),
-    .s_axil_bvalid (s_axil_bvalid),
     .s_axil_bready (s_axil_bready),
     .s_axil_araddr (s_axil_araddr),
     .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_rready (s_axil_rready),
+`ifdef VERILATOR
+    .s_axil_awready(axil_awready),
+    .s_axil_wready (axil_wready),
+    .s_axil_bresp  (axil_bresp),
+    .s_axil_bvalid (axil_bvalid),
+    .s_axil_arready(axil_arready),
+    .s_axil_rdata  (axil_rdata),
+    .s_axil_rresp  (axil_rresp),
+    .s_axil_rvalid (axil_rvalid),
+`else
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_bvalid (s_axil_bvalid),
     .s_axil_arready(s_axil_arready),
     .s_axil_rdata  (s_axil_rdata),
     .s_axil_rresp  (s_axil_rresp),
     .s_axil_rvalid (s_axil_rvalid),
-    .s_axil_rready (s_axil_rready),
+`endif
     .m_host_awid   (m_host_awid),
     .m_host_awaddr (m_host_awaddr),
     .m_host_awlen  (m_host_awlen),
@@ -267,35 +295,59 @@ module sm_tb
   logic [15:0] nand_active;
   logic        tb_wake;
 
-  assign host_ar_info    = {m_host_arvalid, m_host_arburst, m_host_arsize, m_host_arlen, m_host_arid};
-  assign host_araddr_lo  = m_host_araddr[31:0];
-  assign host_araddr_hi  = m_host_araddr[63:32];
-  assign host_aw_info    = {m_host_awvalid, m_host_awburst, m_host_awsize, m_host_awlen, m_host_awid};
-  assign host_awaddr_lo  = m_host_awaddr[31:0];
-  assign host_awaddr_hi  = m_host_awaddr[63:32];
-  assign host_w_info     = {m_host_wvalid, m_host_wlast, m_host_wstrb};
-  assign host_ready_info = {m_host_rready, m_host_bready};
-  assign dram_ar_info    = {m_dram_arvalid, m_dram_arburst, m_dram_arsize, m_dram_arlen, 1'b0, m_dram_arid};
-  assign dram_araddr_lo  = m_dram_araddr;
-  assign dram_araddr_hi  = '0;
-  assign dram_aw_info    = {m_dram_awvalid, m_dram_awburst, m_dram_awsize, m_dram_awlen, 1'b0, m_dram_awid};
-  assign dram_awaddr_lo  = m_dram_awaddr;
-  assign dram_awaddr_hi  = '0;
-  assign dram_w_info     = {m_dram_wvalid, m_dram_wlast, m_dram_wstrb};
-  assign dram_ready_info = {m_dram_rready, m_dram_bready};
-  assign host_valids     = {m_host_wvalid, m_host_awvalid, m_host_arvalid};
-  assign dram_valids     = {m_dram_wvalid, m_dram_awvalid, m_dram_arvalid};
+  // Live values, before the copies that the models read
+  logic [$bits(host_ar_info)-1:0] host_ar_info_now;
+  logic [$bits(host_araddr_lo)-1:0] host_araddr_lo_now;
+  logic [$bits(host_araddr_hi)-1:0] host_araddr_hi_now;
+  logic [$bits(host_aw_info)-1:0] host_aw_info_now;
+  logic [$bits(host_awaddr_lo)-1:0] host_awaddr_lo_now;
+  logic [$bits(host_awaddr_hi)-1:0] host_awaddr_hi_now;
+  logic [$bits(host_w_info)-1:0] host_w_info_now;
+  logic [$bits(host_ready_info)-1:0] host_ready_info_now;
+  logic [$bits(dram_ar_info)-1:0] dram_ar_info_now;
+  logic [$bits(dram_araddr_lo)-1:0] dram_araddr_lo_now;
+  logic [$bits(dram_araddr_hi)-1:0] dram_araddr_hi_now;
+  logic [$bits(dram_aw_info)-1:0] dram_aw_info_now;
+  logic [$bits(dram_awaddr_lo)-1:0] dram_awaddr_lo_now;
+  logic [$bits(dram_awaddr_hi)-1:0] dram_awaddr_hi_now;
+  logic [$bits(dram_w_info)-1:0] dram_w_info_now;
+  logic [$bits(dram_ready_info)-1:0] dram_ready_info_now;
+  logic [$bits(host_valids)-1:0] host_valids_now;
+  logic [$bits(dram_valids)-1:0] dram_valids_now;
+  logic [31:0] host_wdata_now [4];
+  logic [31:0] dram_wdata_now [4];
+  logic [31:0] nand_bus_now [NUM_CHANNELS];
+  logic [15:0] nand_active_now;
+
+  assign host_ar_info_now    = {m_host_arvalid, m_host_arburst, m_host_arsize, m_host_arlen, m_host_arid};
+  assign host_araddr_lo_now  = m_host_araddr[31:0];
+  assign host_araddr_hi_now  = m_host_araddr[63:32];
+  assign host_aw_info_now    = {m_host_awvalid, m_host_awburst, m_host_awsize, m_host_awlen, m_host_awid};
+  assign host_awaddr_lo_now  = m_host_awaddr[31:0];
+  assign host_awaddr_hi_now  = m_host_awaddr[63:32];
+  assign host_w_info_now     = {m_host_wvalid, m_host_wlast, m_host_wstrb};
+  assign host_ready_info_now = {m_host_rready, m_host_bready};
+  assign dram_ar_info_now    = {m_dram_arvalid, m_dram_arburst, m_dram_arsize, m_dram_arlen, 1'b0, m_dram_arid};
+  assign dram_araddr_lo_now  = m_dram_araddr;
+  assign dram_araddr_hi_now  = '0;
+  assign dram_aw_info_now    = {m_dram_awvalid, m_dram_awburst, m_dram_awsize, m_dram_awlen, 1'b0, m_dram_awid};
+  assign dram_awaddr_lo_now  = m_dram_awaddr;
+  assign dram_awaddr_hi_now  = '0;
+  assign dram_w_info_now     = {m_dram_wvalid, m_dram_wlast, m_dram_wstrb};
+  assign dram_ready_info_now = {m_dram_rready, m_dram_bready};
+  assign host_valids_now     = {m_host_wvalid, m_host_awvalid, m_host_arvalid};
+  assign dram_valids_now     = {m_dram_wvalid, m_dram_awvalid, m_dram_arvalid};
 
   for (genvar word = 0; word < 4; word++) begin : gen_wdata
-    assign host_wdata[word] = m_host_wdata[32*word+:32];
-    assign dram_wdata[word] = m_dram_wdata[32*word+:32];
+    assign host_wdata_now[word] = m_host_wdata[32*word+:32];
+    assign dram_wdata_now[word] = m_dram_wdata[32*word+:32];
   end
 
   for (genvar channel = 0; channel < 16; channel++) begin : gen_nand_bus
     if (channel < NUM_CHANNELS) begin : gen_used
       logic [MAX_DIES-1:0] ce_n_padded;
       assign ce_n_padded = {{(MAX_DIES - DIES_PER_CHANNEL) {1'b1}}, nand_ce_n[channel]};
-      assign nand_bus[channel] = {
+      assign nand_bus_now[channel] = {
         3'b000,
         nand_dq_oe[channel],
         nand_re_n[channel],
@@ -305,20 +357,100 @@ module sm_tb
         ce_n_padded,
         nand_dq_o[channel]
       };
-      assign nand_active[channel] = !(&nand_ce_n[channel]) || !nand_we_n[channel] || !nand_re_n[channel];
+      assign nand_active_now[channel] = !(&nand_ce_n[channel]) || !nand_we_n[channel] || !nand_re_n[channel];
     end else begin : gen_unused
-      assign nand_active[channel] = 1'b0;
+      assign nand_active_now[channel] = 1'b0;
     end
   end
 
   assign tb_wake = m_host_arvalid || m_host_awvalid || m_host_wvalid
                 || m_dram_arvalid || m_dram_awvalid || m_dram_wvalid
-                || (|nand_active);
+                || (|nand_active_now);
+
+  // MODEL READS
+  // The models read these words at the rising edge and take them as the
+  // values of the cycle before it. Verilator calls them back after the
+  // edge's own updates, so there every word is registered at the rising
+  // edge to keep that meaning. The wake request stays on the live values.
+`ifdef VERILATOR
+  // The register master reads the port's outputs at the rising edge as
+  // well, and wakes on a rising valid or ready, so they pass a falling-edge
+  // register. Read live, an arready that rose at the edge looked like a
+  // handshake the design never saw. Registered at the rising edge, an rvalid
+  // held for one cycle was over before the master looked.
+  always_ff @(negedge clk) begin
+    s_axil_awready <= axil_awready;
+    s_axil_wready <= axil_wready;
+    s_axil_bresp <= axil_bresp;
+    s_axil_bvalid <= axil_bvalid;
+    s_axil_arready <= axil_arready;
+    s_axil_rdata <= axil_rdata;
+    s_axil_rresp <= axil_rresp;
+    s_axil_rvalid <= axil_rvalid;
+  end
+
+  always_ff @(posedge clk) begin
+    host_ar_info <= host_ar_info_now;
+    host_araddr_lo <= host_araddr_lo_now;
+    host_araddr_hi <= host_araddr_hi_now;
+    host_aw_info <= host_aw_info_now;
+    host_awaddr_lo <= host_awaddr_lo_now;
+    host_awaddr_hi <= host_awaddr_hi_now;
+    host_w_info <= host_w_info_now;
+    host_ready_info <= host_ready_info_now;
+    dram_ar_info <= dram_ar_info_now;
+    dram_araddr_lo <= dram_araddr_lo_now;
+    dram_araddr_hi <= dram_araddr_hi_now;
+    dram_aw_info <= dram_aw_info_now;
+    dram_awaddr_lo <= dram_awaddr_lo_now;
+    dram_awaddr_hi <= dram_awaddr_hi_now;
+    dram_w_info <= dram_w_info_now;
+    dram_ready_info <= dram_ready_info_now;
+    host_valids <= host_valids_now;
+    dram_valids <= dram_valids_now;
+    host_wdata <= host_wdata_now;
+    dram_wdata <= dram_wdata_now;
+    nand_bus <= nand_bus_now;
+    nand_active <= nand_active_now;
+  end
+`else
+  always_comb begin
+    host_ar_info = host_ar_info_now;
+    host_araddr_lo = host_araddr_lo_now;
+    host_araddr_hi = host_araddr_hi_now;
+    host_aw_info = host_aw_info_now;
+    host_awaddr_lo = host_awaddr_lo_now;
+    host_awaddr_hi = host_awaddr_hi_now;
+    host_w_info = host_w_info_now;
+    host_ready_info = host_ready_info_now;
+    dram_ar_info = dram_ar_info_now;
+    dram_araddr_lo = dram_araddr_lo_now;
+    dram_araddr_hi = dram_araddr_hi_now;
+    dram_aw_info = dram_aw_info_now;
+    dram_awaddr_lo = dram_awaddr_lo_now;
+    dram_awaddr_hi = dram_awaddr_hi_now;
+    dram_w_info = dram_w_info_now;
+    dram_ready_info = dram_ready_info_now;
+    host_valids = host_valids_now;
+    dram_valids = dram_valids_now;
+    host_wdata = host_wdata_now;
+    dram_wdata = dram_wdata_now;
+    nand_bus = nand_bus_now;
+    nand_active = nand_active_now;
+  end
+`endif
 
   // STARTING VALUES
   // Only the testbench side starts known, before the models take over.
+  // The reset falls 1 ps after time zero, so that every simulator sees the
+  // fall as an event. With a fall at time zero, Verilator left the design
+  // out of reset at the first clock edge, with its random start values.
   initial begin
-    rst_n            = 1'b0;
+    rst_n = 1'b1;
+    #1ps rst_n = 1'b0;
+  end
+
+  initial begin
     host_drive_ready = '0;
     host_drive_b     = '0;
     host_drive_r     = '0;

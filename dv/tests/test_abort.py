@@ -1,7 +1,9 @@
+import dataclasses
+
 import pyuvm
 
-from tb.config import (OPC_ABORT, REG_TIMEOUT_READ, SECTORS_PER_WORDLINE, ST_SUCCESS, ST_UNRECOVERED_READ,
-                       status_name)
+from tb.config import (OPC_ABORT, OPC_VECTOR_WRITE, REG_TIMEOUT_READ, SECTORS_PER_PAGE, SECTORS_PER_WORDLINE,
+                       ST_SUCCESS, ST_UNRECOVERED_READ, status_name)
 from tb.logs import LID_NOTE, LID_SMART, ST_ABORT_REQUESTED
 from tb.ticker import cycle_now
 from test_logs import LogTest, cycles
@@ -9,9 +11,16 @@ from test_logs import LogTest, cycles
 WL = SECTORS_PER_WORDLINE
 TIMEOUT = 100_000
 CREDIT_READS = 16        # 16 x 64 entries, more than the op credits admission holds
-FULL_CHUNK = 390
+FULL_CHUNK = 40
 SETTLED = 4_000          # a fetched command has its tag well within this
 ROUNDS = 12
+TRAFFIC_CHUNK = 50
+TRAFFIC_WORDLINES = 4
+TRAFFIC_WRITE_CHUNK = 51
+TRAFFIC_READS = 18       # 18 x 64 entries, past the 960 op credits of admission
+TRAFFIC_ABORTS = 3
+TRAFFIC_ROUNDS = 2
+SLOW_READ = 3_000
 
 
 class AbortTest(LogTest):
@@ -67,9 +76,9 @@ class AbortAtAdmission(AbortTest):
             env.fail(f"no read reached {die.name}")
 
         # A WRITE AND THE LAST READ WAIT AT ADMISSION
-        target = (0, 0, 391)
+        target = (0, 0, 41)
         waiting = await env.write(env.lbas(*target, 0, WL), env.payload(WL), sqid=2, wait=False, predict=False)
-        held = await env.write(env.lbas(0, 0, 392, 0, WL), env.payload(WL), sqid=3, wait=False)
+        held = await env.write(env.lbas(0, 0, 42, 0, WL), env.payload(WL), sqid=3, wait=False)
         await cycles(SETTLED)
         for command in (waiting, held, reads[-1]):
             if command.done.is_set():
@@ -113,7 +122,7 @@ class AbortAtAdmission(AbortTest):
         command = await env.write(env.lbas(*target, 0, WL), env.payload(WL), sqid=2)
         self.expect(command, ST_SUCCESS, 0)
         self.expect(await env.read(env.lbas(*target, 0, WL)), ST_SUCCESS, 0)
-        await env.check_chunks([env.index(*target), env.index(0, 0, 392), env.index(*die_address, FULL_CHUNK)])
+        await env.check_chunks([env.index(*target), env.index(0, 0, 42), env.index(*die_address, FULL_CHUNK)])
         await self.check_pages()
         await agent.check_log(LID_SMART, 0, 192)
         await agent.check_log(LID_NOTE, 0, 64)
@@ -131,7 +140,7 @@ class AbortAgreesWithCompletion(AbortTest):
         build = env.build
         agent, logs = self.attach()
         await env.start(pairs=2)
-        target = (1 % build.channels, 0, 393)
+        target = (1 % build.channels, 0, 43)
         self.expect(await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL)), ST_SUCCESS, 0)
         aborted_count = 0
         for round_number in range(ROUNDS):
@@ -161,3 +170,76 @@ class AbortAgreesWithCompletion(AbortTest):
         await self.expect_abort(1, command.cid, False, "a completed read")
         await self.check_pages()
         await env.finish()
+
+
+@pyuvm.test()
+class AbortsInReadTraffic(AbortTest):
+    """Slow dies hold every op credit under a read and write stream, and Aborts catch the newest commands."""
+
+    fresh = True
+    watchdog_cycles = 3_000_000
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        host = env.host
+        agent, logs = self.attach()
+        units = [(channel, lun) for channel in range(build.channels) for lun in range(build.dies)]
+        env.preload([(*unit, TRAFFIC_CHUNK, TRAFFIC_WORDLINES) for unit in units])
+        await env.start(pairs=2)
+        for die in env.nand.all_dies():
+            die.timing = dataclasses.replace(die.timing, read=SLOW_READ)
+        pages = TRAFFIC_WORDLINES * WL // SECTORS_PER_PAGE
+        caught = 0
+        for round_number in range(TRAFFIC_ROUNDS):
+            # EVERY ENTRY OF A READ IS A PAGE OF ITS OWN, SO EACH TAKES ONE OP CREDIT
+            commands = []
+            for number in range(TRAFFIC_READS):
+                offset = round_number * TRAFFIC_READS + number
+                lbas = [build.lba(*units[(entry + offset) % len(units)], TRAFFIC_CHUNK,
+                                  SECTORS_PER_PAGE * ((entry // len(units) + offset) % pages) + number % SECTORS_PER_PAGE)
+                        for entry in range(64)]
+                commands.append(await env.read(lbas, sqid=1 + number % 2, wait=False))
+                if number == TRAFFIC_READS // 2:
+                    target = (*units[round_number % len(units)], TRAFFIC_WRITE_CHUNK)
+                    start = env.model.chunk(env.index(*target)).rp
+                    commands.append(await env.write(env.lbas(*target, start, WL), env.payload(WL), sqid=2,
+                                                    wait=False))
+            for command in commands:
+                for entry in command.expect.entries:
+                    entry.allowed = entry.allowed | {ST_ABORT_REQUESTED}
+
+            # ABORTS OF THE NEWEST COMMANDS AND OF THE WRITE
+            write = next(command for command in commands if command.opcode == OPC_VECTOR_WRITE)
+            victims = list(reversed(commands[-TRAFFIC_ABORTS:])) + [write]
+            answers = [(victim, await self.abort(victim.sqid, victim.cid)) for victim in victims]
+            await host.wait_all(commands)
+            for victim, aborted in answers:
+                completion = victim.completion
+                if aborted:
+                    caught += 1
+                    self.expect_aborted(victim)
+                elif completion.status == ST_ABORT_REQUESTED:
+                    env.fail(f"{victim} completed with Command Abort Requested, but its Abort reported it not "
+                             f"aborted")
+            for command in commands:
+                if command not in victims and command.completion.status == ST_ABORT_REQUESTED:
+                    env.fail(f"{command} was aborted by the Abort of another command")
+            if dict(answers)[write]:
+                programs = [entry for entry in env.scoreboard.programs
+                            if entry[:4] == (*target[:2], target[2] // 2, target[2] % 2) and entry[4] == start // WL]
+                if programs:
+                    env.fail(f"the aborted write programmed word line {start // WL} of chunk {target[2]}")
+            env.log.info("round %d: %d of %d Aborts found their command at admission", round_number,
+                         sum(aborted for _, aborted in answers), len(answers))
+
+        # MORE ENTRIES THAN OP CREDITS WERE SUBMITTED, SO SOME COMMAND WAITED AT ADMISSION
+        if not caught:
+            env.fail(f"no Abort found its command at admission in {TRAFFIC_ROUNDS} rounds of "
+                     f"{TRAFFIC_READS} reads of 64 entries")
+        for die in env.nand.all_dies():
+            die.timing = dataclasses.replace(die.timing, read=env.timing.read)
+        await env.check_chunks([env.index(*units[number % len(units)], TRAFFIC_WRITE_CHUNK)
+                                for number in range(TRAFFIC_ROUNDS)])
+        await self.check_pages()
+        await env.finish(reusable=False)

@@ -1,6 +1,7 @@
 import pyuvm
 
-from tb.config import OPC_ABORT, REG_DOORBELL, SECTORS_PER_WORDLINE, ST_SUCCESS, ST_WRITE_FAULT, status_name
+from tb.config import (OPC_ABORT, REG_DOORBELL, SECTORS_PER_WORDLINE, ST_ABORT_SQ_DELETED, ST_SUCCESS, ST_WRITE_FAULT,
+                       status_name)
 from tb.logs import (CAUSE_ERASE, CAUSE_PROGRAM, EVENT_ERROR, EVENT_SMART, EVENT_VENDOR,
                      FID_EVENT_CONFIG, INFO_DOORBELL_REGISTER, INFO_DOORBELL_VALUE, LID_ERROR, LID_NOTE, LID_SMART,
                      ST_AER_LIMIT)
@@ -149,26 +150,26 @@ class NotificationEvents(AerTest):
         first = await agent.submit_aer()
 
         # PROGRAM FAILURE
-        await self.program_failure((1 % build.channels, 0, 370), wordline=1)
+        await self.program_failure((1 % build.channels, 0, 30), wordline=1)
         await self.settle()
         self.expect_event(first, EVENT_VENDOR, 0)
 
         # ERASE FAILURE WHILE MASKED, THEN AFTER THE READ
         second = await agent.submit_aer()
-        await self.erase_failure((2 % build.channels, 0, 371))
+        await self.erase_failure((2 % build.channels, 0, 31))
         await self.settle()
         self.expect_open([second])
         await agent.check_log(LID_NOTE, 0, 64, rae=1)
         await self.settle()
         self.expect_open([second])
         await agent.check_log(LID_NOTE, 32, 96, rae=0)
-        await self.erase_failure((3 % build.channels, 1 % build.dies, 372))
+        await self.erase_failure((3 % build.channels, 1 % build.dies, 32))
         await self.settle()
         self.expect_event(second, EVENT_VENDOR, 0)
 
         # ERROR AHEAD OF VENDOR WHEN BOTH ARE PENDING
         await agent.check_log(LID_NOTE, rae=0)
-        await self.program_failure((4 % build.channels, 0, 373))
+        await self.program_failure((4 % build.channels, 0, 33))
         await self.doorbell_error(missing=True)
         await cycles(QUIET)
         third, fourth, fifth = await agent.submit_aer(), await agent.submit_aer(), await agent.submit_aer()
@@ -266,3 +267,57 @@ class LimitAndDisable(AerTest):
         if command.completion.status != ST_SUCCESS or command.completion.dw0 != value:
             self.env.fail(f"Asynchronous Event Configuration reads {status_name(command.completion.status)} "
                           f"0x{command.completion.dw0:x}, expected 0x{value:x}")
+
+
+@pyuvm.test()
+class DisableWithUnfetchedRequests(AerTest):
+    """CC.EN cleared with requests parked and others rung but never fetched: only the parked ones complete."""
+
+    async def body(self):
+        env = self.env
+        host = env.host
+        agent, logs = self.attach()
+        await env.start(pairs=2)
+
+        # TWO REQUESTS PARK, THEN A NORMAL SHUTDOWN STOPS THE FETCH
+        parked = [await agent.submit_aer() for _ in range(2)]
+        await self.settle()
+        self.expect_fetched(parked)
+        self.expect_open(parked)
+        await self.shut_down(1)
+
+        # TWO MORE ARE RUNG WHILE THE FETCH IS STOPPED
+        rung = [await agent.submit_aer() for _ in range(2)]
+        await self.settle()
+        for command in rung:
+            if command.fetch_cycle is not None:
+                env.fail(f"AER cid {command.cid} was fetched at cycle {command.fetch_cycle}, after SHST read "
+                         f"complete")
+        self.expect_open(parked + rung)
+
+        # CC.EN CLEARED: ONE 0x008 FOR EACH PARKED REQUEST, NOTHING FOR THE OTHERS
+        await host.disable()
+        await self.settle()
+        for command in parked:
+            if not command.done.is_set():
+                env.fail(f"parked AER cid {command.cid} did not complete when CC.EN was cleared")
+            self.expect(command, ST_ABORT_SQ_DELETED)
+        self.expect_open(rung)
+        entries = [(command.sqid, command.cid) for command in host.completed if command.sqid == 0
+                   and command in parked + rung]
+        if sorted(entries) != sorted((command.sqid, command.cid) for command in parked):
+            env.fail(f"completions of the requests {entries}, expected exactly one for each of "
+                     f"{[command.cid for command in parked]}")
+        agent.check_aers()
+
+        # THE NEXT ENABLE STARTS WITH NO REQUEST WAITING
+        await env.bring_up(pairs=2, scan=False)
+        await self.doorbell_error(missing=True)
+        await self.settle()
+        after = await agent.submit_aer()
+        await self.settle()
+        self.expect_event(after, EVENT_ERROR, INFO_DOORBELL_REGISTER)
+        self.expect_open(rung)
+        agent.check_aers()
+        await self.check_pages()
+        await env.finish()

@@ -26,9 +26,9 @@ class SmartEventTest(AerTest):
         self.expect(await agent.set_feature(FID_EVENT_CONFIG, self.config), ST_SUCCESS)
         die_address = (1 % build.channels, build.dies - 1)
         unit = die_address[0] * build.dies + die_address[1]
-        written = (*die_address, 380)
-        stuck = (*die_address, 381)
-        idle = (*die_address, 382)
+        written = (*die_address, 20)
+        stuck = (*die_address, 21)
+        idle = (*die_address, 22)
         self.expect(await env.write(env.lbas(*written, 0, WL), env.payload(WL)), ST_SUCCESS, 0)
         await self.before_timeout()
 
@@ -89,7 +89,7 @@ class SmartEventDisabled(SmartEventTest):
         # Mask the vendor type first, so nothing may complete the waiting AER.
         agent = self.agent
         self.waiting = await agent.submit_aer()
-        await self.program_failure((0, 0, 383))
+        await self.program_failure((0, 0, 23))
         await self.settle()
         self.expect_event(self.waiting, EVENT_VENDOR, 0)
         self.waiting = await agent.submit_aer()

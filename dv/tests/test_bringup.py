@@ -1,7 +1,7 @@
 import pyuvm
 from cocotb.triggers import RisingEdge, Timer
 
-from tb.config import (CHUNKS_PER_PU, CHUNK_OFFLINE, CHUNK_OPEN, CLOCK_PERIOD_PS, FID_ARBITRATION,
+from tb.config import (CHUNK_OFFLINE, CHUNK_OPEN, CLOCK_PERIOD_PS, FID_ARBITRATION,
                        FID_NUMBER_OF_QUEUES, LID_CHUNK_INFO, OPC_ABORT, OPC_AER, OPC_GET_FEATURES, OPC_IDENTIFY,
                        OPC_SET_FEATURES, REG_ACQ, REG_AQA, REG_ASQ, REG_CAP, REG_CC, REG_CHAN_BUSY, REG_CSTS,
                        REG_DOORBELL, REG_INTMC, REG_INTMS, REG_MSIX_PBA, REG_MSIX_TABLE, REG_RETRY_OFFSET, REG_VS,
@@ -19,8 +19,9 @@ VERSION = 0x00010400
 
 def bad_block_list(build):
     # chunk numbers spread over dies, both planes and the block range ends
-    picks = [(0, 0, 0), (build.channels - 1, build.dies - 1, 1023), (build.channels // 2, 0, 517),
-             (1 % build.channels, build.dies // 2, 2), (build.channels - 1, 0, 255)]
+    last = build.chunks - 1
+    picks = [(0, 0, 0), (build.channels - 1, build.dies - 1, last), (build.channels // 2, 0, build.chunks // 2 + 5),
+             (1 % build.channels, build.dies // 2, 2), (build.channels - 1, 0, build.chunks // 4 - 1)]
     return sorted(set(picks))
 
 
@@ -125,7 +126,8 @@ class EnableScanBadBlocks(BringupTest):
         probed = {key[:4] for key in env.scoreboard.page_reads}
         for channel in range(env.build.channels):
             for lun in range(env.build.dies):
-                for block, plane in ((0, 0), (255, 1), (511, 0), (511, 1)):
+                for block, plane in ((0, 0), (env.build.blocks // 2 - 1, 1), (env.build.record_block, 0),
+                                     (env.build.record_block, 1)):
                     if (channel, lun, block, plane) not in probed:
                         env.fail(f"the scan never read block {block} plane {plane} of die {channel}.{lun}")
 
@@ -134,7 +136,7 @@ class EnableScanBadBlocks(BringupTest):
         for channel, lun, chunk in bad:
             index = env.build.chunk_index(channel, lun, chunk)
             indices.update(i for i in range(index - 2, index + 3)
-                           if 0 <= i < env.build.total_chunks and i // CHUNKS_PER_PU == index // CHUNKS_PER_PU)
+                           if 0 <= i < env.build.total_chunks and i // env.build.chunks == index // env.build.chunks)
         indices.update(env.rng.sample(range(env.build.total_chunks), 40))
         await env.check_chunks(indices)
         for channel, lun, chunk in bad:
@@ -147,7 +149,7 @@ class EnableScanBadBlocks(BringupTest):
         lbas = [env.build.lba(channel, lun, chunk, sector) for sector in range(SECTORS_PER_WORDLINE)]
         datas = [sector_pattern("bad", sector) for sector in range(SECTORS_PER_WORDLINE)]
         await env.write(lbas, datas)
-        command = await env.read([env.build.lba(channel, lun, chunk + 1 if chunk < 1023 else chunk - 1, 5)])
+        command = await env.read([env.build.lba(channel, lun, chunk + 1 if chunk < env.build.chunks - 1 else chunk - 1, 5)])
         env.expect_status(command, ST_UNWRITTEN)
         await env.finish()
 
@@ -422,8 +424,8 @@ class AdminIdentify(BringupTest):
         command, page = await host.geometry()
         env.expect_status(command, ST_SUCCESS)
         expected_fields = {0x00: (1, 1), 0x01: (1, 0), 0x08: (2, build.channels), 0x0A: (2, build.dies),
-                           0x0C: (4, 1024), 0x10: (4, 768), 0x14: (4, 12), 0x18: (4, 24), 0x1C: (4, 4096),
-                           0x20: (1, build.group_bits), 0x21: (1, build.pu_bits), 0x22: (1, 10), 0x23: (1, 10),
+                           0x0C: (4, build.chunks), 0x10: (4, 768), 0x14: (4, 12), 0x18: (4, 24), 0x1C: (4, 4096),
+                           0x20: (1, build.group_bits), 0x21: (1, build.pu_bits), 0x22: (1, build.chunk_bits), 0x23: (1, 10),
                            0x24: (1, build.group_offset), 0x25: (1, build.pu_offset), 0x26: (1, 10),
                            0x27: (1, 0), 0x28: (4, 4), 0x2C: (4, 128), 0x30: (4, 64)}
         covered = set()

@@ -12,7 +12,7 @@ def suite_media(env):
     # scan at the first test is enough.
     build = env.build
     env.preload([(0, 0, 60, 64), (0, 0, 61, 20)]
-                + [(2 % build.channels, 0, 400 + number, 63) for number in range(5)])
+                + [(2 % build.channels, 0, 40 + number, 63) for number in range(5)])
     env.add_bad_blocks([(build.channels // 2, build.dies - 1, 10)])
 
 
@@ -58,7 +58,7 @@ class FillFiveChunksOfOneUnit(ChunkTest):
     async def body(self):
         env = self.env
         channel, lun = 2 % env.build.channels, 0
-        chunks = [400 + number for number in range(5)]
+        chunks = [40 + number for number in range(5)]
         # Each chunk starts one word line short of full, so the test fills it
         # through the host without programming the whole block.
         suite_media(env)
@@ -72,7 +72,7 @@ class FillFiveChunksOfOneUnit(ChunkTest):
         await env.check_chunks([env.index(channel, lun, chunk) for chunk in chunks])
         command = await env.read([env.build.lba(channel, lun, chunk, SECTORS_PER_CHUNK - 1) for chunk in chunks])
         self.expect_bitmap(command, 0)
-        command = await env.write(env.lbas(channel, lun, 500, 0, WL), env.payload(WL))
+        command = await env.write(env.lbas(channel, lun, 50, 0, WL), env.payload(WL))
         env.expect_status(command, ST_SUCCESS)
         await env.finish()
 

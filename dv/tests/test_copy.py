@@ -12,7 +12,7 @@ from tb.nand import DieTiming
 from test_review import ReviewTest, drain_bound
 
 WL = SECTORS_PER_WORDLINE
-SOURCE_CHUNK = 400
+SOURCE_CHUNK = 40
 SOURCE_WORDLINES = 8
 BACKPRESSURE = {"ar": 0.6, "aw": 0.6, "w": 0.7, "r_gap": 0.3}
 
@@ -140,18 +140,18 @@ class CopySizes(CopyTest):
         env.dram_axi.set_backpressure(**BACKPRESSURE)
 
         buffered_units = units[::4]
-        written = await self.write_sources([(*unit, 410) for unit in buffered_units], 2)
+        written = await self.write_sources([(*unit, 41) for unit in buffered_units], 2)
 
         def buffer_source(number, sector):
             channel, lun = buffered_units[number % len(buffered_units)]
-            return build.lba(channel, lun, 410, sector), written[(channel, lun, 410, sector)]
+            return build.lba(channel, lun, 41, sector), written[(channel, lun, 41, sector)]
 
         # ONE ENTRY: NEVER WHOLE WORD LINES, SO THE SOURCE IS NOT READ
         source, _ = self.nand_source(units[0], 5)
         die = env.nand.die(*units[0])
         key = (die.channel, die.lun, SOURCE_CHUNK // 2, SOURCE_CHUNK % 2, page_of(5)[0])
         reads_before = len(env.scoreboard.page_reads.get(key, ()))
-        single = await env.copy([source], [build.lba(*units[1], 420, 0)])
+        single = await env.copy([source], [build.lba(*units[1], 42, 0)])
         self.expect_entries(single, {0: ST_WRITE_NEXT_UNIT})
         if len(env.scoreboard.page_reads.get(key, ())) != reads_before:
             env.fail("the source of a copy whose destination failed its check was read")
@@ -162,19 +162,19 @@ class CopySizes(CopyTest):
         sources = [self.nand_source(units[2], sector) for sector in range(8, 12)]
         sources += [self.nand_source(units[(3 + number) % count], (17 * number + 3) % (SOURCE_WORDLINES * WL))
                     for number in range(8)]
-        plans.append((sources, env.lbas(*units[3 % count], 420, 0, WL), {}))
+        plans.append((sources, env.lbas(*units[3 % count], 42, 0, WL), {}))
 
         # TWELVE FROM THE BUFFER
         sources = [buffer_source(number, (7 * number + 1) % (2 * WL)) for number in range(WL)]
-        plans.append((sources, env.lbas(*units[5 % count], 420, 0, WL), {}))
+        plans.append((sources, env.lbas(*units[5 % count], 42, 0, WL), {}))
 
         # TWENTY-FOUR MIXED, ONE RUN OF TWO WORD LINES AND TWO RUNS ON TWO UNITS
         sources = [self.nand_source(units[(number * 5) % count], number * 3 % 90) if number % 2 else
                    buffer_source(number, number) for number in range(2 * WL)]
-        plans.append((sources, env.lbas(*units[6 % count], 420, 0, 2 * WL), {}))
+        plans.append((sources, env.lbas(*units[6 % count], 42, 0, 2 * WL), {}))
         sources = [buffer_source(number + 1, 2 * WL - 1 - number) if number % 3 == 0 else
                    self.nand_source(units[(number * 7 + 1) % count], 95 - number) for number in range(2 * WL)]
-        plans.append((sources, env.lbas(*units[13 % count], 420, 0, WL) + env.lbas(*units[14 % count], 420, 0, WL),
+        plans.append((sources, env.lbas(*units[13 % count], 42, 0, WL) + env.lbas(*units[14 % count], 42, 0, WL),
                       {}))
 
         # SIXTY-FOUR OVER ALL UNITS: FIVE WORD LINES, THEN FOUR SECTORS THAT FAIL THE RUN RULE
@@ -187,8 +187,8 @@ class CopySizes(CopyTest):
                 sources.append(self.nand_source(unit, (number * 13 + number // count) % (SOURCE_WORDLINES * WL)))
         destinations = []
         for run in range(5):
-            destinations += env.lbas(*units[(7 + run) % count], 421, 0, WL)
-        destinations += env.lbas(*units[12 % count], 421, 0, 4)
+            destinations += env.lbas(*units[(7 + run) % count], 43, 0, WL)
+        destinations += env.lbas(*units[12 % count], 43, 0, 4)
         plans.append((sources, destinations, {index: ST_WRITE_NEXT_UNIT for index in range(60, 64)}))
 
         commands = []
@@ -222,7 +222,7 @@ class CopyCommandErrors(CopyTest):
         units = self.units()
         sources = [self.nand_source(units[number % len(units)], 40 + number) for number in range(2 * WL)]
         lbas = [lba for lba, _ in sources]
-        target = (*units[-1], 430)
+        target = (*units[-1], 44)
 
         # WHOLE-COMMAND FAILURES ON EITHER LIST
         destinations = env.lbas(*target, 0, WL)
@@ -321,7 +321,7 @@ class CopySourceUncorrectable(CopyTest):
 
         sources = [self.nand_source(units[(number * 3) % len(units)], number + 50) for number in range(3 * WL)]
         sources[WL + 2] = self.nand_source(source_unit, bad_sector)
-        target = (*units[-2], 431)
+        target = (*units[-2], 45)
         index = env.index(*target)
         pages = self.watch_programs()
         shadow, observer = self.watch_dram()
@@ -381,7 +381,7 @@ class CopyFromOfflineChunk(CopyTest):
         suite_media(env)
         await env.start(pairs=1)
         units = self.units()
-        source = (*units[3], 440)
+        source = (*units[3], 46)
         source_index = env.index(*source)
         env.nand.die(*units[3]).program_failures.add((source[2] // 2, source[2] % 2, 2))
         payload = env.payload(3 * WL, "offline")
@@ -391,13 +391,13 @@ class CopyFromOfflineChunk(CopyTest):
             env.fail("the model did not take the source chunk offline")
 
         # BELOW WP THE SOURCES ARE COPIED
-        first = (*units[4], 441)
+        first = (*units[4], 47)
         command = await env.copy(env.lbas(*source, 0, 2 * WL), env.lbas(*first, 0, 2 * WL))
         self.expect_entries(command, {})
         await self.check_copied(command, payload[:2 * WL])
 
         # AT WP AND ABOVE THEY FAIL AS READS DO
-        second = (*units[5], 441)
+        second = (*units[5], 47)
         pages = self.watch_programs()
         command = await env.copy(env.lbas(*source, 2 * WL - 4, WL), env.lbas(*second, 0, WL))
         statuses = {number: ST_COPY_SOURCE_FAILED for number in range(4)}
@@ -428,7 +428,7 @@ class CopyAndResetOfSource(CopyTest):
         suite_media(env)
         await env.start(pairs=1)
         units = self.units()
-        source = (*units[6], 450)
+        source = (*units[6], 48)
         channel, lun, number = source
         written = await self.write_sources([source], 5)
         old = [written[(*source, sector)] for sector in range(5 * WL)]
@@ -436,9 +436,9 @@ class CopyAndResetOfSource(CopyTest):
         # COPY, RESET AND COPY AGAIN IN ONE QUEUE
         sectors = [3, 14, 15, 27, 40, 41, 42, 43, 50, 55, 59, 0] + list(range(2 * WL, 3 * WL))
         before = await env.copy([build.lba(*source, sector) for sector in sectors],
-                                env.lbas(*units[7], 451, 0, 2 * WL), wait=False)
+                                env.lbas(*units[7], 49, 0, 2 * WL), wait=False)
         reset = await env.chunk_reset([build.lba(*source, 0)], wait=False)
-        pending = await env.copy(env.lbas(*source, 0, WL), env.lbas(*units[8], 451, 0, WL), wait=False)
+        pending = await env.copy(env.lbas(*source, 0, WL), env.lbas(*units[8], 49, 0, WL), wait=False)
         await env.host.wait_all([before, reset, pending])
         self.expect_entries(before, {})
         env.expect_status(reset, ST_SUCCESS)
@@ -456,10 +456,10 @@ class CopyAndResetOfSource(CopyTest):
             env.fail(f"erases at {erases} and page reads at {sorted(reads)[-3:]} of chunk {env.index(*source)}")
 
         # THE FREE CHUNK HAS NOTHING TO COPY
-        command = await env.copy(env.lbas(*source, 0, WL), env.lbas(*units[8], 451, 0, WL))
+        command = await env.copy(env.lbas(*source, 0, WL), env.lbas(*units[8], 49, 0, WL))
         self.expect_entries(command, {index: ST_UNWRITTEN for index in range(WL)})
-        await self.expect_chunk(env.index(*units[8], 451), CHUNK_FREE, 0)
-        await env.check_chunks([env.index(*source), env.index(*units[7], 451), env.index(*units[8], 451)])
+        await self.expect_chunk(env.index(*units[8], 49), CHUNK_FREE, 0)
+        await env.check_chunks([env.index(*source), env.index(*units[7], 49), env.index(*units[8], 49)])
         await env.finish()
 
 
@@ -472,22 +472,22 @@ class CopySourceReleasedWhileCopied(CopyTest):
         suite_media(env)
         await env.start(pairs=1)
         units = self.units()
-        released = (*units[10], 480)
-        turning = (*units[11], 480)
+        released = (*units[10], 53)
+        turning = (*units[11], 53)
         written = await self.write_sources([released], 2)
         written.update(await self.write_sources([turning], 3))
         env.dram_axi.set_backpressure(ar=0.3, aw=0.8, w=0.8, r_gap=0.6)
 
         # A RESET RELEASES ONE WINDOW, A WRITE MAKES THE OTHER SOURCE SAFE
-        first = await env.copy(env.lbas(*released, 0, 2 * WL), env.lbas(*units[12], 481, 0, 2 * WL), wait=False)
+        first = await env.copy(env.lbas(*released, 0, 2 * WL), env.lbas(*units[12], 54, 0, 2 * WL), wait=False)
         reset = await env.chunk_reset([env.build.lba(*released, 0)], wait=False)
-        second = await env.copy(env.lbas(*turning, 0, WL), env.lbas(*units[13], 481, 0, WL), wait=False)
+        second = await env.copy(env.lbas(*turning, 0, WL), env.lbas(*units[13], 54, 0, WL), wait=False)
         safety = await env.write(env.lbas(*turning, 3 * WL, WL), env.payload(WL), wait=False)
 
         # NEW WRITES TAKE THE SLOTS THAT COME FREE
         others = []
         for number in range(6):
-            target = (*units[(14 + number) % len(units)], 482)
+            target = (*units[(14 + number) % len(units)], 55)
             others.append(await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL, "reuse", number),
                                           wait=False))
         await env.host.wait_all([first, reset, second, safety] + others)
@@ -500,8 +500,8 @@ class CopySourceReleasedWhileCopied(CopyTest):
             env.expect_status(command, ST_SUCCESS)
         await self.check_copied(first, [written[(*released, sector)] for sector in range(2 * WL)])
         await self.check_copied(second, [written[(*turning, sector)] for sector in range(WL)])
-        await env.check_chunks([env.index(*released), env.index(*turning), env.index(*units[12], 481),
-                                env.index(*units[13], 481)])
+        await env.check_chunks([env.index(*released), env.index(*turning), env.index(*units[12], 54),
+                                env.index(*units[13], 54)])
         await env.finish()
 
 
@@ -519,7 +519,7 @@ class CopyWithinOneDie(CopyTest):
         vendor[REG_READ_GUARD] = 1
         await env.start(pairs=2, vendor=vendor)
         unit = self.units()[9]
-        target = (*unit, 460)
+        target = (*unit, 50)
         written = await self.write_sources([target], 2)
         env.nand.set_timing(read=self.slow_read)
 
@@ -562,13 +562,13 @@ class CopyDisableUnderTraffic(CopyTest):
         vendor[REG_POLL_INTERVAL] = self.poll_interval
         await env.start(pairs=2, vendor=vendor)
         units = self.units()
-        buffered = [(*unit, 470) for unit in units[:4]]
+        buffered = [(*unit, 51) for unit in units[:4]]
         written = await self.write_sources(buffered, 2)
         self.watch_nand()
         self.mark_fetches()
 
         # COPIES OF THREE WORD LINES TO EIGHT CHUNKS
-        targets = [(*units[(4 + number * 3) % len(units)], 471) for number in range(8)]
+        targets = [(*units[(4 + number * 3) % len(units)], 52) for number in range(8)]
         copies = []
         expected = {}
         for number, target in enumerate(targets):

@@ -4,7 +4,7 @@ from tb.config import SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, WORDLINES_PER_BLO
 from test_copy import CopyTest
 
 WL = SECTORS_PER_WORDLINE
-CREDIT_CHUNKS = (500, 501, 502, 503)
+CREDIT_CHUNKS = (40, 41, 42, 43)
 OP_CREDITS = 1024
 
 
@@ -51,7 +51,7 @@ class CopyOpCredits(CopyTest):
             sources = [build.lba(*die, chunk, sector) for die, chunk, sector in picks]
             channel, lun = units[number % len(units)]
             start = WL * (number // len(units))
-            command = await env.copy(sources, env.lbas(channel, lun, 530, start, WL), ring=False, wait=False)
+            command = await env.copy(sources, env.lbas(channel, lun, 45, start, WL), ring=False, wait=False)
             commands.append(command)
             expected[command] = [env.model.image.sector_data(*die, chunk, sector) for die, chunk, sector in picks]
         await host.ring(1)
@@ -69,7 +69,7 @@ class CopyOpCredits(CopyTest):
             self.expect_entries(command, {})
         for command in commands[:2] + commands[-2:]:
             await self.check_copied(command, expected[command])
-        targets = {env.index(*unit, 530) for unit in units[:min(len(units), self.copies)]}
+        targets = {env.index(*unit, 45) for unit in units[:min(len(units), self.copies)]}
         await env.check_chunks(targets)
         await env.finish()
 

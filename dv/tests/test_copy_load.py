@@ -5,7 +5,7 @@ from tb.config import (SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, ST_COPY_SOURCE_F
 from test_copy import CopyTest
 
 WL = SECTORS_PER_WORDLINE
-SHARED_CHUNK = 520
+SHARED_CHUNK = 40
 SHARED_WORDLINES = 8
 OP_CREDITS = 1024
 
@@ -31,7 +31,7 @@ class RandomCopyTraffic(CopyTest):
         # Each queue owns its chunks and copies only from them or from the
         # shared image, so the fetch order between queues never decides an
         # outcome.
-        owned = {qid: [(rng.randrange(build.channels), rng.randrange(build.dies), 600 + 4 * qid + number)
+        owned = {qid: [(rng.randrange(build.channels), rng.randrange(build.dies), 20 + 4 * qid + number)
                        for number in range(3)] for qid in range(1, 5)}
         pending = []
         copies = 0
@@ -117,7 +117,7 @@ class CopyCreditsReturn(CopyTest):
             channel, lun = units[number % len(units)]
             sources = [build.lba(*units[(number + position) % len(units)], SHARED_CHUNK, position * 7 % 96)
                        for position in range(WL)]
-            refused.append(await env.copy(sources, env.lbas(channel, lun, 550, WL, WL), ring=False, wait=False))
+            refused.append(await env.copy(sources, env.lbas(channel, lun, 50, WL, WL), ring=False, wait=False))
         await host.ring(1)
         await host.wait_all(refused)
         for command in refused:
@@ -126,7 +126,7 @@ class CopyCreditsReturn(CopyTest):
             env.fail("the refused copies ask for fewer credits than the op table holds")
 
         # BUFFER SOURCES WITH ONE BAD SOURCE PER WORD LINE: NOTHING IS PROGRAMMED
-        buffered = [(*unit, 551) for unit in units[::4]]
+        buffered = [(*unit, 51) for unit in units[::4]]
         written = await self.write_sources(buffered, 2)
         pages = self.watch_programs()
         returned = 0
@@ -139,7 +139,7 @@ class CopyCreditsReturn(CopyTest):
                     chunk = buffered[(number + position) % len(buffered)]
                     sources.append(build.lba(*chunk, (position * 5 + number) % (2 * WL)))
                 sources[bad] = build.lba(channel, lun, SHARED_CHUNK, SECTORS_PER_CHUNK + bad)
-                target = (channel, lun, 552 + 2 * round_number + number // len(units))
+                target = (channel, lun, 52 + 2 * round_number + number // len(units))
                 command = await env.copy(sources, env.lbas(*target, 0, WL), ring=False, wait=False)
                 command.bad = bad
                 dropped.append(command)
@@ -150,7 +150,7 @@ class CopyCreditsReturn(CopyTest):
                 statuses[command.bad] = ST_LBA_OUT_OF_RANGE
                 self.expect_entries(command, statuses)
             returned += len(dropped) * (WL - 1)
-        programmed = [page for page in pages.pages if 552 <= 2 * page[2] + page[3] < 556]
+        programmed = [page for page in pages.pages if 52 <= 2 * page[2] + page[3] < 56]
         if programmed:
             env.fail(f"{len(programmed)} pages of dropped copy destinations reached the dies")
         if returned <= OP_CREDITS:
@@ -162,7 +162,7 @@ class CopyCreditsReturn(CopyTest):
         expected = [env.model.image.sector_data(*units[position], SHARED_CHUNK, 40 + position)
                     for position in range(WL // 2)]
         expected += [written[(*buffered[position % len(buffered)], position)] for position in range(WL // 2)]
-        command = await env.copy(sources, env.lbas(*units[-1], 553, 0, WL))
+        command = await env.copy(sources, env.lbas(*units[-1], 53, 0, WL))
         self.expect_entries(command, {})
         await self.check_copied(command, expected)
         await env.finish()

@@ -12,16 +12,16 @@ TIMEOUT = 20_000
 FIRE_LIMIT = 400_000
 
 # Chunks of the die that times out
-OPEN_TWO = 160           # two word lines, buffered
-OPEN_ONE = 161
-OPEN_THIRD = 162
-FREE_RESERVED = 163      # free, a write queued behind the stuck op
-FREE_RESET = 174         # free, a reset queued behind the stuck op
-FREE_IDLE = 175          # free and untouched
-CLOSED = 170             # full in the image
-IMAGE_OPEN = 171         # six word lines in the image, open without a window
-STUCK_TARGET = 172       # full in the image, the stuck read or erase goes here
-OTHER = 160              # chunk written on the other dies
+OPEN_TWO = 30           # two word lines, buffered
+OPEN_ONE = 31
+OPEN_THIRD = 32
+FREE_RESERVED = 33      # free, a write queued behind the stuck op
+FREE_RESET = 44         # free, a reset queued behind the stuck op
+FREE_IDLE = 45          # free and untouched
+CLOSED = 40             # full in the image
+IMAGE_OPEN = 41         # six word lines in the image, open without a window
+STUCK_TARGET = 42       # full in the image, the stuck read or erase goes here
+OTHER = 30              # chunk written on the other dies
 
 
 KINDS = ("read", "program", "erase")

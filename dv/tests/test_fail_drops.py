@@ -3,7 +3,7 @@ import pyuvm
 from tb.config import (CHUNK_FREE, CHUNK_OFFLINE, CHUNK_OPEN, SECTORS_PER_WORDLINE, ST_DATA_XFER_ERROR,
                        ST_INVALID_RESET, ST_OFFLINE_CHUNK, ST_SUCCESS, ST_UNWRITTEN, ST_WRITE_FAULT,
                        ST_WRITE_NEXT_UNIT)
-from test_fail_paths import FailPathTest, suite_media
+from test_fail_paths import FailPathTest, cycles, suite_media
 
 WL = SECTORS_PER_WORDLINE
 
@@ -81,13 +81,13 @@ class LateDropTest(FailPathTest):
 @pyuvm.test()
 class TransferErrorLateDrops(LateDropTest):
     cause = ST_DATA_XFER_ERROR
-    chunk = 153
+    chunk = 23
 
 
 @pyuvm.test()
 class ProgramFailureLateDrops(LateDropTest):
     cause = ST_WRITE_FAULT
-    chunk = 154
+    chunk = 24
 
 
 @pyuvm.test()
@@ -100,7 +100,7 @@ class TransferErrorDropsOnFiveChunks(FailPathTest):
         suite_media(env)
         await env.start(pairs=2)
         unit = (build.channels // 2, 0)
-        chunks = [155 + number for number in range(5)]
+        chunks = [25 + number for number in range(5)]
 
         # WORD LINE 0 LOSES ITS DATA, WORD LINE 1 OF ANOTHER COMMAND FOLLOWS IT
         for chunk in chunks:
@@ -138,7 +138,7 @@ class DropCauseOfLowestFailure(FailPathTest):
         build = env.build
         suite_media(env)
         await env.start(pairs=2)
-        target = (2 % build.channels, 0, 166)
+        target = (2 % build.channels, 0, 36)
         env.nand.die(*target[:2]).program_failures.add((target[2] // 2, target[2] % 2, 1))
         first = await env.write(env.lbas(*target, 0, 3 * WL), env.payload(3 * WL), ring=False, wait=False,
                                 write_data_errors={2 * WL + 6})
@@ -163,7 +163,7 @@ class ResetBehindProgramFailure(FailPathTest):
         build = env.build
         suite_media(env)
         await env.start(pairs=2)
-        target = (1 % build.channels, build.dies - 1, 165)
+        target = (1 % build.channels, build.dies - 1, 35)
         index = env.index(*target)
         env.nand.die(*target[:2]).program_failures.add((target[2] // 2, target[2] % 2, 1))
         write = await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL), ring=False, wait=False)
@@ -184,4 +184,62 @@ class ResetBehindProgramFailure(FailPathTest):
         command = await env.chunk_reset([build.lba(*target, 0)])
         self.expect(command, ST_INVALID_RESET, 1)
         await self.expect_chunk(index, CHUNK_OFFLINE, WL)
+        await env.finish()
+
+
+@pyuvm.test()
+class OfflineResetWindowReuse(FailPathTest):
+    """The reset of an offline chunk gives its window to a new chunk while programs of the old one still wait."""
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        suite_media(env)
+        await env.start(pairs=2)
+        unit = (build.channels - 1, 0)
+        old, new = 40, 48
+        old_index, new_index = env.index(*unit, old), env.index(*unit, new)
+
+        # THREE OTHER OPEN CHUNKS HOLD THE UNIT'S OTHER WINDOWS
+        for chunk in (42, 44, 46):
+            command = await env.write(env.lbas(*unit, chunk, 0, WL), env.payload(WL, "other", chunk))
+            self.expect(command, ST_SUCCESS, 0)
+
+        # WORD LINE 1 FAILS, WORD LINES 2 AND 3 WAIT FOR THEIR DATA
+        env.nand.die(*unit).program_failures.add((old // 2, old % 2, 1))
+        first = await env.write(env.lbas(*unit, old, 0, 2 * WL), env.payload(2 * WL, "old"), ring=False, wait=False)
+        second = await env.write(env.lbas(*unit, old, 2 * WL, 2 * WL), env.payload(2 * WL, "held"), ring=False,
+                                 wait=False)
+        self.hold_data(second, [0, WL])
+        await env.host.ring(1)
+        await first.done.wait()
+        self.expect(first, ST_WRITE_FAULT, ((1 << WL) - 1) << WL)
+        await self.expect_chunk(old_index, CHUNK_OFFLINE, WL)
+
+        # THE RESET GIVES THE WINDOW BACK, AND THE NEW CHUNK TAKES IT
+        command = await env.chunk_reset([build.lba(*unit, old, 0)])
+        self.expect(command, ST_INVALID_RESET, 1)
+        third = await env.write(env.lbas(*unit, new, 0, 2 * WL), env.payload(2 * WL, "new"), wait=False)
+        await cycles(4000)
+        if second.done.is_set() or third.done.is_set():
+            env.fail("a write completed before the held data arrived, so the old programs were not open "
+                     "across the new attach")
+
+        # THE OLD PROGRAMS END, THEN THE NEW ONES
+        await env.host.wait_all([second, third])
+        env.host_axi.clear_delays()
+        self.expect(second, ST_WRITE_FAULT, (1 << (2 * WL)) - 1)
+        self.expect(third, ST_SUCCESS, 0)
+
+        # THE NEW CHUNK READS BACK EXACTLY, FROM THE WINDOW AND LATER FROM NAND
+        command = await env.read(env.lbas(*unit, new, 0, 2 * WL))
+        self.expect(command, ST_SUCCESS, 0)
+        command = await env.write(env.lbas(*unit, new, 2 * WL, 3 * WL), env.payload(3 * WL, "new", 2))
+        self.expect(command, ST_SUCCESS, 0)
+        command = await env.read(env.lbas(*unit, new, 0, 5 * WL))
+        self.expect(command, ST_SUCCESS, 0)
+        command = await env.read(env.lbas(*unit, old, 0, WL + 1))
+        self.expect(command, ST_UNWRITTEN, 1 << WL)
+        await self.expect_chunk(new_index, CHUNK_OPEN, 5 * WL)
+        await self.expect_chunk(old_index, CHUNK_OFFLINE, WL)
         await env.finish()

@@ -11,7 +11,7 @@ from tb.config import (CHUNK_OFFLINE, CHUNK_STATE_NAMES, CLOCK_PERIOD_PS, LID_CH
 from tb.env import SmTest
 
 WL = SECTORS_PER_WORDLINE
-IMAGE_CHUNK = 130
+IMAGE_CHUNK = 30
 IMAGE_WORDLINES = 4
 HELD_DATA_CYCLES = 120_000
 
@@ -26,7 +26,7 @@ def page_of(sector):
 
 
 def suite_media(env):
-    # Chunk 130 holds four word lines on every unit, for the reads that
+    # Chunk 30 holds four word lines on every unit, for the reads that
     # spread over all of them. The scan of the first test reads it.
     build = env.build
     env.preload([(channel, lun, IMAGE_CHUNK, IMAGE_WORDLINES)
@@ -136,7 +136,7 @@ class ProgramFailureReadsInFlight(FailPathTest):
         build = env.build
         suite_media(env)
         await env.start(pairs=4)
-        target = (2 % build.channels, 1 % build.dies, 151)
+        target = (2 % build.channels, 1 % build.dies, 51)
         index = env.index(*target)
         die = env.nand.die(*target[:2])
 
@@ -165,7 +165,7 @@ class ProgramFailureReadsInFlight(FailPathTest):
             await cycles(2000)
         for number in range(3):
             # Writes elsewhere take the slots that the failure freed.
-            other = ((target[0] + 1 + number) % build.channels, 0, 152)
+            other = ((target[0] + 1 + number) % build.channels, 0, 52)
             start = env.model.chunk(env.index(*other)).rp
             others.append(await env.write(env.lbas(*other, start, WL), env.payload(WL, "reuse"), sqid=4,
                                           wait=False))

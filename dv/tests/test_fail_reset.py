@@ -8,7 +8,7 @@ from test_record import RecordTest
 
 WL = SECTORS_PER_WORDLINE
 TIMEOUT = 20_000
-IMAGE_CHUNK = 120
+IMAGE_CHUNK = 20
 IMAGE_WORDLINES = 6
 STALE_OFFSET = 0x30
 
@@ -32,12 +32,12 @@ class ResetWithStuckDieAndStaleOffset(RecordTest):
         await env.start(pairs=2, vendor=vendor)
 
         # ONE DIE STAYS BUSY FOR GOOD
-        command = await env.write(env.lbas(*stuck, 170, 0, WL), env.payload(WL))
+        command = await env.write(env.lbas(*stuck, 30, 0, WL), env.payload(WL))
         self.expect(command, ST_SUCCESS, 0)
         die = env.nand.die(*stuck)
         env.model.die_stuck(stuck_unit)
-        die.stick("program", match=lambda detail: detail == (170 // 2, 170 % 2, 1))
-        command = await env.write(env.lbas(*stuck, 170, WL, WL), env.payload(WL))
+        die.stick("program", match=lambda detail: detail == (30 // 2, 30 % 2, 1))
+        command = await env.write(env.lbas(*stuck, 30, WL, WL), env.payload(WL))
         self.expect(command, ST_WRITE_FAULT, (1 << WL) - 1)
         env.model.die_timeout(stuck_unit)
 
@@ -74,26 +74,26 @@ class ResetWithStuckDieAndStaleOffset(RecordTest):
         self.expect(command, ST_SUCCESS, 0)
 
         # EVERY CHUNK OF THE BUSY DIE IS OFFLINE
-        for number in (170, IMAGE_CHUNK, 500):
+        for number in (30, IMAGE_CHUNK, 50):
             await self.expect_state(env.index(*stuck, number), CHUNK_OFFLINE)
-        command = await env.write(env.lbas(*stuck, 600, 0, WL), env.payload(WL))
+        command = await env.write(env.lbas(*stuck, 60, 0, WL), env.payload(WL))
         self.expect(command, ST_OFFLINE_CHUNK, (1 << WL) - 1)
-        command = await env.chunk_reset([build.lba(*stuck, 600, 0)])
+        command = await env.chunk_reset([build.lba(*stuck, 60, 0)])
         self.expect(command, ST_INVALID_RESET, 1)
 
         # THE OTHER DIES WORK
         for unit in (healthy, stale):
-            command = await env.write(env.lbas(*unit, 171, 0, WL), env.payload(WL))
+            command = await env.write(env.lbas(*unit, 31, 0, WL), env.payload(WL))
             self.expect(command, ST_SUCCESS, 0)
-            command = await env.read(env.lbas(*unit, 171, 0, WL))
+            command = await env.read(env.lbas(*unit, 31, 0, WL))
             self.expect(command, ST_SUCCESS, 0)
         await env.check_chunks([env.index(*unit, number) for unit in (healthy, stale)
-                                for number in (171, IMAGE_CHUNK)])
+                                for number in (31, IMAGE_CHUNK)])
 
         # THE BUSY DIE'S CHUNKS ARE UNKNOWN, SO EVERY READ OF THEM FAILS
-        for number in (IMAGE_CHUNK, 500):
+        for number in (IMAGE_CHUNK, 50):
             await self.expect_chunk(env.index(*stuck, number), CHUNK_OFFLINE, SECTORS_PER_CHUNK)
         command = await env.read([build.lba(*stuck, IMAGE_CHUNK, 0), build.lba(*healthy, IMAGE_CHUNK, 0),
-                                  build.lba(*stuck, 500, 700)])
+                                  build.lba(*stuck, 50, 700)])
         self.expect(command, ST_UNRECOVERED_READ, 0b101)
         await env.finish(reusable=False)

@@ -35,7 +35,7 @@ class FailureTest(SmTest):
 class ProgramFailure(FailureTest):
     async def body(self):
         env = self.env
-        target = (2 % env.build.channels, 0, 124)
+        target = (2 % env.build.channels, 0, 24)
         index = env.index(*target)
         await env.start(pairs=2)
         env.nand.die(*target[:2]).program_failures.add((target[2] // 2, target[2] % 2, 2))
@@ -67,7 +67,7 @@ class ProgramFailure(FailureTest):
 class EraseFailure(FailureTest):
     async def body(self):
         env = self.env
-        target = (1 % env.build.channels, env.build.dies - 1, 125)
+        target = (1 % env.build.channels, env.build.dies - 1, 25)
         index = env.index(*target)
         await env.start(pairs=1)
         env.nand.die(*target[:2]).erase_failures.add((target[2] // 2, target[2] % 2))
@@ -87,7 +87,7 @@ class EraseFailure(FailureTest):
 class ProgramTimeout(FailureTest):
     async def body(self):
         env = self.env
-        target = (3 % env.build.channels, 1 % env.build.dies, 126)
+        target = (3 % env.build.channels, 1 % env.build.dies, 26)
         die = env.nand.die(*target[:2])
         vendor = env.functional_vendor()
         vendor[REG_TIMEOUT_PROG] = 20000

@@ -23,7 +23,7 @@ class HostTest(SmTest):
 
     def unwritten_lba(self, number):
         build = self.env.build
-        return build.lba(number % build.channels, (number // build.channels) % build.dies, 800 + number % 50, 0)
+        return build.lba(number % build.channels, (number // build.channels) % build.dies, 10 + number % 40, 0)
 
     def fetched_slots(self, qid, since=0):
         slots = set()
@@ -50,7 +50,7 @@ class PrpListsAcrossPages(HostTest):
         await env.start(pairs=2)
 
         # 60 SECTORS: OFFSET DATA, A LIST THAT CROSSES INTO A SECOND PAGE
-        lbas = spread_lbas(env, 70, 5)
+        lbas = spread_lbas(env, 50, 5)
         command = await env.write(lbas, env.payload(len(lbas)), offset=0x200, list_offset=HOST_PAGE - 80)
         env.expect_status(command, ST_SUCCESS)
         if len(command.data.list_pages) != 2:
@@ -79,7 +79,7 @@ class HostTransferErrors(HostTest):
         host = env.host
         axi = env.host_axi
         await env.start(pairs=2)
-        lbas = spread_lbas(env, 80, 5)
+        lbas = spread_lbas(env, 52, 5)
         command = await env.write(lbas, env.payload(len(lbas)))
         env.expect_status(command, ST_SUCCESS)
 
@@ -102,8 +102,8 @@ class HostTransferErrors(HostTest):
         axi.clear_errors()
 
         # SLVERR ON WRITE DATA HALFWAY THROUGH THE SECOND WORD LINE OF A CHUNK
-        target = (env.build.channels - 1, 0, 81)
-        write_lbas = env.lbas(*target, 0, 2 * WL) + spread_lbas(env, 82, 1)
+        target = (env.build.channels - 1, 0, 53)
+        write_lbas = env.lbas(*target, 0, 2 * WL) + spread_lbas(env, 54, 1)
         write = await env.write(write_lbas, env.payload(len(write_lbas)), ring=False, wait=False,
                                 write_data_errors={WL + 5})
         address, length = write.data.segments[WL + 5]
@@ -144,7 +144,7 @@ class HostTransferErrors(HostTest):
 class ResetMidTrafficBase(HostTest):
     power_cut = False
     tear_mode = "erased"
-    chunk_base = 90
+    chunk_base = 55
 
     async def body(self):
         env = self.env

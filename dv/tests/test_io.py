@@ -25,6 +25,9 @@ class IoTest(SmTest):
 
 @pyuvm.test()
 class WordLineWritesAndReads(IoTest):
+    # About 310,000 cycles alone, rebuild included
+    watchdog_cycles = 1_000_000
+
     async def body(self):
         env = self.env
         build = env.build
@@ -42,7 +45,7 @@ class WordLineWritesAndReads(IoTest):
             env.expect_status(command, ST_SUCCESS)
 
         # FOUR WORD LINES IN ONE CHUNK MAKE THE FIRST ONE SAFE
-        deep = (channels - 1, build.dies - 1, 300)
+        deep = (channels - 1, build.dies - 1, 30)
         for wordline in range(4):
             command = await env.write(env.lbas(*deep, wordline * WL, WL), env.payload(WL, "deep"), sqid=5)
             env.expect_status(command, ST_SUCCESS)
@@ -136,21 +139,21 @@ class OpenChunkLimit(IoTest):
 
         # FOUR OPEN CHUNKS ON ONE UNIT
         for chunk in range(MAX_OPEN_PER_PU):
-            command = await env.write(env.lbas(channel, lun, 100 + chunk, 0, WL), env.payload(WL))
+            command = await env.write(env.lbas(channel, lun, 10 + chunk, 0, WL), env.payload(WL))
             env.expect_status(command, ST_SUCCESS)
-        command = await env.write(env.lbas(channel, lun, 110, 0, WL), env.payload(WL))
+        command = await env.write(env.lbas(channel, lun, 20, 0, WL), env.payload(WL))
         env.expect_status(command, ST_TOO_MANY_OPEN)
         self.expect_bitmap(command, (1 << WL) - 1)
 
         # ANOTHER UNIT IS NOT AFFECTED
-        neighbour = (channel - 1, lun, 200)
+        neighbour = (channel - 1, lun, 25)
         command = await env.write(env.lbas(*neighbour, 0, WL), env.payload(WL))
         env.expect_status(command, ST_SUCCESS)
 
         # A RESET RELEASES A WINDOW
-        command = await env.chunk_reset([env.build.lba(channel, lun, 101, 0)])
+        command = await env.chunk_reset([env.build.lba(channel, lun, 11, 0)])
         env.expect_status(command, ST_SUCCESS)
-        command = await env.write(env.lbas(channel, lun, 110, 0, WL), env.payload(WL))
+        command = await env.write(env.lbas(channel, lun, 20, 0, WL), env.payload(WL))
         env.expect_status(command, ST_SUCCESS)
-        await env.check_chunks([env.index(channel, lun, chunk) for chunk in (100, 101, 102, 103, 110)])
+        await env.check_chunks([env.index(channel, lun, chunk) for chunk in (10, 11, 12, 13, 20)])
         await env.finish()

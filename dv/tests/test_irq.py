@@ -310,7 +310,7 @@ class CoalescingUnderTraffic(IrqTest):
         self.expect(command, ST_SUCCESS, "Set Features 0x09")
 
         # WRITES AND READS ON FOUR QUEUES, THREE VECTORS
-        targets = [(number % build.channels, (number // build.channels) % build.dies, 300 + number)
+        targets = [(number % build.channels, (number // build.channels) % build.dies, 30 + number)
                    for number in range(8)]
         commands = []
         for number, target in enumerate(targets):

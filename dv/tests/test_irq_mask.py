@@ -208,9 +208,9 @@ class CoalescingUnderBackpressure(IrqTest):
     async def body(self):
         env = self.env
         host = env.host
-        # A held write address lets the wait of a message and the window in
-        # which a completion may be counted grow by the time it is held.
-        monitor = await self.open({1: 1, 2: 2, 3: 1}, latency=HELD_LATENCY, cover_window=HELD_LATENCY)
+        # A held write address lets the wait of a message grow by the time it
+        # is held.
+        monitor = await self.open({1: 1, 2: 2, 3: 1}, latency=HELD_LATENCY)
         command = await monitor.set_coalescing(3, 1)
         self.expect(command, ST_SUCCESS, "Set Features 0x08")
         env.host_axi.set_backpressure(aw=0.3, w=0.5)

@@ -32,7 +32,7 @@ class IrqTest(SmTest):
 
     def unwritten_lba(self, number):
         build = self.env.build
-        return build.lba(number % build.channels, (number // build.channels) % build.dies, 700 + number % 50, 0)
+        return build.lba(number % build.channels, (number // build.channels) % build.dies, 10 + number % 50, 0)
 
     def messages(self, vector, since=0):
         return [message for message in self.env.host.msi_messages[since:] if message[0] == vector]

@@ -194,7 +194,7 @@ class ErrorLogEntries(LogTest):
         await self.check_pages()
 
         # FAILED I/O AND ADMIN COMMANDS
-        target = (1 % build.channels, 0, 310)
+        target = (1 % build.channels, 0, 30)
         self.expect(await env.read([build.lba(*target, 0)]), ST_UNWRITTEN, 1)
         self.expect(await env.write([build.lba(*target, 0) | 1 << 40] * WL, env.payload(WL), sqid=2),
                     ST_LBA_OUT_OF_RANGE)
@@ -218,7 +218,7 @@ class ErrorLogEntries(LogTest):
 
         # ERRORS UNDER TRAFFIC ON THE OTHER QUEUE
         stop = {"now": False}
-        worker = cocotb.start_soon(self.traffic((2 % build.channels, 0, 311), 2, stop))
+        worker = cocotb.start_soon(self.traffic((2 % build.channels, 0, 31), 2, stop))
         for number in range(6):
             self.expect(await env.read([build.lba(*target, 100 + number)], sqid=1), ST_UNWRITTEN)
             await agent.check_log(LID_ERROR, 0, 128 + 64 * number)
@@ -238,8 +238,8 @@ class LogPageOffsets(LogTest):
         agent, logs = self.attach()
         await env.start(pairs=2)
         stop = {"now": False}
-        worker = cocotb.start_soon(self.traffic((3 % build.channels, build.dies - 1, 320), 2, stop))
-        self.expect(await env.read([build.lba(0, 0, 321, 0)]), ST_UNWRITTEN, 1)
+        worker = cocotb.start_soon(self.traffic((3 % build.channels, build.dies - 1, 32), 2, stop))
+        self.expect(await env.read([build.lba(0, 0, 33, 0)]), ST_UNWRITTEN, 1)
 
         # ACCEPTED OFFSETS AND LENGTHS
         for lid in LOG_LIDS:
@@ -266,7 +266,7 @@ class LogPageOffsets(LogTest):
             await agent.expect_log_status(lid, 0, 64, ST_INVALID_LOG_PAGE)
 
         # THE CHUNK INFORMATION LOG KEEPS ITS OWN RULES
-        await env.check_chunks([env.index(3 % build.channels, build.dies - 1, 320), env.index(0, 0, 321)])
+        await env.check_chunks([env.index(3 % build.channels, build.dies - 1, 32), env.index(0, 0, 33)])
         for offset, length in ((16, 32), (0, 48), (32, LOG_LENGTH_MAX + 32)):
             command, _ = await env.host.get_log(LID_CHUNK_INFO, offset, length)
             self.expect(command, ST_INVALID_FIELD)

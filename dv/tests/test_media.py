@@ -19,10 +19,10 @@ def suite_media(env):
     # One image serves every test of the suite, so a single scan at the
     # first test is enough. Bit errors are injected after the scan.
     build = env.build
-    image = env.preload([(3 % build.channels, 0, 120, 8), (5 % build.channels, build.dies - 1, 121, 8),
-                         (0, build.dies - 1, 122, 4), (build.channels - 1, 0, 123, 6)])
+    image = env.preload([(3 % build.channels, 0, 20, 8), (5 % build.channels, build.dies - 1, 21, 8),
+                         (0, build.dies - 1, 22, 4), (build.channels - 1, 0, 23, 6)])
     if not env.reuse:
-        image.erased_sectors.add((build.channels - 1, 0, 123, 17))
+        image.erased_sectors.add((build.channels - 1, 0, 23, 17))
 
 
 class MediaTest(SmTest):
@@ -65,7 +65,7 @@ class BchReference(MediaTest):
 class BitErrorsWithinLimit(MediaTest):
     async def body(self):
         env = self.env
-        target = (3 % env.build.channels, 0, 120)
+        target = (3 % env.build.channels, 0, 20)
         suite_media(env)
         await env.start(pairs=1)
         counts = [1, 7, 20, 33, 39, 40]
@@ -84,7 +84,7 @@ class BitErrorsWithinLimit(MediaTest):
 class BitErrorsAboveLimit(MediaTest):
     async def body(self):
         env = self.env
-        target = (5 % env.build.channels, env.build.dies - 1, 121)
+        target = (5 % env.build.channels, env.build.dies - 1, 21)
         suite_media(env)
         await env.start(pairs=1)
         counts = [41, 45, 52, 60]
@@ -103,7 +103,7 @@ class BitErrorsAboveLimit(MediaTest):
 class ReadRetryLadder(MediaTest):
     async def body(self):
         env = self.env
-        target = (0, env.build.dies - 1, 122)
+        target = (0, env.build.dies - 1, 22)
         suite_media(env)
         vendor = env.functional_vendor()
         vendor.update({REG_RETRY_LEVELS: 2, REG_RETRY_OFFSET: 0x10, REG_RETRY_OFFSET + 4: 0x24})
@@ -131,7 +131,7 @@ class ReadRetryLadder(MediaTest):
 class ErasedSectorBelowWritePointer(MediaTest):
     async def body(self):
         env = self.env
-        target = (env.build.channels - 1, 0, 123)
+        target = (env.build.channels - 1, 0, 23)
         suite_media(env)
         await env.start(pairs=1)
         command = await env.read([env.build.lba(*target, 16), env.build.lba(*target, 17)])

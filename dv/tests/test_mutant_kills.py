@@ -177,10 +177,13 @@ class RegisterPortBackpressure(KillTest):
 class ProgramFailureDropsLaterWordLines(KillTest):
     """Word lines reserved behind a failed one are never programmed and all their entries fail."""
 
+    # About 72,000 cycles alone, rebuild included
+    watchdog_cycles = 400_000
+
     async def body(self):
         env = self.env
         build = env.build
-        target = (3 % build.channels, build.dies - 1, 132)
+        target = (3 % build.channels, build.dies - 1, 60)
         index = env.index(*target)
         block, plane = target[2] // 2, target[2] % 2
         await env.start(pairs=2)
@@ -226,7 +229,7 @@ class DramBackpressure(KillTest):
 
         # WORD LINES ON SEVERAL UNITS AT ONCE
         units = [(channel, lun) for lun in range(build.dies) for channel in range(build.channels)][:6]
-        targets = [(channel, lun, 140 + number) for number, (channel, lun) in enumerate(units)]
+        targets = [(channel, lun, 10 + number) for number, (channel, lun) in enumerate(units)]
         commands = []
         for number, target in enumerate(targets):
             lbas = env.lbas(*target, 0, 2 * WL)
@@ -236,7 +239,7 @@ class DramBackpressure(KillTest):
             env.expect_status(command, ST_SUCCESS)
 
         # FOUR WORD LINES IN ONE CHUNK, SO THE FIRST IS READ FROM NAND
-        deep = targets[0][:2] + (150,)
+        deep = targets[0][:2] + (50,)
         for wordline in range(4):
             command = await env.write(env.lbas(*deep, wordline * WL, WL), env.payload(WL, "deep"))
             env.expect_status(command, ST_SUCCESS)
@@ -261,7 +264,7 @@ class HostBackpressure(KillTest):
         build = env.build
         await env.start(pairs=4)
         units = [(channel, lun) for lun in range(build.dies) for channel in range(build.channels)]
-        targets = [(channel, lun, 170) for channel, lun in units[:8]]
+        targets = [(channel, lun, 45) for channel, lun in units[:8]]
         for target in targets:
             command = await env.write(env.lbas(*target, 0, WL), env.payload(WL, "host"))
             env.expect_status(command, ST_SUCCESS)
@@ -303,8 +306,8 @@ class ProgramBehindQueuedReads(KillTest):
         env = self.env
         build = env.build
         channel, lun = 6 % build.channels, 1 % build.dies
-        source = (channel, lun, 180)
-        target = (channel, lun, 184)
+        source = (channel, lun, 55)
+        target = (channel, lun, 59)
         block, plane = target[2] // 2, target[2] % 2
         await env.start(pairs=2)
         await env.write_vendor({REG_READ_GUARD: 8})

@@ -1,10 +1,14 @@
 import pyuvm
 
-from tb.config import SECTORS_PER_WORDLINE, ST_SUCCESS, ST_WRITE_FAULT
-from tb.logs import CAUSE_ERASE, CAUSE_PROGRAM, CAUSE_REBUILD, LID_NOTE, LOG_LENGTH_MAX
+from tb.config import (CHUNK_CLOSED, CHUNK_OFFLINE, CHUNK_OPEN, REG_TIMEOUT_READ, SECTORS_PER_WORDLINE, ST_SUCCESS,
+                       ST_UNRECOVERED_READ, ST_WRITE_FAULT)
+from tb.logs import CAUSE_ERASE, CAUSE_PROGRAM, CAUSE_REBUILD, CAUSE_TIMEOUT, LID_NOTE, LOG_LENGTH_MAX
+from tb.ticker import cycle_now
 from test_logs import LogTest
+from test_record import RecordTest
 
 WL = SECTORS_PER_WORDLINE
+TIMEOUT = 20_000
 
 
 @pyuvm.test()
@@ -19,8 +23,8 @@ class ChunkNotifications(LogTest):
         await self.check_pages()
 
         # ONE ENTRY FOR A PROGRAM FAILURE, ONE FOR AN ERASE FAILURE
-        failing = (5 % build.channels, build.dies - 1, 340)
-        erasing = (6 % build.channels, 0, 341)
+        failing = (5 % build.channels, build.dies - 1, 20)
+        erasing = (6 % build.channels, 0, 21)
         env.nand.die(*failing[:2]).program_failures.add((failing[2] // 2, failing[2] % 2, 0))
         self.expect(await env.write(env.lbas(*failing, 0, WL), env.payload(WL)), ST_WRITE_FAULT, (1 << WL) - 1)
         logs.notify([env.index(*failing)], CAUSE_PROGRAM)
@@ -34,17 +38,18 @@ class ChunkNotifications(LogTest):
         # A READ WITH RAE = 0 SETS THE MARK
         await agent.check_log(LID_NOTE, rae=0)
 
-        # SEVENTY ERASE FAILURES ON ONE DIE WRAP THE RING
-        die_address = (7 % build.channels, 1 % build.dies)
-        die = env.nand.die(*die_address)
-        numbers = [400 + 2 * step for step in range(70)]
-        for number in numbers:
-            die.erase_failures.add((number // 2, number % 2))
-        for start in (0, 40):
-            batch = numbers[start:start + 40][:min(40, 70 - start)]
-            command = await env.chunk_reset([build.lba(*die_address, number, 0) for number in batch])
-            self.expect(command, ST_WRITE_FAULT, (1 << len(batch)) - 1)
-            logs.notify([env.index(*die_address, number) for number in batch], CAUSE_ERASE)
+        # SEVENTY ERASE FAILURES WRAP THE RING
+        # The failures are spread over three dies, one command each, because
+        # a die of the reduced build has only 31 even chunks below its record.
+        batches = [((7 % build.channels, (1 + step) % build.dies), [2 * number for number in range(size)])
+                   for step, size in enumerate((24, 23, 23))]
+        for die_address, numbers in batches:
+            die = env.nand.die(*die_address)
+            for number in numbers:
+                die.erase_failures.add((number // 2, number % 2))
+            command = await env.chunk_reset([build.lba(*die_address, number, 0) for number in numbers])
+            self.expect(command, ST_WRITE_FAULT, (1 << len(numbers)) - 1)
+            logs.notify([env.index(*die_address, number) for number in numbers], CAUSE_ERASE)
         await self.check_pages()
         for offset in (0, 8, 32 + 32 * 60, 1024, 2048):
             await agent.check_log(LID_NOTE, offset, 64)
@@ -54,7 +59,8 @@ class ChunkNotifications(LogTest):
         await agent.check_log(LID_NOTE, 0, 16)
         await agent.check_log(LID_NOTE, 0, 16, rae=0)
         await agent.check_log(LID_NOTE, 0, 64)
-        command = await env.chunk_reset([build.lba(*die_address, 401, 0), build.lba(*die_address, 403, 0)])
+        die_address = batches[0][0]
+        command = await env.chunk_reset([build.lba(*die_address, 1, 0), build.lba(*die_address, 3, 0)])
         self.expect(command, ST_SUCCESS, 0)
         await self.check_pages()
         await env.finish()
@@ -69,7 +75,7 @@ class RebuildNotifications(LogTest):
         build = env.build
         agent, logs = self.attach()
         await env.start(pairs=2)
-        failing = (build.channels - 1, 0, 350)
+        failing = (build.channels - 1, 0, 50)
         env.nand.die(*failing[:2]).program_failures.add((failing[2] // 2, failing[2] % 2, 0))
         self.expect(await env.write(env.lbas(*failing, 0, WL), env.payload(WL)), ST_WRITE_FAULT, (1 << WL) - 1)
         logs.notify([env.index(*failing)], CAUSE_PROGRAM)
@@ -77,8 +83,8 @@ class RebuildNotifications(LogTest):
         await self.check_pages()
 
         # RST_N, THEN THE REBUILD FROM THE MEDIA
-        recorded = sorted(unit * 1024 + number for unit, numbers in env.model.recorded.items() for number in numbers
-                          if number < 1022)
+        recorded = sorted(unit * build.chunks + number for unit, numbers in env.model.recorded.items()
+                          for number in numbers if number not in build.record_chunks)
         await env.reset()
         logs.power_on()
         await env.bring_up(pairs=2)
@@ -87,3 +93,69 @@ class RebuildNotifications(LogTest):
         for offset in (0, 32, 8, 2048):
             await agent.check_log(LID_NOTE, offset, 64)
         await env.finish()
+
+
+@pyuvm.test()
+class RebuiltOpenChunksOfTimedOutDie(LogTest, RecordTest):
+    """Open chunks that the rebuild found, never written since, go offline with their die and stay offline."""
+
+    fresh = True
+    watchdog_cycles = 2_500_000
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        die_address = (3 % build.channels, build.dies - 1)
+        other = (die_address[0], 0) if build.dies > 1 else ((die_address[0] + 1) % build.channels, 0)
+        unit = die_address[0] * build.dies + die_address[1]
+        # Six open chunks, more than the four windows a unit can hold
+        open_chunks = {20: 1, 21: 5, 30: 30, 31: 63, 32: 2, 33: 12}
+        stuck_target, closed = 40, 41
+        env.preload([(*die_address, number, wordlines) for number, wordlines in open_chunks.items()]
+                    + [(*die_address, stuck_target, 64), (*die_address, closed, 64), (*other, 20, 3)])
+        agent, logs = self.attach()
+        vendor = env.functional_vendor()
+        vendor[REG_TIMEOUT_READ] = TIMEOUT
+        await env.start(pairs=2, vendor=vendor)
+        for number in open_chunks:
+            if env.model.chunk(env.index(*die_address, number)).state != CHUNK_OPEN:
+                env.fail(f"test setup: the model does not rebuild chunk {number} as open")
+        await env.check_chunks([env.index(*die_address, number) for number in open_chunks])
+        await self.check_pages()
+
+        # A READ STAYS BUSY PAST ITS TIMEOUT, THEN THE DIE ANSWERS AGAIN
+        die = env.nand.die(*die_address)
+        env.model.die_stuck(unit)
+        die.stick("read", match=lambda detail: detail[:2] == (stuck_target // 2, stuck_target % 2),
+                  cycles=TIMEOUT + 1000)
+        command = await env.read([build.lba(*die_address, stuck_target, 30)], sqid=1)
+        self.expect(command, ST_UNRECOVERED_READ, 1)
+        taken = env.model.die_timeout(unit)
+        if sorted(taken) != sorted(env.index(*die_address, number) for number in open_chunks):
+            env.fail(f"test setup: the model took chunks {taken} offline")
+        logs.notify(taken, CAUSE_TIMEOUT)
+        logs.die_went_offline()
+        await self.wait_records()
+
+        # EVERY OPEN CHUNK OF THE DIE IS OFFLINE, IN THE LOG AND IN THE RECORD
+        await self.check_pages()
+        checked = taken + [env.index(*die_address, closed), env.index(*die_address, stuck_target),
+                           env.index(*other, 20)]
+        await env.check_chunks(checked)
+        self.expect_record(unit, env.model.recorded[unit])
+
+        # RST_N, THE REBUILD BRINGS THEM BACK OFFLINE
+        recorded = sorted(unit * build.chunks + number for unit, numbers in env.model.recorded.items()
+                          for number in numbers if number not in build.record_chunks)
+        die.unstick(cycle_now())
+        await env.reset()
+        logs.power_on()
+        await env.bring_up(pairs=2, vendor=vendor)
+        logs.notify(recorded, CAUSE_REBUILD)
+        for index in taken:
+            await self.expect_state(index, CHUNK_OFFLINE)
+        await self.expect_state(env.index(*die_address, closed), CHUNK_CLOSED)
+        await self.expect_state(env.index(*other, 20), CHUNK_OPEN)
+        await env.check_chunks(checked)
+        await self.check_pages()
+        await env.finish(reusable=False)

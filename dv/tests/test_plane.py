@@ -5,14 +5,13 @@ from tb.axi import RESP_SLVERR
 from tb.config import (CHUNK_FREE, CHUNK_OPEN, MAX_ENTRIES, NAND_PROGRAM_1, NAND_PROGRAM_PLANE_NEXT, NAND_READ_2,
                        OPC_CHUNK_RESET, OPC_VECTOR_WRITE, REG_READ_GUARD, SECTOR_BYTES, SECTORS_PER_WORDLINE,
                        ST_ABORT_SQ_DELETED, ST_DATA_XFER_ERROR, ST_INVALID_RESET, ST_LBA_OUT_OF_RANGE, ST_SUCCESS)
-from tb.record import RECORD_BLOCK
 from tb.ticker import cycle_now
 from test_review import ReviewTest, cycles
 
 WL = SECTORS_PER_WORDLINE
-READ_CHUNK = 300
+READ_CHUNK = 40
 READ_WORDLINES = 4
-BLOCKER_CHUNK = 900
+BLOCKER_CHUNK = 50
 FILL_SETTLE = 3000
 REACH_LIMIT = 200_000
 HELD_CYCLES = 50_000_000  # past any watchdog, and small enough for the simulator's timers
@@ -217,16 +216,16 @@ class PlaneTest(ReviewTest):
                     continue
                 if key not in seen:
                     seen.add(key)
-                    order.setdefault(entry.chunk // 1024, []).append(key)
+                    order.setdefault(entry.chunk // build.chunks, []).append(key)
         pairs = 0
         for die in env.nand.all_dies():
             unit = die.channel * build.dies + die.lun
             checked = order.get(unit, [])
             last = -1
             for operation in self.operations(die.channel, die.lun):
-                if all(target[0] == RECORD_BLOCK for target in operation.targets):
+                if all(target[0] == env.build.record_block for target in operation.targets):
                     continue
-                keys = [(operation.kind, unit * 1024 + 2 * block + plane, wordline)
+                keys = [(operation.kind, unit * build.chunks + 2 * block + plane, wordline)
                         for block, plane, wordline, _ in operation.targets]
                 if any(key not in checked for key in keys):
                     env.fail(f"{die.name}: {self.describe(operation)} at cycle {operation.cycle} was never checked "
@@ -267,7 +266,7 @@ class PairsFormWhenBothReady(PlaneTest):
         env = self.env
         build = env.build
         channel, lun = 1 % build.channels, 1 % build.dies
-        block = 260
+        block = 4
         await self.begin()
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
@@ -313,7 +312,7 @@ class AloneWhenPartnerNotReady(PlaneTest):
         env = self.env
         build = env.build
         channel, lun = 2 % build.channels, 0
-        block = 262
+        block = 6
         await self.begin()
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
@@ -361,7 +360,7 @@ class ReadsOvertakeQueuedPair(PlaneTest):
         env = self.env
         build = env.build
         channel, lun = 5 % build.channels, 2 % build.dies
-        block = 270
+        block = 8
         vendor = env.functional_vendor()
         vendor[REG_READ_GUARD] = self.guard
         await self.begin(vendor=vendor)
@@ -413,8 +412,8 @@ class PartnerDataFailed(PlaneTest):
         await self.begin()
         indices = []
 
-        for failing, channel, lun, block in ((1, 6 % build.channels, 3 % build.dies, 272),
-                                             (0, 6 % build.channels, 2 % build.dies, 274)):
+        for failing, channel, lun, block in ((1, 6 % build.channels, 3 % build.dies, 10),
+                                             (0, 6 % build.channels, 2 % build.dies, 12)):
             # SLVERR ON ONE SECTOR OF ONE PLANE'S WORD LINE
             # A host error stops the rest of its command's data, so the
             # failing word line is the later one of a command or a command
@@ -462,7 +461,7 @@ class ResetInsidePair(PlaneTest):
         env = self.env
         build = env.build
         channel, lun = 0, 1 % build.dies
-        block = 288
+        block = 14
         await self.begin()
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 

@@ -19,7 +19,7 @@ class ProgramFailureOnOnePlane(PlaneTest):
         indices = []
 
         # PLANE 1 FAILS WORD LINE 1, PLANE 0 GOES ON ALONE
-        channel, lun, block = 3 % build.channels, build.dies - 1, 264
+        channel, lun, block = 3 % build.channels, build.dies - 1, 4
         die = env.nand.die(channel, lun)
         die.program_failures.add((block, 1, 1))
         blocker = await self.hold_die(channel, lun)
@@ -43,7 +43,7 @@ class ProgramFailureOnOnePlane(PlaneTest):
         self.expect_entries(command, [], None)
 
         # PLANE 0 FAILS WORD LINE 0, ITS WORD LINE 1 IS DROPPED AND PLANE 1 GOES ALONE
-        channel, lun, block = 0, build.dies - 1, 266
+        channel, lun, block = 0, build.dies - 1, 6
         die = env.nand.die(channel, lun)
         die.program_failures.add((block, 0, 0))
         blocker = await self.hold_die(channel, lun)
@@ -69,7 +69,7 @@ class PairFailWithoutPlaneFlags(PlaneTest):
         env = self.env
         build = env.build
         channel, lun = 3 % build.channels, 0
-        block = 286
+        block = 14
         await self.begin()
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
@@ -99,7 +99,7 @@ class EraseFailureOnOnePlane(PlaneTest):
         env = self.env
         build = env.build
         channel, lun = 4 % build.channels, 1 % build.dies
-        block = 268
+        block = 8
         await self.begin()
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
         for plane in (0, 1):
@@ -138,7 +138,7 @@ class DisableDuringPairProgram(PlaneTest):
         env = self.env
         build = env.build
         channel, lun = 7 % build.channels, 0
-        block = 276
+        block = 10
         vendor = env.functional_vendor()
         vendor[REG_POLL_INTERVAL] = self.poll_interval
         await self.begin(vendor=vendor)
@@ -150,7 +150,7 @@ class DisableDuringPairProgram(PlaneTest):
         await self.wait_fills(write)
         reads = [await env.read(env.lbas(channel, lun, READ_CHUNK, 4 * number, 4), wait=False)
                  for number in range(4)]
-        other = (channel, 1 % build.dies, 278 * 2)
+        other = (channel, 1 % build.dies, 12 * 2)
         elsewhere = await self.write(env.lbas(*other, 0, 4 * WL), wait=False)
         released = self.release_die()
         await blocker.done.wait()
@@ -202,7 +202,7 @@ class ResetsBehindFailedPair(PlaneTest):
         env = self.env
         build = env.build
         channel, lun = 1 % build.channels, 2 % build.dies
-        block = 290
+        block = 16
         await self.begin()
         indices = [env.index(channel, lun, 2 * block + plane) for plane in (0, 1)]
 
@@ -211,7 +211,7 @@ class ResetsBehindFailedPair(PlaneTest):
         die.program_failures.add((block, 0, 0))
         blocker = await self.hold_die(channel, lun)
         pair = await self.write(pair_lbas(env, channel, lun, block, 1), wait=False)
-        reset = await self.chunk_reset([build.lba(channel, lun, index % 1024, 0) for index in indices], wait=False)
+        reset = await self.chunk_reset([build.lba(channel, lun, index % build.chunks, 0) for index in indices], wait=False)
         reset.expect.entries[0].allowed = frozenset({ST_INVALID_RESET})
         await self.wait_fills(pair)
         self.release_die()
@@ -226,7 +226,7 @@ class ResetsBehindFailedPair(PlaneTest):
         await self.expect_chunk(indices[1], CHUNK_FREE, 0)
 
         # A LATER RESET OF THE OFFLINE CHUNK FAILS AND RELEASES ITS WINDOW
-        command = await self.chunk_reset([build.lba(channel, lun, indices[0] % 1024, 0)])
+        command = await self.chunk_reset([build.lba(channel, lun, indices[0] % build.chunks, 0)])
         self.expect_entries(command, [0], ST_INVALID_RESET)
         await self.close(indices + [env.index(channel, lun, BLOCKER_CHUNK)])
 
@@ -242,7 +242,7 @@ class RandomPairTraffic(PlaneTest):
         rng = env.rng
         await self.begin()
         units = [(channel % build.channels, 3 % build.dies) for channel in range(4)]
-        blocks = (292, 293)
+        blocks = (18, 19)
         targets = [(channel, lun, block) for channel, lun in units for block in blocks]
 
         # WRITES OF ONE OR BOTH PLANES, READS AND RESETS OF BOTH CHUNKS, ONE QUEUE

@@ -7,7 +7,7 @@ from test_plane import PlaneTest, pair_lbas
 
 WL = SECTORS_PER_WORDLINE
 CLOCK_MHZ = 1e6 / CLOCK_PERIOD_PS
-BLOCK = 280
+BLOCK = 28
 LEAD_CHUNK = 2 * BLOCK + 2
 
 

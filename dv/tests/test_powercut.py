@@ -7,4 +7,4 @@ from test_host import ResetMidTrafficBase
 class PowerCutMidProgram(ResetMidTrafficBase):
     power_cut = True
     tear_mode = "garbage"
-    chunk_base = 100
+    chunk_base = 40

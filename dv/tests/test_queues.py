@@ -23,7 +23,7 @@ class QueueTest(SmTest):
 
     def unwritten_lba(self, number):
         build = self.env.build
-        return build.lba(number % build.channels, (number // build.channels) % build.dies, 800 + number % 50, 0)
+        return build.lba(number % build.channels, (number // build.channels) % build.dies, 10 + number % 20, 0)
 
     def fetched_slots(self, qid, since=0):
         slots = set()
@@ -108,6 +108,9 @@ class CompletionQueueFullSlowHost(QueueTest):
 
 @pyuvm.test()
 class PhaseWrap(QueueTest):
+    # About 13,000 cycles alone, rebuild included
+    watchdog_cycles = 300_000
+
     async def body(self):
         env = self.env
         host = env.host
@@ -126,6 +129,8 @@ class PhaseWrap(QueueTest):
 
 @pyuvm.test()
 class WeightedRoundRobin(QueueTest):
+    watchdog_cycles = 300_000
+
     async def body(self):
         env = self.env
         host = env.host
@@ -232,7 +237,7 @@ class EnableClearUnderTraffic(QueueTest):
         host = env.host
         build = env.build
         await env.start(pairs=4)
-        targets = [(number % build.channels, (number // build.channels) % build.dies, 150 + number)
+        targets = [(number % build.channels, (number // build.channels) % build.dies, 30 + number)
                    for number in range(8)]
         for target in targets[:4]:
             command = await env.write(env.lbas(*target, 0, WL), env.payload(WL), sqid=2)
@@ -247,7 +252,7 @@ class EnableClearUnderTraffic(QueueTest):
                                              wait=False))
             submitted.append(await env.read(env.lbas(*target, 0, 6), sqid=qid, wait=False))
         for target in targets[4:6]:
-            submitted.append(await env.chunk_reset([env.build.lba(target[0], target[1], 180 + target[2] % 4, 0)],
+            submitted.append(await env.chunk_reset([env.build.lba(target[0], target[1], 40 + target[2] % 4, 0)],
                                                    sqid=3, wait=False))
         programs = len(env.scoreboard.programs)
         while len(env.scoreboard.programs) < programs + 1:
@@ -389,10 +394,10 @@ class ShutdownNormalAndAbrupt(QueueTest):
 
         # NORMAL SHUTDOWN FINISHES EVERY FETCHED COMMAND
         await env.start(pairs=2)
-        await shut_down(1, await traffic(160), abort=False)
+        await shut_down(1, await traffic(44), abort=False)
 
         # ABRUPT SHUTDOWN DRAINS AS A CONTROLLER RESET
-        await shut_down(2, await traffic(170), abort=True)
+        await shut_down(2, await traffic(50), abort=True)
         await env.check_chunks([env.index(number % build.channels, 0, chunk + number)
-                                for chunk in (160, 170) for number in range(4)])
+                                for chunk in (44, 50) for number in range(4)])
         await env.finish()

@@ -5,7 +5,8 @@ import pyuvm
 from tb.config import (CHUNK_CLOSED, CHUNK_OFFLINE, CHUNK_STATE_NAMES, LID_CHUNK_INFO, REG_CC, REG_CSTS,
                        REG_TIMEOUT_PROG, SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, ST_INVALID_RESET, WORDLINES_PER_BLOCK,
                        ST_OFFLINE_CHUNK, ST_SUCCESS, ST_UNWRITTEN, ST_WRITE_FAULT, ST_WRITE_NEXT_UNIT, status_name)
-from tb.record import RECORD_CHUNKS, last_programmed
+from tb.logs import LID_SMART, LogAgent
+from tb.record import last_programmed
 from tb.ticker import cycle_now
 from test_fail_paths import FailPathTest, cycles
 
@@ -13,8 +14,8 @@ WL = SECTORS_PER_WORDLINE
 TIMEOUT = 20_000
 RECORD_QUIET = 5_000
 SHUTDOWN_LIMIT = 1_500_000
-LONG_CHUNK = 200         # 61 word lines in the image
-FULL_CHUNK = 201         # 64 word lines in the image
+LONG_CHUNK = 40          # 61 word lines in the image
+FULL_CHUNK = 41          # 64 word lines in the image
 
 
 def suite_media(env):
@@ -60,10 +61,10 @@ class OfflineRecordAcrossReset(RecordTest):
         vendor = env.functional_vendor()
         vendor[REG_TIMEOUT_PROG] = TIMEOUT
         await env.start(pairs=2, vendor=vendor)
-        failing = (0, 0, 190)
-        erasing = (1 % build.channels, 0, 191)
-        stuck = (2 % build.channels, build.dies - 1, 192)
-        neighbour = (*stuck[:2], 193)
+        failing = (0, 0, 10)
+        erasing = (1 % build.channels, 0, 11)
+        stuck = (2 % build.channels, build.dies - 1, 12)
+        neighbour = (*stuck[:2], 13)
         units = {name: target[0] * build.dies + target[1]
                  for name, target in (("failing", failing), ("erasing", erasing), ("stuck", stuck))}
 
@@ -109,19 +110,19 @@ class OfflineRecordAcrossReset(RecordTest):
 
         # THE RECORD BLOCK IS OFFLINE ON EVERY UNIT
         for unit in range(build.units):
-            for number in RECORD_CHUNKS:
-                await self.expect_state(unit * 1024 + number, CHUNK_OFFLINE)
+            for number in build.record_chunks:
+                await self.expect_state(unit * build.chunks + number, CHUNK_OFFLINE)
         first = build.chunk_address(0)[:2]
-        command = await env.write(env.lbas(*first, RECORD_CHUNKS[0], 0, WL), env.payload(WL))
+        command = await env.write(env.lbas(*first, build.record_chunks[0], 0, WL), env.payload(WL))
         self.expect(command, ST_OFFLINE_CHUNK, (1 << WL) - 1)
-        command = await env.chunk_reset([build.lba(*first, number, 0) for number in RECORD_CHUNKS])
+        command = await env.chunk_reset([build.lba(*first, number, 0) for number in build.record_chunks])
         self.expect(command, ST_INVALID_RESET, 0b11)
 
         # OTHER CHUNKS OF THE SAME DIES ARE UNTOUCHED
         for target in (failing, erasing):
-            command = await env.write(env.lbas(*target[:2], 195, 0, WL), env.payload(WL))
+            command = await env.write(env.lbas(*target[:2], 15, 0, WL), env.payload(WL))
             self.expect(command, ST_SUCCESS, 0)
-        await env.check_chunks([env.index(*target[:2], 195) for target in (failing, erasing)])
+        await env.check_chunks([env.index(*target[:2], 15) for target in (failing, erasing)])
 
         # THE CHUNKS OF THE DIE THAT TIMED OUT
         self.expect_record(units["stuck"], {stuck[2], neighbour[2]})
@@ -140,9 +141,9 @@ class ShutdownPaddingAcrossReset(RecordTest):
         await env.start(pairs=2)
         long_target = (build.channels - 1, 0, LONG_CHUNK)
         full_target = (build.channels - 1, 0, FULL_CHUNK)
-        written = {(0, 0, 210): 1, (1 % build.channels, 1 % build.dies, 211): 2, (2 % build.channels, 0, 212): 5}
-        failing = (3 % build.channels, 0, 213)
-        late = (4 % build.channels, 0, 214)
+        written = {(0, 0, 20): 1, (1 % build.channels, 1 % build.dies, 21): 2, (2 % build.channels, 0, 22): 5}
+        failing = (3 % build.channels, 0, 23)
+        late = (4 % build.channels, 0, 24)
 
         # OPEN CHUNKS WITH UNSAFE WORD LINES, ONE OFFLINE, ONE NEARLY FULL
         commands = [await env.write(env.lbas(*target, 0, count * WL), env.payload(count * WL), wait=False)
@@ -200,6 +201,8 @@ class ShutdownPaddingAcrossReset(RecordTest):
         env.model.power_on_scan()
 
         # EVERY ACKNOWLEDGED SECTOR READS BACK FROM A CLOSED CHUNK
+        # The chunks lie on different channels, so their reads go out together.
+        reads = []
         for target, count in written.items():
             index = env.index(*target)
             if target == failing:
@@ -210,8 +213,16 @@ class ShutdownPaddingAcrossReset(RecordTest):
             if target == long_target:
                 sectors = list(range(0, 58 * WL, 37)) + list(range(58 * WL, 62 * WL))
             for position in range(0, len(sectors), 64):
-                command = await env.read([build.lba(*target, sector) for sector in sectors[position:position + 64]])
-                self.expect(command, ST_SUCCESS, 0)
+                reads.append(await env.read([build.lba(*target, sector) for sector in sectors[position:position + 64]],
+                                            wait=False))
+        await host.wait_all(reads)
+        for command in reads:
+            self.expect(command, ST_SUCCESS, 0)
+
+        # NOTHING PAST THE DATA
+        for target, count in written.items():
+            if target == failing:
+                continue
             if count * WL < SECTORS_PER_CHUNK:
                 command = await env.read([build.lba(*target, count * WL)])
                 self.expect(command, ST_UNWRITTEN, 1)
@@ -220,10 +231,86 @@ class ShutdownPaddingAcrossReset(RecordTest):
         await self.expect_chunk(env.index(*full_target), CHUNK_CLOSED, SECTORS_PER_CHUNK)
 
         # A PADDED CHUNK IS RESET AND WRITTEN AGAIN
-        target = (0, 0, 210)
+        target = (0, 0, 20)
         command = await env.chunk_reset([build.lba(*target, 0)])
         self.expect(command, ST_SUCCESS, 0)
         command = await env.write(env.lbas(*target, 0, WL), env.payload(WL))
         self.expect(command, ST_SUCCESS, 0)
         await env.check_chunks([env.index(*target) for target in written] + [env.index(*full_target)])
         await env.finish(reusable=False)
+
+
+@pyuvm.test()
+class UnsafeShutdownDuringPadding(RecordTest):
+    """CC.EN cleared while a normal shutdown pads: queued padding still ends, and the chunk table stays exact."""
+
+    # The SMART log it reads starts from zero, so the controller of an
+    # earlier test is not taken over.
+    fresh = True
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        host = env.host
+        agent = LogAgent(env)
+        await env.start(pairs=2)
+        written = {(0, 0, 30): 1, (1 % build.channels, 1 % build.dies, 31): 2, (2 % build.channels, 0, 32): 4,
+                   (3 % build.channels, 2 % build.dies, 33): 1, (3 % build.channels, 2 % build.dies, 34): 3}
+        late = [(4 % build.channels, 0, 35), (5 % build.channels, 3 % build.dies, 36)]
+
+        # OPEN CHUNKS, THEN WRITES AND READS STILL IN FLIGHT AT CC.SHN
+        commands = [await env.write(env.lbas(*target, 0, count * WL), env.payload(count * WL), wait=False)
+                    for target, count in written.items()]
+        await host.wait_all(commands)
+        for command in commands:
+            self.expect(command, ST_SUCCESS, 0)
+        fetches = len(host.fetch_log)
+        pending = [await env.write(env.lbas(*target, 0, WL), env.payload(WL), wait=False, sqid=2)
+                   for target in late]
+        pending += [await env.read(env.lbas(*target, 0, WL), wait=False) for target in written]
+        while sum(count for _, sqid, _, count, _ in host.fetch_log[fetches:] if sqid) < len(pending):
+            await cycles(20)
+        control = await env.regs.read(REG_CC)
+        await env.regs.write(REG_CC, (control & ~(3 << 14)) | (1 << 14))
+
+        # CC.EN CLEARED ONCE THE FIRST PADDING PROGRAM IS ON A DIE
+        paddings = env.scoreboard.media_programs.paddings
+        started = cycle_now()
+        while not paddings:
+            if (await env.regs.read(REG_CSTS)) >> 2 & 3 == 2:
+                env.fail("SHST read complete before any padding program was seen")
+            if cycle_now() - started > SHUTDOWN_LIMIT:
+                env.fail(f"no padding program {SHUTDOWN_LIMIT} cycles after CC.SHN")
+            await cycles(100)
+        for command in pending:
+            if not command.done.is_set():
+                env.fail(f"{command} had not completed when padding began")
+            self.expect(command, ST_SUCCESS, 0)
+        status = await env.regs.read(REG_CSTS)
+        if status >> 2 & 3 != 1:
+            env.fail(f"CSTS 0x{status:x} while the padding runs, expected SHST 01")
+        await host.disable()
+        await env.wait_nand_idle(quiet=5_000)
+
+        # PADDING ALREADY QUEUED ENDED, EACH CHUNK IS PADDED WHOLE OR NOT AT ALL
+        padded = {}
+        for index, wordline, passed, _ in paddings:
+            padded.setdefault(index, []).append(wordline)
+            if not passed:
+                env.fail(f"padding of word line {wordline} of chunk {index} failed")
+        for target, count in list(written.items()) + [(target, 1) for target in late]:
+            index = env.index(*target)
+            if index in padded and padded[index] != [count, count + 1, count + 2]:
+                env.fail(f"chunk {index} with data up to word line {count - 1} was padded at word lines "
+                         f"{padded[index]}")
+        env.log.info("chunks padded before the disable ended: %s", sorted(padded))
+
+        # THE CHUNK TABLE AFTER THE NEXT ENABLE
+        await env.bring_up(pairs=2, scan=False)
+        indices = [env.index(*target) for target in list(written) + late]
+        await env.check_chunks(indices)
+        for target, count in list(written.items()) + [(target, 1) for target in late]:
+            command = await env.read(env.lbas(*target, 0, count * WL))
+            self.expect(command, ST_SUCCESS, 0)
+        await agent.check_log(LID_SMART, 0, 192)
+        await env.finish()

@@ -4,7 +4,6 @@ import pyuvm
 
 from tb.config import (CHUNK_CLOSED, CHUNK_OFFLINE, CHUNK_OPEN, PAGES_PER_WORDLINE, REG_CC, REG_CSTS,
                        SECTORS_PER_WORDLINE, ST_SUCCESS, ST_WRITE_FAULT)
-from tb.record import RECORD_BLOCK
 from tb.ticker import cycle_now
 from test_fail_paths import cycles
 from test_record import SHUTDOWN_LIMIT, RecordTest
@@ -21,8 +20,8 @@ class PaddingProgramFailure(RecordTest):
         env = self.env
         build = env.build
         await env.start(pairs=2)
-        target = (3 % build.channels, 2 % build.dies, 220)
-        healthy = (4 % build.channels, 0, 221)
+        target = (3 % build.channels, 2 % build.dies, 20)
+        healthy = (4 % build.channels, 0, 21)
         index = env.index(*target)
         commands = [await env.write(env.lbas(*target, 0, 3 * WL), env.payload(3 * WL), wait=False),
                     await env.write(env.lbas(*healthy, 0, WL), env.payload(WL), wait=False)]
@@ -77,10 +76,10 @@ class RecordProgramFailure(RecordTest):
         unit = (6 % build.channels, 3 % build.dies)
         number = unit[0] * build.dies + unit[1]
         die = env.nand.die(*unit)
-        target = (*unit, 240)
-        if any(key[0] == RECORD_BLOCK for key in die.pages):
+        target = (*unit, 40)
+        if any(key[0] == build.record_block for key in die.pages):
             env.fail(f"test setup: die {unit[0]}.{unit[1]} already holds a record")
-        die.program_failures.add((RECORD_BLOCK, 0, 0))
+        die.program_failures.add((build.record_block, 0, 0))
         die.program_failures.add((target[2] // 2, target[2] % 2, 1))
         command = await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL))
         self.expect(command, ST_WRITE_FAULT, ((1 << WL) - 1) << WL)
@@ -88,16 +87,16 @@ class RecordProgramFailure(RecordTest):
 
         # THE FAILED COPY IN PLANE 0, THE SAME RECORD AGAIN IN PLANE 1 AFTER ITS ERASE
         programs = [(plane, wordline, passed) for channel, lun, block, plane, wordline, passed, _
-                    in env.scoreboard.programs if (channel, lun, block) == (*unit, RECORD_BLOCK)]
+                    in env.scoreboard.programs if (channel, lun, block) == (*unit, build.record_block)]
         erases = [(plane, passed) for channel, lun, block, plane, passed, _ in env.scoreboard.erases
-                  if (channel, lun, block) == (*unit, RECORD_BLOCK)]
+                  if (channel, lun, block) == (*unit, build.record_block)]
         if programs != [(0, 0, False), (1, 0, True)] or erases != [(1, True)]:
             env.fail(f"record programs {programs} and erases {erases} on die {unit[0]}.{unit[1]}; expected word "
                      f"line 0 of plane 0 to fail, then plane 1 erased and written at word line 0")
         self.expect_record(number, {target[2]})
 
         # RST_N, THE REBUILD TAKES THE RECORD FROM PLANE 1
-        die.program_failures.discard((RECORD_BLOCK, 0, 0))
+        die.program_failures.discard((build.record_block, 0, 0))
         await env.reset()
         await env.bring_up(pairs=2)
         env.model.power_on_scan()
@@ -117,7 +116,7 @@ class RecordProgramCutByReset(RecordTest):
         unit = (5 % build.channels, 1 % build.dies)
         number = unit[0] * build.dies + unit[1]
         die = env.nand.die(*unit)
-        chunks = [230, 231, 232, 233]
+        chunks = [30, 31, 32, 33]
 
         # THREE RECORD WRITES, ONE AFTER EACH PROGRAM FAILURE
         for chunk in chunks:
@@ -137,12 +136,12 @@ class RecordProgramCutByReset(RecordTest):
                 if cycle_now() - start > 400_000:
                     env.fail("the record program after the fourth failure never started")
                 await cycles(200)
-        programmed = [key for key in die.pages if key[0] == RECORD_BLOCK]
+        programmed = [key for key in die.pages if key[0] == build.record_block]
         die.tear_mode = "garbage"
         await env.reset(power_cut=True)
         die.tear_mode = "erased"
         die.timing = dataclasses.replace(die.timing, program=env.timing.program)
-        torn = [key for key in die.torn_pages if key[0] == RECORD_BLOCK]
+        torn = [key for key in die.torn_pages if key[0] == build.record_block]
         if len(torn) != PAGES_PER_WORDLINE:
             env.fail(f"the power cut tore record pages {torn}, expected the three pages of one word line "
                      f"(record pages before it: {sorted(programmed)})")

@@ -49,7 +49,7 @@ class ReviewTest(SmTest):
 
     def unwritten_lba(self, number):
         build = self.env.build
-        return build.lba(number % build.channels, (number // build.channels) % build.dies, 700 + number % 40, 0)
+        return build.lba(number % build.channels, (number // build.channels) % build.dies, 44 + number % 16, 0)
 
     # CHUNK LOG
     async def descriptor(self, index):
@@ -150,8 +150,8 @@ class RebuildUnreadableWordLine(ReviewTest):
     async def body(self):
         env = self.env
         build = env.build
-        full = (1 % build.channels, build.dies - 1, 140)
-        short = (build.channels - 1, 0, 141)
+        full = (1 % build.channels, build.dies - 1, 30)
+        short = (build.channels - 1, 0, 31)
         full_index = env.index(*full)
         short_index = env.index(*short)
         env.preload([(*full, 64), (*short, 10)])
@@ -200,8 +200,8 @@ class FullCompletionQueueOtherQueueMoves(ReviewTest):
         env = self.env
         host = env.host
         build = env.build
-        slow_chunk = (0, 0, 190)
-        fast_chunks = [(channel, build.dies - 1, 191) for channel in range(build.channels)]
+        slow_chunk = (0, 0, 38)
+        fast_chunks = [(channel, build.dies - 1, 39) for channel in range(build.channels)]
         env.preload([(*slow_chunk, 2)] + [(*chunk, 2) for chunk in fast_chunks])
         await env.start(pairs=0)
         for qid in (1, 2):
@@ -257,9 +257,9 @@ class ResetBehindQueuedReads(ReviewTest):
         env = self.env
         build = env.build
         channel, lun = build.channels // 2, build.dies - 1
-        target = (channel, lun, 170)
-        neighbour = (channel, lun, 171)
-        written = (channel, lun, 172)
+        target = (channel, lun, 33)
+        neighbour = (channel, lun, 34)
+        written = (channel, lun, 35)
         env.preload([(*target, 8), (*neighbour, 8)])
         vendor = env.functional_vendor()
         vendor[REG_READ_GUARD] = 1
@@ -322,7 +322,7 @@ class DisableDuringFirstProgram(ReviewTest):
         vendor = env.functional_vendor()
         vendor[REG_POLL_INTERVAL] = self.poll_interval
         await env.start(pairs=1, vendor=vendor)
-        target = (2 % build.channels, 1 % build.dies, 160)
+        target = (2 % build.channels, 1 % build.dies, 32)
         index = env.index(*target)
         self.watch_nand()
 
@@ -382,7 +382,7 @@ class DisableWithFullCompletionQueue(ReviewTest):
         await host.create_cq(2, 64, vector=2)
         await host.create_sq(2, 64, 2)
         self.mark_fetches()
-        targets = [(0, 0, 180), (build.channels - 1, build.dies - 1, 181)]
+        targets = [(0, 0, 36), (build.channels - 1, build.dies - 1, 37)]
         for target in targets:
             command = await env.write(env.lbas(*target, 0, WL), env.payload(WL), sqid=2)
             env.expect_status(command, ST_SUCCESS)
@@ -460,9 +460,9 @@ class ReadsPassWritesWaitingForSlots(ReviewTest):
             env.fail(f"the buffer cannot be filled in a build of {build.units} units")
         write_units = [(channel, lun) for lun in range(build.dies - 1) for channel in range(build.channels)]
         read_units = [(channel, build.dies - 1) for channel in range(build.channels)]
-        pinned = [(channel, lun, 210) for channel, lun in write_units + read_units]
-        filled = [(channel, lun, 211) for channel, lun in write_units]
-        stored = [(channel, lun, 212) for channel, lun in read_units]
+        pinned = [(channel, lun, 40) for channel, lun in write_units + read_units]
+        filled = [(channel, lun, 41) for channel, lun in write_units]
+        stored = [(channel, lun, 42) for channel, lun in read_units]
         writes = NUM_TAGS - 1
         demand = len(pinned) * self.pinned_wordlines * WL + writes * self.write_wordlines * WL
         assert demand > BUFFER_SLOTS, "the writes do not fill the buffer"

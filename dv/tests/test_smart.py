@@ -19,9 +19,9 @@ class SmartCounters(LogTest):
         await self.check_pages()
 
         # WRITES, READS, COPIES AND RESETS
-        first = (0, 0, 330)
-        second = (1 % build.channels, 1 % build.dies, 331)
-        copied = (2 % build.channels, 0, 332)
+        first = (0, 0, 30)
+        second = (1 % build.channels, 1 % build.dies, 31)
+        copied = (2 % build.channels, 0, 32)
         self.expect(await env.write(env.lbas(*first, 0, 2 * WL), env.payload(2 * WL)), ST_SUCCESS, 0)
         self.expect(await env.write(env.lbas(*second, 0, WL), env.payload(WL), sqid=2), ST_SUCCESS, 0)
         self.expect(await env.read(env.lbas(*first, 0, 2 * WL) + env.lbas(*second, 0, 6)), ST_SUCCESS, 0)
@@ -41,8 +41,8 @@ class SmartCounters(LogTest):
         await self.check_pages()
 
         # PROGRAM AND ERASE FAILURES ARE MEDIA ERRORS
-        failing = (3 % build.channels, 0, 333)
-        erasing = (4 % build.channels, 0, 334)
+        failing = (3 % build.channels, 0, 33)
+        erasing = (4 % build.channels, 0, 34)
         env.nand.die(*failing[:2]).program_failures.add((failing[2] // 2, failing[2] % 2, 1))
         self.expect(await env.write(env.lbas(*failing, 0, 2 * WL), env.payload(2 * WL)), ST_WRITE_FAULT,
                     ((1 << WL) - 1) << WL)

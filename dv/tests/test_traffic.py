@@ -26,7 +26,7 @@ class ChunkResetWithReads(TrafficTest):
     async def body(self):
         env = self.env
         await env.start(pairs=2)
-        target = (1 % env.build.channels, env.build.dies - 1, 77)
+        target = (1 % env.build.channels, env.build.dies - 1, 57)
         index = env.index(*target)
         command = await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL, "old"))
         env.expect_status(command, ST_SUCCESS)
@@ -50,7 +50,7 @@ class ChunkResetWithReads(TrafficTest):
         self.expect_bitmap(command, 0)
 
         # RESET RULES
-        free = (0, 0, 900)
+        free = (0, 0, 58)
         command = await env.chunk_reset([env.build.lba(*free, 0)])
         env.expect_status(command, ST_SUCCESS)
         command = await env.chunk_reset([env.build.lba(*free, 3)])
@@ -74,7 +74,7 @@ class RandomTraffic(TrafficTest):
         await env.start(pairs=4)
         # Each queue owns its own chunks, so the fetch order between queues
         # never decides an outcome.
-        owned = {qid: [(rng.randrange(build.channels), rng.randrange(build.dies), 600 + 4 * qid + number)
+        owned = {qid: [(rng.randrange(build.channels), rng.randrange(build.dies), 20 + 4 * qid + number)
                        for number in range(3)] for qid in range(1, 5)}
         pending = []
         for step in range(48):

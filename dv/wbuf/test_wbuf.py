@@ -487,6 +487,62 @@ async def release_requests(dut):
     await tb.finish()
 
 
+
+@cocotb.test(timeout_time=2500, timeout_unit=WATCHDOG_UNIT)
+async def late_ends_after_window_reuse(dut):
+    """Programs of an offline chunk end after its window was released and attached to another chunk."""
+    tb = WbufTb(dut, seed=14)
+    await tb.start()
+    await tb.wait_init()
+    ops = list(range(960, 1000))
+    window, old = 62, chunk_id(3, 20)
+
+    # THE OLD CHUNK HOLDS THREE UNSAFE WORD LINES AND THREE PROGRAMS STILL OPEN
+    tb.attach.queue.append({"window": window, "chunk": old})
+    await program_word_lines(tb, window, ops, 0, 5)
+    late = []
+    for wl in (5, 6, 7):
+        op = ops.pop(0)
+        for slot in tb.reserve_wl(op, window, wl):
+            tb.short_fill(slot)
+        assert not await tb.wait_fill(op)
+        late.append(op)
+
+    # THE RESET OF THE OFFLINE CHUNK RELEASES THE WINDOW
+    tb.attach.queue.append({"window": window, "chunk": old})
+    await tb.wait_for(lambda: window in tb.releases, what="release of the offline chunk's window")
+    tb.releases.remove(window)
+
+    # A PASS BEFORE THE NEW ATTACH, THEN A NEW CHUNK ON THE SAME WINDOW
+    tb.send_event(WEV_PROGRAM_PASS, late[0], window, old)
+    await tb.wait_done(late[0])
+    new = chunk_id(3, 21)
+    tb.attach.queue.append({"window": window, "chunk": new})
+    slots = await program_word_lines(tb, window, ops, 0, 2)
+
+    # A PASS, A FAILURE AND AN ERASE START OF THE OLD CHUNK AFTER IT
+    tb.send_event(WEV_PROGRAM_PASS, late[1], window, old)
+    tb.send_event(WEV_PROGRAM_FAIL, late[2], window, old)
+    tb.send_event(WEV_ERASE_START, 0, window, old)
+    await tb.wait_done(late[2])
+    await tb.cycles(100)
+    assert window not in tb.releases, "the old chunk's erase start released the new chunk's window"
+
+    # THE NEW CHUNK'S RING AND SAFETY ARE ITS OWN
+    for sector in range(0, 2 * SECTORS_PER_WL, 5):
+        tb.send_lookup(window, new, sector)
+    await tb.wait_for(lambda: len(tb.answers) >= 5, what="lookup answers")
+    for sector in range(0, 2 * SECTORS_PER_WL, 5):
+        answer = tb.answers.popleft()
+        wl, index = divmod(sector, SECTORS_PER_WL)
+        assert answer["hit"] and answer["slot"] == slots[wl][index], (sector, answer)
+        tb.drop.queue.append({"slot": answer["slot"]})
+    await program_word_lines(tb, window, ops, 2, 2)
+    tb.send_event(WEV_ERASE_START, 0, window, new)
+    await tb.wait_for(lambda: window in tb.releases, what="release after the new chunk's erase start")
+    tb.releases.remove(window)
+    await tb.finish()
+
 async def watch_idle_with_writes(tb, failures):
     """Flag wbuf_regs_idle while a DRAM write burst is still without its response."""
     dut = tb.dut

@@ -189,14 +189,16 @@ class WbufModel:
         self.windows[window] = Window(attached=True, chunk=chunk)
         self._record(cycle, window)
 
-    def program_pass(self, cycle, op, window):
+    def program_pass(self, cycle, op, window, chunk):
         self._owe_done(cycle, op)
         record = self.ops[op]
         state = self.windows[window]
         if record.window != window:
             raise ModelError(f"cycle {cycle}: pass of op {op} on window {window}, reserved on {record.window}")
-        if not state.attached:
-            # the erase start of its chunk went first: the word line only drops residency
+        if not state.attached or state.chunk != chunk:
+            # The chunk no longer holds the window (its erase start went
+            # first, or the reset of the offline chunk released it and the
+            # window may serve another chunk): the word line only drops residency.
             for slot in record.slots:
                 self._drop(cycle, slot, "residency")
             return
@@ -221,8 +223,9 @@ class WbufModel:
             self.expect_release[window] = (state.chunk, cycle)
         self._record(cycle, window)
 
-    def erase_start(self, cycle, window):
-        if self.windows.get(window, Window()).attached:
+    def erase_start(self, cycle, window, chunk):
+        state = self.windows.get(window, Window())
+        if state.attached and state.chunk == chunk:
             self._release_ring(cycle, window)
 
     def _release_ring(self, cycle, window):

@@ -31,7 +31,7 @@ SCOPY_COPY = 0
 SCOPY_DROP_SOURCE = 1
 SCOPY_CANCEL_DEST = 2
 WINDOW = [("window", WIN_W), ("chunk", CHUNK_IDX_W)]
-WBUF_EVENT = [("kind", 2), ("op", OP_W), ("window", WIN_W)]
+WBUF_EVENT = [("kind", 2), ("op", OP_W), ("window", WIN_W), ("chunk", CHUNK_IDX_W)]
 ENC_REQ = [("op", OP_W), ("index", 4), ("cw", 2), ("source", 2)]
 SLOT = [("slot", SLOT_W)]
 
@@ -156,6 +156,7 @@ class WbufTb:
         self.fill_copy_source = {}  # op -> copy-source flag of its fill report
         self.open = {}       # window -> chunk, while the testbench writes it
         self.passed = {}     # window -> word lines passed
+        self.attached = {}   # window -> chunk of its last attach taken
 
         self.lookup = Source(self, "vector_wbuf_lookup", "vector_wbuf_lookup", LOOKUP_REQ, on_accept=self._lookup_taken)
         self.slot_copy = Source(self, "vector_wbuf_copy", "vector_wbuf_copy", SLOT_COPY,
@@ -168,8 +169,7 @@ class WbufTb:
         self.drop = Source(self, "dma_wbuf_drop", "dma_wbuf_drop_slot", SLOT,
                            on_accept=lambda c, i: self.post(c, self.model.reader_drop, c, i["slot"]))
         self.enc_rd = Source(self, "bch_wbuf_rd", "bch_wbuf_rd_req", ENC_REQ, on_accept=self._enc_taken)
-        self.attach = Source(self, "chunk_wbuf_attach", "chunk_wbuf_attach", WINDOW,
-                             on_accept=lambda c, i: self.post(c, self.model.attach, c, i["window"], i["chunk"]))
+        self.attach = Source(self, "chunk_wbuf_attach", "chunk_wbuf_attach", WINDOW, on_accept=self._attach_taken)
         self.event = Source(self, "recover_wbuf_ev", "recover_wbuf_ev", WBUF_EVENT, on_accept=self._event_taken)
         readies = {
             self.lookup: "wbuf_vector_lookup_ready",
@@ -334,11 +334,15 @@ class WbufTb:
         else:
             self.post(cycle, self.model.reader_drop, cycle, item["source"])
 
+    def _attach_taken(self, cycle, item):
+        self.attached[item["window"]] = item["chunk"]
+        self.post(cycle, self.model.attach, cycle, item["window"], item["chunk"])
+
     def _event_taken(self, cycle, item):
         if item["kind"] == WEV_PROGRAM_PASS:
-            self.post(cycle, self.model.program_pass, cycle, item["op"], item["window"])
+            self.post(cycle, self.model.program_pass, cycle, item["op"], item["window"], item["chunk"])
         elif item["kind"] == WEV_ERASE_START:
-            self.post(cycle, self.model.erase_start, cycle, item["window"])
+            self.post(cycle, self.model.erase_start, cycle, item["window"], item["chunk"])
         else:
             self.post(cycle, self.model.drop_op, cycle, item["op"])
 
@@ -465,8 +469,12 @@ class WbufTb:
         """Wait for the count-th done notice of an op since the start."""
         await self.wait_for(lambda: self.done_ops[op] >= count, what=f"done notice of op {op}")
 
-    def send_event(self, kind, op, window):
-        self.event.queue.append({"kind": kind, "op": op, "window": window})
+    def send_event(self, kind, op, window, chunk=None):
+        """Queue a buffer event; its chunk defaults to the window's newest attach."""
+        if chunk is None:
+            queued = [item["chunk"] for item in self.attach.queue if item["window"] == window]
+            chunk = queued[-1] if queued else self.attached[window]
+        self.event.queue.append({"kind": kind, "op": op, "window": window, "chunk": chunk})
 
     def send_lookup(self, window, chunk, sector):
         self.lookup.queue.append({"window": window, "chunk": chunk, "sector": sector})

@@ -1,0 +1,22 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 10
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSM_NUM_CHANNELS=2 -DSM_DIES_PER_CHANNEL=1 -DSM_NUM_IO_QUEUES=2 sm_pkg.sv sm_chunk_pkg.sv sm_chunk_update.sv sm_chunk_wp_formal.sv --top sm_chunk_wp_formal
+prep -top sm_chunk_wp_formal
+
+[files]
+../rtl/sm_pkg.sv
+../rtl/sm_chunk_pkg.sv
+../rtl/sm_chunk_update.sv
+sm_chunk_wp_formal.sv
