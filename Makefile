@@ -2,21 +2,25 @@ BUILD   ?= build
 RTL_DIR ?= rtl
 PYTHON  ?= python3
 TOP     ?= sm_top
-BUILDS  := default min max
+BUILDS  := default reduced min max q3
 
 .DEFAULT_GOAL := ci
 
+.SECONDEXPANSION:
+
 .PHONY: ci lint test model mutants format format-check clean
 
-# The mutant runs and the longest suites are started first, because make
-# starts prerequisites in the order they are listed and a long job started
-# last would hold up the end of the run.
-ci: mutants test formal elab lint
+# The longest suites start first, then the mutant runs, because make starts
+# prerequisites in the order they are listed and a long job started last
+# would hold up the end of the run.
+ci: $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) mutants coverage test formal elab lint
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
 include tools/synth.mk
 include tools/elab.mk
+include tools/pnr.mk
+include tools/gates.mk
 include $(wildcard dv/*/*.mk dv/*.mk)
 
 # LINT
@@ -40,7 +44,6 @@ lint-slang-%:
 # Every suite comes from a fragment under dv/. The summary fails on any
 # failure that dv/known_failures.txt does not list, and when no test ran.
 # The suites that a fragment lists in SUITES_FIRST start before the others.
-.SECONDEXPANSION:
 test: $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) $$(SUITE_RESULTS)
 	$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS)
 
@@ -67,12 +70,22 @@ $(BUILD)/model/%.log: model/%.m
 	@echo "$*: $$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $@ | tail -n 1 | xargs)"
 
 # MUTANTS
+# Each mutant row and each clean run of a row's test is a target of its own,
+# so the runs share make's job slots with the suites. The list comes longest
+# first, and make starts prerequisites in that order.
 MUTANT_TIMEOUT ?= 2400
-MUTANT_JOBS    ?= $(SIM_JOBS)
+MUTANT_DIR     := $(BUILD)/mutants
 
-mutants:
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
-	  --jobs $(MUTANT_JOBS) $(MUTANT_IDS)
+mutant_targets = $(shell $(PYTHON) dv/mutants/mutants.py targets --build $(MUTANT_DIR) $(MUTANT_IDS))
+
+mutants: $$(call mutant_targets)
+	$(PYTHON) dv/mutants/mutants.py summary --build $(MUTANT_DIR) $(MUTANT_IDS)
+
+$(MUTANT_DIR)/baseline/%/outcome.json: FORCE
+	@$(PYTHON) dv/mutants/mutants.py clean --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
+
+$(MUTANT_DIR)/%/outcome.json: FORCE
+	@$(PYTHON) dv/mutants/mutants.py row --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
 
 # FORMAL
 # Each harness in formal/ is linted at the small build its proofs use, with
@@ -107,8 +120,10 @@ RTL_SOURCES = $(shell find $(RTL_DIR) -name '*.sv')
 format:
 	verible-verilog-format --inplace $(RTL_SOURCES)
 
+# The formatter takes several files only with --inplace, which --verify
+# keeps from writing.
 format-check:
-	verible-verilog-format --verify $(RTL_SOURCES)
+	verible-verilog-format --verify --inplace $(RTL_SOURCES)
 
 clean:
 	rm -rf $(BUILD)

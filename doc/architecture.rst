@@ -13,10 +13,11 @@ Units
 ==========  =============  ===================================================
 Unit        Instances      Owns
 ==========  =============  ===================================================
-sm_regs     1              register file, MSI-X table and PBA, enable and
+sm_regs     1              register file, MSI-X table and masks, enable and
                            shutdown sequencing, doorbell events
 sm_queue    1              queue contexts, SQ fetch arbitration, CQ posting,
-                           tag and CQ-entry credits, MSI-X requests
+                           tag and CQ-entry credits, MSI-X requests and
+                           pending bits
 sm_admin    1              admin command processor, Identify, geometry and
                            log pages, features, Abort, event requests
 sm_dma      1              host AXI4 master, PRP walker and per-tag page
@@ -24,7 +25,7 @@ sm_dma      1              host AXI4 master, PRP walker and per-tag page
 sm_vector   1              command tags, LBA lists, admission, the check
                            pipeline, op formation and dispatch
 sm_chunk    1              chunk table, window pool and reservation pointers,
-                           open-chunk sets, media rebuild, notification ring
+                           offline walk, media rebuild, notification ring
 sm_wbuf     1              DRAM AXI4 master, slot free list, reference counts,
                            windows with their rings, fill tracking
 sm_sched    1              op table, per-die queues, read priority, erase
@@ -117,6 +118,54 @@ the chunk's erase starts, or when an offline chunk is reset. ``sm_wbuf``
 takes two attaches in back-to-back cycles, also while its window sequencer
 is working through a pass, so write checks of new chunks never wait on it.
 
+Window reuse
+~~~~~~~~~~~~
+
+Most releases come when no op of the chunk can still reach the window. A
+closed chunk's last word line has passed, an erase leaves its queue only
+after every earlier program of its die has reported, and a free chunk gives
+its window back only once every reserved word line has ended. The reset of
+an offline chunk is the exception. Word lines reserved before the failure
+can still wait in the die queue for their host data, while the window goes
+back to the pool at once and can be attached to another chunk of the unit.
+
+Every buffer event therefore carries the chunk of its op, and the chunk that
+a window holds serves as the window's generation. The window sequencer
+compares the two when it reads the window state for a pass or an erase
+start:
+
+- a pass whose chunk holds the window moves its 12 slots into the ring;
+- a pass whose chunk no longer holds it (the window is free or serves another
+  chunk) only drops the residency of its slots, like a failed word line, and
+  leaves the window as it is;
+- an erase start releases the window only when its chunk holds it.
+
+Failures and drops never touch a window, because they only drop the
+residency of the op's own slots, which the reservation records keep apart
+from the ring. The chunk number is enough of a generation, because a chunk
+whose window went back with ops still open is offline, or lies on an offline
+die, and takes no write before ``rst_n``, so it is never attached again
+while those ops drain. The bound checker of ``sm_wbuf`` asserts that no pass
+or ring move reaches a window that its op's chunk does not hold.
+
+We worked these cases through the rule, for an offline chunk reset while
+its later programs wait at the head of a busy die's queue:
+
+- An old program ends before the new attach. A pass finds the window free and
+  drops residency. A failure or a drop drops residency, and the row's pending
+  count falls as usual.
+- An old program ends after the new attach. A pass finds another chunk and
+  drops residency, so the new chunk's ring, WP copy and safe pointer are
+  untouched. In the chunk table the pass moves the old chunk's WP, and reads
+  below it go to NAND because the chunk holds no window. A failure or a drop
+  is handled as before the attach. The new chunk's programs queue behind the
+  old ones on the die and start once those have left.
+- CC.EN is cleared meanwhile. Old programs still in the queue are dropped
+  once their fills have ended, as every queued program is, and one already
+  on the die passes or fails as above.
+- ``rst_n`` clears the windows, the op table and every queue, so no old op
+  survives it.
+
 Every unit reports idle to ``sm_regs`` only when nothing it started is
 outstanding. For ``sm_wbuf`` that includes every DRAM write burst still
 waiting for its response.
@@ -149,17 +198,26 @@ follows every write rule and the source side every read rule.
   entry and n + floor(n / 12) op credits for n entries, one per source read
   and one per destination word line. Runs are whole word lines, so a copy
   never reserves more than floor(n / 12) of them. A source that is not read
-  from NAND gives its credit back at its destination, and the last
-  destination gives back the word-line credits the copy did not use.
+  from NAND, or joins the read op of the source before it, gives its credit
+  back at its destination, and the last destination gives back the
+  word-line credits the copy did not use.
 - Each entry takes two check slots, the source as ``CHK_READ`` and then the
   destination as ``CHK_COPY_DST``. Dispatch keeps the source's outcome until
   its destination arrives. A destination that passes is reserved at RP
   exactly as a write run, with its slot and its program op.
-- A source in NAND becomes a read op of one sector with ``DEST_COPY``, sent
-  after its destination is reserved. The destination slot goes to the copy
-  writer in ``sm_dma`` in the same cycle. Corrected codewords leave
-  ``sm_bch`` as for a host read, and ``sm_dma_bch`` hands a ``DEST_COPY``
-  codeword to the copy writer instead of the host lane.
+- A source in NAND becomes a read op with ``DEST_COPY`` once its
+  destination is reserved, and the destination slot goes to the copy writer
+  in ``sm_dma`` in the same cycle. Sources are grouped into one op as the
+  entries of a host read are: the source of entry ``i + 1`` joins the
+  pending op when it is the next sector of the same page. The destination of
+  a joining source is reserved, and may send its word line's program op,
+  while the read still waits in dispatch. That program is not eligible
+  before the read has filled its slot, and reads and programs wait in
+  separate die queues, so the order between them does not matter.
+- Corrected codewords leave ``sm_bch`` as for a host read, each carrying the
+  op's first entry plus its sector's place in the op, and ``sm_dma_bch``
+  hands a ``DEST_COPY`` codeword to the copy writer instead of the host
+  lane.
 - The copy writer keeps a row per tag and entry: the slot, the codewords
   written, and the failure notice. It writes each codeword once to its 1 KiB
   of the slot through ``sm_wbuf``'s DRAM write port and drains repeats from
@@ -187,10 +245,13 @@ moving, and its rows are never reused under a late codeword.
 
 A source fails at its check, when a codeword is still uncorrectable after the
 last retry, or when its die times out. A failed check cancels the
-destination's fill through ``sm_wbuf_copy``. A failed NAND source ends its
-read op in ``sm_recover`` with a failure notice that lists the codewords that
-did decode, and the copy writer cancels the fill once those have been
-written. The cancel carries the copy flag through the fill record, so
+destination's fill through ``sm_wbuf_copy``. A read op that ends with failed
+NAND sources queues one notice in ``sm_recover`` with a mask of its failed
+sectors and the codewords of each that did decode. The notice leaves as one
+message per failed source, lowest first, and the copy writer cancels each
+destination's fill once its decoded codewords have been written. The sectors
+of one op can fill word lines of two destination chunks, so every failed
+source needs its own cancel. The cancel carries the copy flag through the fill record, so
 ``sm_sched`` drops the program with ``DROP_COPY_SOURCE``. From there the path
 is the one of a host transfer error. The slots keep their fill reference
 until data still landing in them has been acknowledged. The source status
@@ -213,6 +274,18 @@ die. Reads go first. A program is eligible once its word line's data is
 complete in DRAM, and an erase once every read of its die that entered before
 it has been freed. An eligible program or erase goes after at most
 READ_GUARD reads.
+
+Each queue keeps its head prefetched out of the table. One head service for
+all dies refills a head from the table and drops a head op that must not
+reach the die (on a cancel, a failed fill, or a program above a failed word
+line). It picks one queue per channel and then one channel, each step
+registered, and issues in the following cycle. The die's request is checked
+again at the issue, so a pick that went stale issues nothing, and a queue is
+left out of the first step while its pick is on the way. A refill or drop
+therefore comes at least three cycles after its request, and at most one
+issues a cycle. Channel dones go ahead of both on the table read port and
+the end report. The checks of the program queue rules below hold in the
+issue cycle, whatever changed since the pick.
 
 Multi-plane grouping works on the program/erase queue of a die, which keeps
 its first two ops prefetched from the table instead of one. The second op is
@@ -283,11 +356,23 @@ Two rules in ``sm_sched_die`` keep the failure paths exact.
 - An erase of a chunk whose mark has the program failure cause is dropped,
   not sent, because the chunk is offline. Its reset ends with Invalid Reset.
 
-``sm_chunk`` sends the chunk to ``sm_sched`` when its pending count reaches
-zero after a failure or a drop (the drain end). No word line reserved before
-the failure is left then, so the mark is freed. Without this, chunks that
-failed and were never written or reset again would hold every mark of their
-die.
+``sm_chunk`` sends the chunk to ``sm_sched`` (the mark free) when its
+pending count reaches zero after a failure or a drop. No word line reserved
+before the failure is left then, so the mark can go. Without this, chunks
+that failed and were never written or reset again would hold every mark of
+their die.
+
+The mark free is a valid/ready message. ``sm_sched`` takes one a cycle,
+clears the matching mark of the die in the next cycle, and answers with the
+chunk a cycle after that. The row keeps ``draining`` set until the answer
+has come back through the table pipeline as a drain end request, so no word
+line of the chunk can be reserved, and no new mark set, while the free is on
+its way. The order no longer depends on the latency of either side. Each
+event may send one free, so events issue only while the four-entry answer
+queue has room for every free still open, and drain ends go ahead of every
+other request. The bound checker of ``sm_sched`` asserts that no program of
+a chunk fails or loses its data between the take of the chunk's free and its
+answer.
 
 ``sm_recover`` maps the cause to the entry status: program failure to Write
 Fault, transfer error to Data Transfer Error, copy source to the copy's
@@ -300,11 +385,14 @@ Reservation pointer after a drop
 The chunk row keeps a count of the word lines reserved and not yet ended
 (``pending``, 0 to 64) and a ``draining`` flag. A write check adds its word
 lines to the count. Program pass, program fail and RP return events each
-take one away. An RP return sets ``draining`` while the count stays above
-zero. While ``draining`` is set every write check fails with Write Next
-Unit, so nothing is reserved. The event that takes the count to zero sets RP
-to WP and clears ``draining``. A free chunk whose count reaches zero with WP
-at zero gives its window back.
+take one away. An RP return sets ``draining``. While ``draining`` is set
+every write check fails with Write Next Unit, so nothing is reserved. The
+event that takes the count to zero on a draining row, or a program failure
+that takes it to zero, sends the mark free and leaves ``draining`` set. The
+drain end request that follows the answer sets RP to WP and clears
+``draining``. An erase that passes in between keeps ``draining`` for that
+request. A free chunk whose count reaches zero with WP at zero gives its
+window back.
 
 Earlier builds moved RP back to the first dropped word line at each RP
 return. A write accepted between two returns then had its reservation
@@ -324,16 +412,29 @@ queued op fails with its kind's status.
 the same cycle as it queues the chunk event of the op that timed out. The chunk table
 (``sm_chunk_offline``) keeps one offline flag per unit. It takes the message
 at once, so the flag is set before any chunk event of that die reaches the
-row update, and queues the unit for a walk. The walk goes through the
-unit's open set in the window pool, which records the
-chunk of each of the four windows a unit can hold. Each chunk of the set
-passes the table pipeline once and goes offline when it is open, or free
-with a window. A chunk with a reset pending is left to its erase, which
-fails at the die and takes it offline. No RAM is searched. The flag then decides checks: writes fail
-with Offline Chunk and resets with Invalid Reset. A row read as open on an
-offline unit is reported offline, which covers open chunks rebuilt after
-``rst_n`` that hold no window. Reads are checked as usual, so buffer hits
-are served and misses go to the die and fail there at once.
+row update, and queues the unit for a walk.
+
+The walk sends every row of the unit (1,024 in the default build) through
+the table pipeline in order, one request every other cycle at most, so
+checks of other units keep half of the pipeline while it runs. Each row goes offline when it is open,
+or free with a window. This covers the open chunks that the rebuild found
+after ``rst_n`` as well as those written since, however many there are,
+and each gets its notification entry and its record bit on the normal path
+of a row that goes offline. A chunk with a reset pending is left to its
+erase, which fails at the die and takes it offline. An event that would
+leave a row of an offline unit open takes it offline instead, which covers
+an erase dropped after the walk passed its row.
+
+The walk starts only once the rebuild has written every row, because rows
+hold no valid state before. A die that times out during the rebuild is
+walked when the rebuild ends, which takes offline the chunks the rebuild had
+already found open.
+
+The flag decides checks from the cycle it is set: writes fail with Offline
+Chunk and resets with Invalid Reset. A row read as open on an offline unit
+is reported offline, so the chunk information log shows the whole die
+offline before the walk reaches each row. Reads are checked as usual, so
+buffer hits are served and misses go to the die and fail there at once.
 
 Windows of chunks taken offline stay attached, so their unsafe sectors stay
 readable, until the host resets the chunk.
@@ -366,10 +467,19 @@ an erase when the block must change and then the program to ``sm_sched``. Record
 and padding ops share the scan op port of ``sm_chunk`` and carry
 ``DEST_MEDIA``. Their program data never touches DRAM. A source stage in
 front of each encoder's buffer read port answers requests of media ops
-itself, with the staging register for codeword 0 of each page of a record
-and zeros elsewhere, and keeps the order of the answers it interleaves with
-``sm_wbuf``'s. Only one record program is ever on a die, so the staging
-register never changes under a transfer.
+itself, with the staging register for a record and zeros for padding, and
+keeps the order of the answers it interleaves with ``sm_wbuf``'s. Only one
+record program is ever on a die, so the staging register never changes
+under a transfer.
+
+A record page goes on the bus short. The program buffers of ``sm_chan``
+request only codeword 0 of each page of a record op, three codewords in
+all. The sequencer latches that codeword, sends 85h to column 17,504 and
+latches the two mark words, and the die leaves the rest of the page erased.
+A record write holds the channel for about 1,680 cycles in this form,
+against about 26,300 for three full pages. The rebuild reads only the marks
+and codeword 0 of a record block, so the erased columns change nothing it
+sees.
 
 Starts, ends and frees of media ops never reach ``sm_recover``. A route stage
 at the top level passes their ends to ``sm_chunk`` and frees their op ids
@@ -400,22 +510,26 @@ Interrupts and Abort
 --------------------
 
 ``sm_queue_post`` reports each acknowledged CQE write of a queue with
-interrupts to ``sm_queue_irq``, which keeps one request bit, one count and
-one timer per vector. The acknowledgement is decoded to one bit per vector
-and registered, so every vector decides on its own whether to request a
-message: at once when it is not coalesced, at the threshold, or when its
-timer runs out. One counter makes the 57,500-cycle tick for all the timers.
-Requests go round robin to the MSI-X logic in ``sm_regs``, which sets the
-pending bit of a masked vector instead of sending. Tags return at the CQE
-acknowledgement as before, so coalescing never holds a tag.
+interrupts to ``sm_queue_irq``, which keeps one count, one timer, one count
+of owed messages and one pending bit per vector. The acknowledgement is
+decoded to one bit per vector and registered, so every vector decides on its
+own when it owes a message: at once when it is not coalesced, at the
+threshold, or when its timer runs out. Every completion is counted and owed
+messages are never merged, so the number of messages follows from the
+completions alone. One counter makes the 57,500-cycle tick for all the
+timers. Tags return at the CQE acknowledgement as before, so coalescing
+never holds a tag.
 
-On a coalesced vector a request covers later completions until its message
-leaves for the host port. ``sm_queue_irq`` cannot see the mask, so it takes
-a request as being sent when the MSI-X logic stays busy in the cycle after
-taking it, and as sent when the next message leaves. Vectors that are not
-coalesced cover only while the request still waits in ``sm_queue_irq``, so
-a burst on them gets about one message a completion, as before coalescing
-was added.
+``sm_regs`` drives the vector mask bits of the MSI-X table and the function
+mask, taken through one flop from ``msix_function_mask``, to ``sm_queue_irq``
+directly. A masked vector owes nothing. What it would owe, and what it owed
+when it was masked, sets its pending bit, which ``sm_queue_irq`` keeps and
+``sm_regs`` reads for the PBA. An unmask turns a set bit into one owed
+message. Requests of unmasked vectors go round robin to the MSI-X logic in
+``sm_regs``. A request that was loaded before its vector was masked is taken
+and dropped there, and ``sm_queue_irq`` sets the pending bit in the same
+cycle from the same mask flops, so the two never disagree. The owed count
+saturates at 255, which a bound assertion checks is never reached.
 
 An Abort reaches ``sm_vector_front``, which keeps the SQ ID and CID of every
 tag in flops. The request is compared with all 128 tags in one cycle, and
@@ -447,9 +561,7 @@ with a written bit per slot in flops, so no reset of the RAM is needed. The
 entry with sequence number n goes to slot (n - 1) mod 64, and the 64-bit
 counter of the newest number is the ``chunk_log_note_seq`` level. A read is
 taken in any cycle and answered in the next, with the word being written
-in the request's cycle forwarded past the RAM. An open chunk rebuilt
-without a window is only shown offline on a failed unit and its row does
-not change, so it gets no entry.
+in the request's cycle forwarded past the RAM.
 
 Logs and events
 ---------------
@@ -528,13 +640,16 @@ are outside CI.
   checks that no slot is free while referenced, that fill data only lands in
   a slot holding its fill reference, that every read returns the last
   accepted data, and that every reservation, fill and read ends. A word line
-  is safe here after one later pass (three in the design). Copy is left out.
+  is safe here after one later pass (three in the design). Copy is left out,
+  and so is the reuse of a window by another chunk, which the buffer's unit
+  test covers.
 ``chunk_pipeline.m``
   The chunk table check pipeline cycle by cycle for two chunks of two word
   lines, against an atomic table updated in issue order. Program ends may
   pass, fail or drop, and the drain rule of a dropped word line is modelled
-  with the pending count. It checks that RP never falls below a reservation
-  still pending.
+  with the pending count and a drain end request that may come at any later
+  cycle. It checks that RP never falls below a reservation still pending.
+  The mark free and the die queues themselves are left out.
 ``count_pipeline.m``
   The slot reference-count pipeline cycle by cycle for two slots, against
   atomic counts. The fill reference is left out, because it passes the same

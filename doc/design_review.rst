@@ -6,7 +6,10 @@ requirements and the plan. Each finding below is a case that fails on the
 plan as first written, with the fix now in the design and the test or run
 that covers it. A second review of the amended plan added S1 to S6, and a
 review of the rules for the failure paths, the offline record and shutdown
-padding, vector copy and multi-plane grouping added S7 to S22.
+padding, vector copy and multi-plane grouping added S7 to S22. S23 was
+found later by reasoning through a busy timeout after ``rst_n``. A review of
+the window release and mark free paths in the RTL added W1 and W2. A
+timing repair in the RTL was worked through the same way and added T1.
 
 Where the covering column says *none yet* or *not yet covered*, no test exercises the case in the
 current build. Tests are named ``suite::test`` as ``make test`` runs them.
@@ -348,6 +351,93 @@ with failures, CC.EN and ``rst_n`` in mid-operation.
        place and the program lost the die's record.
      - None. The specification states the limit.
      - none (a stated limit)
+   * - S23
+     - high
+     - A die timed out after ``rst_n`` with open chunks that the rebuild
+       had found and that took no write since. The walk went only through
+       the chunks holding a window, so these showed offline but got no
+       notification entry and no record bit, and came back open after the
+       next ``rst_n``.
+     - The walk sends every row of the die through the table pipeline once
+       the rebuild has ended, and an event never leaves a row of an offline
+       die open.
+     - ``top_notes::RebuiltOpenChunksOfTimedOutDie``, and the walk
+       assertions of the chunk table checker
+
+Window reuse and the mark free
+------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - W1
+     - high
+     - The reset of an offline chunk released its window while word lines of
+       the chunk reserved before the failure still waited in the die queue
+       for their host data. The window could then be attached to a new chunk
+       of the unit, and a late pass of an old program would have moved its
+       slots into the new chunk's ring and moved its safe pointer. No
+       top-level case was found in which such a program passes, because the
+       die queue drops the later word lines of a failed chunk, but the
+       window did not depend on that.
+     - Every buffer event carries its op's chunk. A pass moves slots into
+       the ring, and an erase start releases the window, only when that
+       chunk still holds the window. Any other pass only drops residency.
+     - ``wbuf::late_ends_after_window_reuse`` (a pass before and after the
+       new attach, a failure and an erase start of the old chunk),
+       ``top_fail_drops::OfflineResetWindowReuse``
+   * - W2
+     - medium
+     - The mark free from sm_chunk reached the die queues within three
+       cycles and relied on a new failure of the same chunk taking longer.
+       With one more stage on either side a free could clear the mark of a
+       failure after the drain, and a later word line reserved before that
+       failure would have been programmed above it.
+     - The mark free is a valid/ready message that sm_sched answers once the
+       mark is gone, and the chunk keeps draining until the answer has come
+       back, so no word line is reserved while the free is on its way.
+     - ``top_fail_drops::TransferErrorLateDrops``,
+       ``top_fail_drops::TransferErrorDropsOnFiveChunks`` (drains that end
+       and chunks written again), the ordering assertion in the sm_sched
+       checker, ``model/chunk_pipeline.m``
+
+Timing repairs
+--------------
+
+``sm_chan`` now sets up each bus sequence in its first command cycle instead
+of at the grant. The change showed no fault in the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - T1
+     - none
+     - The address, command bytes, word count and codeword transfer of a
+       bus sequence are taken from the running die's op and request one
+       cycle after its grant. Cases worked through: a die whose previous
+       sequence ends in the cycle of another die's grant, the plane 1 part
+       of a pair, the second word of a marker scan, and a retry read after
+       its Set Features.
+     - No change needed. A die changes its page, plane and scan step only
+       when its own sequence ends, takes a new op only when idle, and is
+       never granted in the cycle its sequence ends, so the first command
+       cycle sees what was granted. The codeword transfer start moves one
+       cycle later and still comes before the first read word.
+     - ``top_io``, ``top_plane`` and ``top_fail_die`` (bus sequences
+       against the die model), the sequence source assertion of the
+       ``sm_chan`` checker
 
 Protocol models
 ---------------
@@ -395,3 +485,189 @@ the failure paths.
        equals WP.
      - ``model/chunk_pipeline.m``, ``top_fail_drops::TransferErrorLateDrops``,
        ``top_fail_drops::TransferErrorDropsOnFiveChunks``
+
+Short record write
+------------------
+
+The record write was changed to latch only the first codeword and the marks
+of each page, after the program failure under full load missed its target.
+The change was reviewed as the plan was, with a record write that meets a
+read transfer on the same channel, ``rst_n`` in each part of the page
+sequence, and a record op that is the first op of a die after its busy
+timeout. A page sequence holds the bus from 80h to its last command, so no
+other die's cycle comes between the 85h and the marks. A ``rst_n`` anywhere
+before the final 10h leaves the word line erased, as it did with full
+pages, so neither case needed a change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - P1
+     - medium
+     - A program failure under full load. The record write that follows it
+       latched three full pages (26,262 data latch cycles and 48 encoder
+       codewords), and the other dies of the failing die's channel lost
+       6.9% to 7.2% of their throughput against the limit of 5%
+       (``make test-top_fail_load``).
+     - A record page latches codeword 0, moves with 85h to column 17,504 and
+       latches the two mark words. The die keeps the other columns erased.
+       The program buffers request three codewords for a record op.
+     - ``top_fail_load::ProgramFailureUnderLoad``
+   * - P2
+     - high
+     - A short record page without its marks. The rebuild's search over
+       word lines then reads the record word line as erased, and the next
+       record write programs it a second time.
+     - The data input always ends with the programmed and padding marks. The
+       testbench checks every record page for its codeword, its erased
+       columns, its mark and its 549 data words.
+     - ``top_record::OfflineRecordAcrossReset``,
+       ``top_record_faults::RecordProgramCutByReset``
+   * - P3
+     - medium
+     - A die that answers again after its busy timeout takes its record op
+       with a poll and a Set Features first. Had the short form been keyed on
+       the op alone, the two-word Set Features would have sent 85h in its
+       data phase.
+     - The short form is chosen only for a program sequence of a record op.
+       The channel checker allows 85h only after the 547 words of a
+       program's first codeword.
+     - ``top_record::OfflineRecordAcrossReset``
+
+Queue counts and interrupts
+---------------------------
+
+Synthesis warnings and a review of the queue and interrupt units found the
+following weaknesses after the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - Q1
+     - medium
+     - With NUM_IO_QUEUES + 1 not a power of two (the default build of 17
+       queues), a queue ID or vector of QID_W or VEC_W bits could address
+       past the end of a context array, the PBA or a RAM wrapper, and
+       synthesis is free to return any value there.
+     - Context arrays are read through copies padded with zeros to the
+       entries their index can address, the class arrays of the arbiter
+       hold eight entries, and the base address RAMs and the MSI-X table
+       are as deep as their address reaches.
+     - ``make lint`` on the q3 build, ``top_q3::CreateErrorOrder``,
+       ``top_bringup::AdminQueueErrors``
+   * - Q2
+     - low
+     - With NUM_IO_QUEUES of 3, 7, 15, 31 or 63 every vector field value
+       that fits VEC_W bits names a vector, so an out-of-range vector was
+       rejected early. A Create I/O CQ with a bad queue ID or size and a
+       bad vector reported Invalid Interrupt Vector first.
+     - The command carries a flag for a vector out of range, and sm_queue
+       checks it in the order the specification gives.
+     - ``top_q3::CreateErrorOrder`` (every mix of bad ID, size, vector and
+       PC in a build of three I/O queues)
+   * - Q3
+     - medium
+     - ``sm_queue_irq`` could not see the MSI-X mask and took a request as
+       sent when the MSI-X logic stayed busy after taking it. Whether a
+       completion was covered by a waiting message then depended on host
+       port timing, so message counts were not exact, and the function mask
+       was not honoured at all.
+     - The vector masks and the function mask reach ``sm_queue_irq``
+       directly, which keeps the pending bits and an owed count per vector.
+       Every completion is counted and owed messages are never merged.
+     - ``top_irq::MaskMidTraffic``, ``top_irq::FunctionMask`` and the other
+       ``test_irq_exact`` tests (exact counts of back-to-back completions),
+       the ``sm_queue_irq`` proof (owed count, pending bit and mask rules)
+
+Copy sources by page
+--------------------
+
+Grouping the NAND sources of a copy into one read op a page was worked
+through the cases below before the RTL was changed: a source that fails to
+decode, a source page whose sectors go to two destination chunks, a copy and
+a reset of its source meeting, and CC.EN cleared in mid-copy. The reset and
+disable cases needed no change. A reset checked between two sources of one
+page flushes the pending read before its erase, as it does for a host read,
+and the sources checked after it fail their check. A disable cancels the
+grouped op as a whole, and each of its sources then takes the failure path
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - C1
+     - high
+     - Entries 10 to 13 of a copy read one page, entries 0 to 11 fill a word
+       line of one chunk and entries 12 to 23 one of another, and the sources
+       of entries 11 and 12 stay uncorrectable. The op's outcome carried one
+       failure notice, for its first entry, so the fill of the second chunk's
+       word line was never cancelled and its program waited at the head of
+       its die forever.
+     - The outcome carries a mask of failed sectors with the decoded
+       codewords of each, and ``sm_recover`` sends one notice per failed
+       source to the copy writer.
+     - ``top_copy_pages::CopyPageAcrossTwoChunks``
+
+Rebuild and array reads
+-----------------------
+
+A known test failure showed two rules of the rebuild meeting on one chunk,
+and synthesis warnings pointed at array reads that can pass the end of
+their array in some builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - B1
+     - medium
+     - A die stays busy from its first page read after ``rst_n``. Its two
+       record chunks ended the rebuild offline with WP 768, as the rule for
+       the chunks of a timed-out die gives, where the rule for the record
+       chunks gives WP 0.
+     - The record chunk rule comes first. The record chunks end offline with
+       WP 0 on every die, and only the other chunks of a timed-out die whose
+       probes had not finished get WP 768. The chunk table checker asserts
+       both rules.
+     - ``top_offline::RebuildTimeout``
+   * - B2
+     - low
+     - Where an array's depth is not a power of two (the depth-3 FIFOs, the
+       three write streams of the DRAM arbiter and of the buffer reads in
+       the max build, the five or seven DMA reports, the one decoder of the
+       copy writer in the min and q3 builds, and register files of 274,
+       6,144 and 12,288 words), its
+       index has codes past the last entry. The design never produces them,
+       but synthesis may return any value there, so a proof against the
+       netlist can fail.
+     - The FIFO, arbiter, buffer read, copy writer and report reads map
+       those codes to the last entry. No user of the register file wrapper may present an address
+       at or past its depth, and a checker bound to every instance asserts
+       this. The wrapper's flop model skips such a read and its macro row
+       select maps it to the last row.
+     - ``make elab`` and ``make lint`` on the default, reduced, min, max and
+       q3 builds, ``make test-wbuf``, and ``top_io``, ``top_traffic`` and
+       ``top_copy_paths`` on the reduced build

@@ -15,8 +15,8 @@ can be built from it without the RTL.
 Build parameters
 ----------------
 
-Three parameters are set per build by the defines ``SM_NUM_CHANNELS``,
-``SM_DIES_PER_CHANNEL`` and ``SM_NUM_IO_QUEUES``.
+Four parameters are set per build by the defines ``SM_NUM_CHANNELS``,
+``SM_DIES_PER_CHANNEL``, ``SM_NUM_IO_QUEUES`` and ``SM_CHUNKS_PER_PU``.
 
 =====================  ==========  =======  =====================================
 Parameter              Range       Default  Meaning
@@ -24,15 +24,21 @@ Parameter              Range       Default  Meaning
 NUM_CHANNELS           2 to 16     8        NAND channels, one group each
 DIES_PER_CHANNEL       1, 2, 4, 8  4        dies per channel, one parallel unit each
 NUM_IO_QUEUES          2 to 64     16       I/O submission and completion queue pairs
+CHUNKS_PER_PU          64 to 1024  1024     chunks per parallel unit, a power of two
 =====================  ==========  =======  =====================================
 
-The shipped builds are ``default`` (8, 4, 16), ``min`` (2, 1, 2) and ``max``
-(16, 8, 64).
+The shipped builds are ``default`` (8, 4, 16, 1024), ``min`` (2, 1, 2, 1024)
+and ``max`` (16, 8, 64, 1024). The ``reduced`` build is the default build
+with 64 chunks per parallel unit. Its rebuild at every enable takes about
+11,600 cycles, which ``make test-top_bringup`` logs, where the default build
+takes about 154,000, so most test suites run on it.
 
 Media geometry
 --------------
 
-The geometry is the same in every build.
+The geometry is the same in every build, except for the number of blocks
+of a die, which follows CHUNKS_PER_PU. The values below are those of the
+default build.
 
 ========================  ========================================================
 Item                      Value
@@ -42,9 +48,9 @@ Codeword                  1,024 data bytes and 70 parity bytes (1,094 bytes)
 Page                      18,432 bytes, four sectors (17,504 bytes of codewords)
 Word line                 TLC, three pages programmed together, 12 sectors
 Block                     64 word lines, 192 pages, 768 sectors
-Die                       2 planes of 512 blocks
+Die                       2 planes of CHUNKS_PER_PU / 2 blocks, 512 by default
 Chunk                     one block of one plane, chunk ``c`` is block ``c/2`` of plane ``c%2``
-Chunks per parallel unit  1,024
+Chunks per parallel unit  CHUNKS_PER_PU, 1,024 by default
 ws_min, ws_opt            12 sectors (one word line), 24 sectors
 ========================  ========================================================
 
@@ -52,25 +58,30 @@ A word line is unsafe until three later word lines of its chunk have been
 programmed, or until its chunk is full. Unsafe sectors are kept in the DRAM
 buffer and reads of them are served from there.
 
-Block 511 of both planes, chunks 1022 and 1023 of every parallel unit, holds
-the offline record (see `Offline record`_). These two chunks always read
-offline in the chunk information log, so a write to them fails with Offline
-Chunk and a reset with Invalid Reset. The geometry page still counts 1,024
-chunks per parallel unit.
+The last block of both planes, chunks CHUNKS_PER_PU - 2 and CHUNKS_PER_PU - 1
+of every parallel unit (1022 and 1023 by default), holds the offline record
+(see `Offline record`_). These two chunks always read offline in the chunk
+information log, so a write to them fails with Offline Chunk and a reset with
+Invalid Reset. The geometry page still counts them among the chunks per
+parallel unit.
 
 Addresses
 ~~~~~~~~~
 
 An LBA packs four fields, the sector in the low bits:
 
-=======  =============================================  ============
+=======  =============================================  ==========================
 Field    Width                                          Offset
-=======  =============================================  ============
+=======  =============================================  ==========================
 sector   10                                             0
-chunk    10                                             10
-pu       max(1, log2 DIES_PER_CHANNEL)                  20
-group    max(1, log2 NUM_CHANNELS)                      20 + pu width
-=======  =============================================  ============
+chunk    log2 CHUNKS_PER_PU, 10 by default              10
+pu       max(1, log2 DIES_PER_CHANNEL)                  10 + chunk width
+group    max(1, log2 NUM_CHANNELS)                      10 + chunk width + pu width
+=======  =============================================  ==========================
+
+The chunk field narrows with CHUNKS_PER_PU, so every chunk number that fits
+the field names a chunk, and the fields above it move down. The host takes
+the widths and offsets from the geometry page.
 
 Bits above the group field must be zero. An LBA whose group is not below
 NUM_CHANNELS, whose pu is not below DIES_PER_CHANNEL, whose sector is not
@@ -172,6 +183,19 @@ nand_dqs_i[c]      in     1                       word valid from the die
 
 The cycles are given in `NAND cycles`_.
 
+MSI-X function mask
+~~~~~~~~~~~~~~~~~~~
+
+==================  =====  =====  =========================================
+Signal              Dir    Width  Notes
+==================  =====  =====  =========================================
+msix_function_mask  in     1      Function Mask of the endpoint's MSI-X
+                                  capability, synchronous to ``clk``
+==================  =====  =====  =========================================
+
+The endpoint keeps the MSI-X capability in its configuration space and
+drives its Function Mask bit here. The controller takes it through one flop.
+
 Registers
 ---------
 
@@ -238,13 +262,26 @@ There are NUM_IO_QUEUES + 1 vectors. Entry ``v`` of the table is at
 message data, and vector control with the mask in bit 0. After ``rst_n`` every
 entry reads zero with the mask set. The pending bit array starts at 0x3000,
 one bit per vector, and is read only. Pending bits survive CC.EN and are
-cleared by ``rst_n`` or by the message sent on unmask.
+cleared by ``rst_n`` or by an unmask.
 
-Every completion entry posted to a queue with interrupts enabled is followed by
-one message to its vector, written only after that entry's write is
-acknowledged on the host port. While the vector is masked its pending bit is
-set instead, and one message is written when the vector is unmasked, which
-clears the bit. The admin completion queue uses vector 0.
+A vector is masked while its own mask bit or the function mask is set. The
+admin completion queue uses vector 0. Completions owe messages to their
+vector as `Interrupt coalescing`_ describes, and the mask decides what
+becomes of each owed message:
+
+- An unmasked vector writes every message it owes, one host write each, in
+  the order they were owed. Messages are never merged. Each is written only
+  after the acknowledgements of the completions that owe it.
+- A masked vector owes no message. A message it would owe sets its pending
+  bit instead, and so does every message it still owed when it was masked.
+- When a vector with its pending bit set is unmasked, the bit clears and the
+  vector owes exactly one message, however many were turned into the bit.
+
+A mask change takes effect no later than the write response of the register
+write, or two cycles after ``msix_function_mask`` changes. A message owed in
+the 100 cycles before a mask is set may still be written instead of setting
+the pending bit, and which one is free. Outside that window the outcome is
+exact.
 
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
@@ -254,49 +291,46 @@ based) and the aggregation time TIME in units of 100 us, and the Interrupt
 Vector Configuration feature sets the coalescing disable bit CD of each
 vector. A vector is coalesced when it is not vector 0, its CD is 0 and TIME
 is not 0. With the defaults (THR = 0, TIME = 0, CD = 0) no vector is
-coalesced, and every vector that is not coalesced follows the rules above.
-On such a vector, a completion acknowledged while an earlier message of the
-vector is owed is either covered by that message or gets a message of its
-own, and which one is free. Either way a message is written after the
-completion's acknowledgement.
+coalesced. Every completion on a vector that is not coalesced owes one
+message when its entry's write is acknowledged on the host port.
 
 Each coalesced vector keeps a count of completions not yet signalled and a
 timer. Time is measured in ticks of one free-running counter shared by every
 vector, one tick every 57,500 cycles (100 us) counted from ``rst_n``.
 
 - A completion is counted when its entry's write is acknowledged on the host
-  port. A completion acknowledged while a message of its vector is owed and
-  not yet written is covered by that message and is not counted. A
-  completion acknowledged in the 16 cycles before the message's write
-  address handshake, or while the host port holds that write back, may be
-  covered or counted, and which one is free.
-- A message is requested when a completion brings the count to THR + 1, or
-  at the TIME-th tick after the completion that made the count leave 0.
-- The message write follows the request within 40 cycles when no other
-  vector's message is waiting and the host port takes writes without delay.
+  port, also while a message of its vector is owed and not yet written.
+- A message is owed when a completion brings the count to THR + 1, or at the
+  TIME-th tick after the completion that made the count leave 0.
+- The message write follows within 40 cycles when no other message is owed
+  and the host port takes writes without delay.
   When the completion that starts the count has its write response accepted
   in cycle ``t0`` and the threshold is not reached first, the message write
   therefore starts in a cycle after ``t0 + (TIME - 1) * 57,500`` and no later
   than ``t0 + TIME * 57,500 + 40``.
-- A request clears the count and stops the timer. On a masked vector the
-  request sets the pending bit instead of writing a message, and one message
-  is written on unmask as above. The count and timer do not depend on the
-  mask.
+- Owing a message clears the count and stops the timer. On a masked vector
+  the message sets the pending bit instead, as above. The count and timer
+  do not depend on the mask.
+
+With THR, TIME and CD unchanged, no mask change and no disable, ``n``
+completions on a coalesced vector therefore owe ``floor(n / (THR + 1))``
+messages at once and one more at the timer when ``n`` is not a multiple of
+THR + 1. On a vector that is not coalesced they owe ``n`` messages.
 
 THR, TIME and CD are read when a completion is counted, so a change takes
 effect from the next completion of each vector:
 
-- A completion that finds CD = 1 or TIME = 0 for its vector requests a
-  message at once. That message covers every completion counted before it.
-- A completion that brings the count to the new THR + 1 or above requests
-  the message, even when the count was already above it.
+- A completion that finds CD = 1 or TIME = 0 for its vector owes a message
+  at once. That message covers every completion counted before it.
+- A completion that brings the count to the new THR + 1 or above owes the
+  message, even when the count was already above it.
 - A timer already running keeps the ticks it had left when TIME changes.
 
 Deleting a completion queue leaves the counts alone, since a vector may be
 shared. Completions of that queue already counted are signalled with the
 vector's next message. Once CC.EN is cleared, or an abrupt shutdown starts,
-every vector with a count requests its message at once, and every completion
-is signalled at once until the drain has ended. A disabled controller
+every vector with a count owes its message at once, and every completion
+owes one at once until the drain has ended. A disabled controller
 coalesces nothing until it is enabled again. ``rst_n`` clears every count
 and timer. The pending bits follow the rules above.
 
@@ -600,17 +634,17 @@ Offset  Size  Value
 0x01    1     minor version, 0
 0x08    2     groups, NUM_CHANNELS
 0x0A    2     parallel units per group, DIES_PER_CHANNEL
-0x0C    4     chunks per parallel unit, 1,024
+0x0C    4     chunks per parallel unit, CHUNKS_PER_PU
 0x10    4     sectors per chunk, 768
 0x14    4     ws_min, 12
 0x18    4     ws_opt, 24
 0x1C    4     sector size, 4,096
 0x20    1     group field width
 0x21    1     pu field width
-0x22    1     chunk field width, 10
+0x22    1     chunk field width, log2 CHUNKS_PER_PU
 0x23    1     sector field width, 10
 0x24    1     group field offset
-0x25    1     pu field offset, 20
+0x25    1     pu field offset
 0x26    1     chunk field offset, 10
 0x27    1     sector field offset, 0
 0x28    4     open chunks per parallel unit, 4
@@ -622,11 +656,11 @@ Chunk information log
 ~~~~~~~~~~~~~~~~~~~~~
 
 Log page 0xCA holds one 32-byte descriptor per chunk, NUM_CHANNELS x
-DIES_PER_CHANNEL x 1,024 in all. The descriptor of chunk ``c`` of unit ``pu``
-in group ``g`` has index ``(g * DIES_PER_CHANNEL + pu) * 1024 + c`` and starts
-at byte offset ``32`` times its index. The command's offset (LPOL, LPOU)
-must be a multiple of 32 that lies inside the log, and its length a multiple
-of 32 bytes of at most 4 KiB; otherwise it fails with Invalid Field.
+DIES_PER_CHANNEL x CHUNKS_PER_PU in all. The descriptor of chunk ``c`` of unit
+``pu`` in group ``g`` has index ``(g * DIES_PER_CHANNEL + pu) * CHUNKS_PER_PU + c``
+and starts at byte offset ``32`` times its index. The command's offset (LPOL,
+LPOU) must be a multiple of 32 that lies inside the log, and its length a
+multiple of 32 bytes of at most 4 KiB; otherwise it fails with Invalid Field.
 Descriptors past the last chunk read as zero.
 
 ======  ====  =====================================================
@@ -956,6 +990,40 @@ passes, open to closed when WP reaches 768, any state to free when an erase
 passes, and to offline on a factory marker, a program or erase failure, or a
 timeout of its die (see `Failures`_).
 
+Check rate
+~~~~~~~~~~
+
+Past admission the check takes one entry a cycle, whatever parallel units and
+chunks the entries name, so entries of one unit never wait for each other. At
+the ports this shows in commands whose entries all fail their check. Counted
+from the last beat of its LBA list and PRP list reads to the write of its
+completion entry, a vector read of 64 entries of one unit that all report
+Unwritten takes at most 40 cycles longer than one of 32 such entries. The 32
+extra entries take 32 cycles, and 8 cycles allow for variation in posting the
+completion (``make test-top_rates``).
+
+Host data rate
+~~~~~~~~~~~~~~
+
+The data of a vector write is read from host memory through its PRPs. When
+PRP2 points to a PRP list, the controller reads the list from host memory and
+then reads each page that an entry names. It keeps up to 32 data reads of 256
+bytes outstanding, 8 KiB in all, which covers one microsecond (575 cycles) of
+host read latency at the rate of a PCIe Gen4 x4 link, 7.9 GB/s or 13.7 bytes a
+cycle.
+
+We hold the design to two figures, measured with no backpressure on a write of
+60 entries whose data lies in PRP1 and the pages of a PRP list, from the first
+data beat to the last:
+
+- With every read answered 40 cycles after its address, the read data bus
+  sets the rate. The data must move at 15.06 bytes a cycle or more, which is
+  16 bytes a cycle with one idle cycle allowed between two 256-byte bursts.
+- With the last beat of every read 575 cycles after its address, the 32 reads
+  in flight must carry the data at 13.7 bytes a cycle or more.
+
+Both are measured by ``make test-top_host_rates``.
+
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
 
@@ -1068,6 +1136,15 @@ Reset behind a program failure
   with Invalid Reset, the chunk stays offline and keeps its buffer window
   until a later reset of the offline chunk releases it.
 
+Reset of an offline chunk
+  The reset fails with Invalid Reset and the chunk gives up its buffer
+  window, so its unsafe sectors are read from NAND from then on. The window
+  can be given at once to a new chunk of the same parallel unit. Word lines
+  of the offline chunk that were reserved before its failure and have not
+  ended still end with Write Fault, as on any failed chunk. Their data never
+  reaches the new chunk, and the new chunk's programs start on the die only
+  after them.
+
 Read retry
   A codeword that does not decode is read again at each of the RETRY_LEVELS
   offsets in turn. Each retry sets the read offset with Set Features before
@@ -1102,8 +1179,10 @@ Reservation pointer after a drop
   Once the first word line of a chunk is dropped, the chunk drains. Every
   write or copy destination checked to a draining chunk fails with Write
   Next Unit. The chunk drains until every word line reserved before the drop
-  has ended, programmed, failed or dropped. RP then equals WP, and the next
-  write must start at WP. RP never moves back over a word line reserved
+  has ended, programmed, failed or dropped, and ends a few cycles after the
+  last of them, once the die queues have let go of the chunk's failed word
+  line. A write checked before then still fails with Write Next Unit. RP
+  then equals WP, and the next write must start at WP. RP never moves back over a word line reserved
   after the drop, because no word line is reserved while the chunk drains.
   A write to a chunk that is offline and draining fails with Offline Chunk.
   A free chunk whose only reserved word lines were all dropped stays free
@@ -1167,28 +1246,34 @@ Cause  Name             Chunks that get an entry
 3      busy timeout     every chunk of a die that goes offline from the die's
                         busy timeout on, outside the rebuild, as listed below
 4      rebuild          every chunk that the rebuild after ``rst_n`` leaves
-                        offline, except the record chunks (1022 and 1023) and
+                        offline, except the two record chunks and
                         chunks with a factory marker
 =====  ===============  ========================================================
 
 A busy timeout makes cause 3 entries for the following chunks of its die:
 
-- every open chunk that has taken a write since ``rst_n``;
+- every open chunk, whether the rebuild found it open or a write opened it
+  since ``rst_n``;
 - every free chunk with word lines reserved;
 - the chunk of the program or erase that timed out, and of every queued
   program or erase that ends with Write Fault because of the timeout.
 
 From the timeout on, every chunk of the die that goes offline gets cause 3,
 whatever the kind of its failed operation. A program or erase of the die
-that failed a few cycles before the timeout may also report cause 3. An
-open chunk that has not been written since ``rst_n`` is reported offline by
-the chunk information log from the timeout on, but it gets no entry.
+that failed a few cycles before the timeout may also report cause 3. The
+chunk information log reports every open chunk of the die offline from the
+timeout on. Its entry can follow later, because the chunks of the die are
+visited at most one every two cycles, so the entries of one timeout can
+take a few thousand cycles. A chunk that has a reset pending at the timeout
+gets its entry when its erase fails or is dropped.
 
 The rebuild makes cause 4 entries for the chunks whose bit is set in their
 die's offline record and, when a die times out during the rebuild, for each
 of its chunks whose probes had not finished. A word line that does not
 decode leaves its chunk closed or open, so it makes no entry. Every rebuild
-entry is made before CSTS.RDY rises.
+entry is made before CSTS.RDY rises. When a die times out during the
+rebuild, the chunks of it that the rebuild had already found open get cause
+3 entries once the rebuild has ended, so these can follow CSTS.RDY.
 
 Entries are made in the order the chunk table takes the chunks offline.
 The order among the entries of one busy timeout, among those of the
@@ -1230,6 +1315,15 @@ Page layout
   hold the factory bad-block marker: 0xFF 0xFF is good. The controller never
   writes columns 17,508 and above.
 
+Partial data input
+  80h fills the die's page register with 0xFF, so every column that a page's
+  data input does not latch is programmed at its erased value. 85h (Change
+  Write Column) moves the column of the data input forward. A record page
+  uses this to latch only its first codeword and the marks (see
+  `Offline record`_). Every other page latches all 8,754 words. The
+  controller sends 85h only inside a record page's data input, and never to
+  a column it has already latched.
+
 The sequences are as follows.
 
 =================  ==========================================================
@@ -1242,6 +1336,9 @@ Program            for each page ``p`` of the word line: 80h, column 0 (2),
                    row of page ``3w + p`` (3), 8,754 data latch cycles for
                    columns 0 to 17,507, then 1Ah for the lower and middle
                    pages (no busy) or 10h for the upper page (busy for tPROG)
+Record program     as Program, but each page's data input is 547 data latch
+                   cycles for columns 0 to 1,093, then 85h, column 17,504 (2)
+                   and 2 data latch cycles for columns 17,504 to 17,507
 Erase              60h, row of page 0 (3), D0h; busy for tBERS
 Status             78h, row (3), one read cycle; the answer's byte is the
                    status
@@ -1260,7 +1357,13 @@ Set Features are timed with the limit of the first operation given to the
 die.
 
 A page read transfers only the wanted sectors, 4,376 bytes each, starting at
-the first wanted sector's column. The read offset set by Set Features applies
+the first wanted sector's column. One page read serves a run of entries of
+one command that are read from NAND and name consecutive sectors of one page
+in increasing order, entry ``i + 1`` naming the sector after that of entry
+``i``. Copy sources form runs by the same rule. A run ends early when an
+entry of another command is checked between two of its entries, and a retry
+reads the page again. Without retries, a read or copy whose entries name
+whole pages in order therefore reads each page exactly once. The read offset set by Set Features applies
 to later reads of that die until it is set again; 0 is the nominal level.
 
 Two-plane operations
@@ -1346,6 +1449,8 @@ Bus busy count
   of a data burst, pacing gaps included. A data burst is the data latch
   cycles of one page program or the words of one read transfer. Command,
   address and status cycles do not count. CHAN_BUSY counts these cycles.
+  The 85h of a record page ends one burst, and its two mark words form a
+  second.
 
 BCH code
 --------
@@ -1360,11 +1465,18 @@ corrects is reported as uncorrectable, and its data never reaches the host.
 Before decoding, a raw codeword with at most ERASED_LIMIT zero bits is flagged
 as erased.
 
+There are ceil(NUM_CHANNELS / 4) decoders, and each passes at least 7 bytes
+of corrected data a cycle. The host port takes decoded data at that rate from
+every decoder at once. A read stream that keeps every channel's bus busy at
+two bytes a clock, with no backpressure on host writes, therefore moves at
+least 7 x ceil(NUM_CHANNELS / 4) bytes of read data a cycle to the host, 14
+in the default build (``make test-top_rates``).
+
 Chunk table rebuild
 -------------------
 
 At the first enable after ``rst_n`` every chunk of every die is probed. On
-each die the two record chunks (1022 and 1023) are probed first, and the
+each die the two record chunks are probed first, and the
 record they hold is read before any other chunk of the die is started.
 
 1. Page 0 of the chunk's block is read, then the marker word and the
@@ -1386,10 +1498,10 @@ probes, with WP = 0. A word line that does not decode counts as programmed, so i
 sectors read back flagged and no data behind it is hidden, and the chunk can
 still be reset. A die that times out during the rebuild goes offline (see
 `Failures`_), its remaining probes end at once, and every chunk of it whose
-probes had not finished is reported offline with WP = 768, because its state
-is unknown. Every read of such a chunk fails with Unrecovered Read Error. The
-rebuild still ends. Wear indexes restart at zero, because they are not kept
-on the media.
+probes had not finished, apart from the two record chunks, is reported
+offline with WP = 768, because its state is unknown. Every read of such a
+chunk fails with Unrecovered Read Error. The rebuild still ends. Wear indexes
+restart at zero, because they are not kept on the media.
 
 The record chunks take steps 1 and 2 only, and their last programmed word
 line is then decoded whether or not the block is full. When that codeword
@@ -1401,8 +1513,9 @@ Offline record
 --------------
 
 A chunk taken offline at run time stays offline after ``rst_n`` because its
-die keeps a record of it in block 511. The record of a die is a bitmap of its
-1,024 chunks. A chunk's bit is set when the chunk goes offline from any other
+die keeps a record of it in its last block (511 by default). The record of
+a die is a bitmap of 1,024 bits, one for each chunk number, whatever
+CHUNKS_PER_PU is. Bits past the last chunk are zero. A chunk's bit is set when the chunk goes offline from any other
 state by a program failure, an erase failure or a busy timeout of its die.
 Factory bad blocks are not recorded, because their marker already makes them
 offline. Record ops are the only ops still sent to a die after its busy
@@ -1411,22 +1524,30 @@ one that stays busy times out the record op as well, so its chunks come back
 after ``rst_n`` from their probes alone.
 
 Every record write programs the next erased word line of the die's current
-record block with the whole bitmap. The data of the word line is as follows,
-and every codeword carries its BCH parity.
+record block with the whole bitmap. Each of the three pages of the word line
+holds one copy, in codeword 0 of sector 0 with its BCH parity, and the
+programmed mark. The data input of a record page latches only these (see
+`NAND cycles`_), so a record write takes 1,647 data latch cycles on the
+bus and three codewords of the encoder.
 
 =========================  ==============================================
-Codeword                   Data bytes
+Columns of each page       Content
 =========================  ==============================================
-codeword 0 of sector 0 of  0 to 127: the bitmap, chunk ``c`` in bit
-each of the three pages    ``c % 8`` of byte ``c / 8``. 128 to 131: 0x52,
-                           0x45, 0x43, 0x44. 132: the generation. Zero
-                           elsewhere.
-every other codeword       zero
+0 to 1,093                 codeword 0 of sector 0. Data bytes 0 to 127:
+                           the bitmap, chunk ``c`` in bit ``c % 8`` of
+                           byte ``c / 8``. 128 to 131: 0x52, 0x45, 0x43,
+                           0x44. 132: the generation. Zero elsewhere.
+1,094 to 17,503            not latched, erased (0xFF)
+17,504 and 17,505          programmed mark, 0x00 0x00
+17,506 and 17,507          padding mark, 0xFF 0xFF (not set)
 =========================  ==============================================
 
 The generation grows by one with every record write, modulo 256. Generation
 ``a`` is newer than ``b`` when ``(a - b) mod 256`` lies between 1 and 127.
-Record programs have the programmed mark and no padding mark.
+The rebuild reads only the marker word, the programmed marks and codeword 0
+of the lower pages of a record block (see `Chunk table rebuild`_). The record
+chunks are offline with WP = 0, so no host read or copy reaches the erased
+codewords.
 
 The rebuild decodes the first codeword of the last programmed word line of
 each record block, or of the one below it (see `Chunk table rebuild`_). A

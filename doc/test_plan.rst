@@ -1,0 +1,154 @@
+Saltmarsh-OCSSD test plan
+=========================
+
+The testbench checks ``sm_top`` against one transaction-level model written
+from the interface specification. Every completion, read payload, program,
+erase and log page is compared with the model's prediction, and the die
+models, host memory and DRAM models check every bus cycle they see. The
+sm_bch and sm_wbuf units have testbenches of their own, since their failures
+are hard to see from the top level. Expected values come from the model,
+from galois for BCH, or from the specification's own figures.
+
+We measure completeness in two ways: line and branch coverage of the RTL,
+and the cover points listed below. ``make coverage`` fails when either is
+short. The line and branch counts come from Verilator runs of the sm_bch and
+sm_wbuf testbenches and of a set of top-level suites on the reduced build.
+The cover points come from the runs of every suite.
+
+Line and branch coverage
+------------------------
+
+The figures count the shipped RTL in ``rtl/`` and ``rtl/common/``. Verilator
+puts one point on each arm of every ``if``, ``case`` and conditional
+operator, and on the entry of each process. A line is hit when a point that
+spans it is hit. Every arm is a branch, and a process entry is not.
+Parameterized copies of a module and the several instances of ``sm_chan``
+are merged, so a line is hit when any instance or build hits it.
+
+The target is 90% of the lines and 90% of the branches, in each unit and
+overall. A unit is a top-level block with its submodules (``sm_dma`` with
+``sm_dma_*``), and the wrappers of ``rtl/common/`` count as one unit.
+
+The sm_bch and sm_wbuf testbenches run on the default build. The top-level
+suites run on the reduced build, which has every unit of the default build
+with 64 chunks a die, and share one Verilator model. That model does not
+count sm_bch, whose decoders make up about half of it, so sm_bch is counted
+by its own testbench only. The top-level suites that run under counting are
+listed in ``COVERAGE_TOP_SUITES`` in ``dv/coverage.mk``. They were chosen
+to fit the target's share of the CI time. A suite left out still counts for
+the cover points.
+
+Exclusions stand in ``dv/coverage_exclusions.txt``, one a line with its
+reason. Only code that cannot be reached by design is excluded. The checkers
+in ``rtl/checkers/`` are excluded because they are not synthesized, and the
+generated BCH table package because it holds only constants. The macro
+choice functions of the RAM wrappers run only at elaboration, so their
+bodies are excluded too. An exclusion
+that no longer matches any point fails the target, so the file cannot go
+stale.
+
+A shortfall that remains after tests were added is listed in
+``dv/known_failures.txt`` with its reason, as ``coverage::unit.<unit>.lines``
+or ``coverage::unit.<unit>.branches`` for a unit and ``coverage::lines`` or
+``coverage::branches`` overall. A unit that no suite under counting reaches
+is reported as ``coverage::unmeasured.<unit>``. A listed shortfall is
+reported as a known issue and does not fail the target.
+
+Cover points
+------------
+
+The cover points are cocotb-coverage points in ``dv/tb/coverage.py`` and,
+for the BCH unit, in ``dv/bch/bch_env.py``, so they are sampled under
+either simulator. Each is sampled only after the
+scoreboard has accepted the event it describes, or, for the fault points,
+when a die or memory model injects the fault. Every bin of every point below
+must be hit. A missed point or bin fails the target unless it is listed in
+``dv/known_failures.txt`` as ``coverage::<point>`` or
+``coverage::<point>.<bin>``.
+
+==============================  ================================================
+Point                           Bins
+==============================  ================================================
+``top.io.opcode``               vector read, write, copy and chunk reset
+``top.io.entries``              1, 2 to 11, 12, 13 to 23, 24, 25 to 63 and 64
+                                entries
+``top.io.opcode_x_entries``     each opcode with each entry count
+``top.io.status``               each entry outcome of the specification
+``top.io.opcode_x_status``      every status that each I/O command can return:
+                                its entry outcomes, its command checks (Invalid
+                                Field, Invalid Namespace, Data Transfer Error on
+                                a list), Abort Requested and Aborted, SQ
+                                Deletion, and Invalid Opcode for other opcodes
+``top.admin.opcode``            each admin opcode that completes at once
+``top.admin.opcode_x_status``   every status that each admin command can
+                                return, including Invalid Opcode
+``top.chunk.transition``        free to open, open to closed, open, closed and
+                                free to offline, open and closed to free
+``top.read.source``             a read served from the buffer and from NAND
+``top.read.flagged``            one and several uncorrectable codewords in a
+                                sector
+``top.media.op_x_error``        read, Set Features, program and erase, single
+                                and two-plane, on each fault that the die models
+                                inject into them: fail status, more than 40 bit
+                                errors and busy timeout
+``top.host.read_error``         SLVERR and DECERR on host memory reads
+``top.queue.event``             SQ full (tail written to head minus one), SQ
+                                wrap, CQ full and CQ wrap with the phase flip
+``top.reset.mid_traffic``       CC.EN cleared, normal shutdown, abrupt shutdown
+                                and ``rst_n``, each with I/O commands
+                                outstanding
+``top.drop.cause``              a word line dropped after a program failure, a
+                                program timeout, a host transfer error, a failed
+                                copy source, and CC.EN cleared
+``bch.decode.errors``           0, 1, 2 to 39, 40, 41, 42 to 59 and 60 bit errors
+                                in a codeword at the decoder
+``bch.decode.region``           errors in no part, the data, the parity, and both
+``bch.decode.erased``           an erased codeword of all ones and one with zero
+                                bits
+``bch.stall``                   each stall of the BCH unit's testbench: decoder
+                                input, source gap, DMA, recovery, encoder request
+                                and output, buffer read and data
+==============================  ================================================
+
+The bins of the status points follow the entry outcome table and the admin
+command rules of the interface specification. A free chunk never becomes
+closed in one step, because a command writes at most 64 sectors, so that
+transition has no bin. The fault points pair each kind of die operation only
+with the faults that can happen to it.
+
+Most bins are hit on the way by the functional suites. The ``top_cover`` suite
+hits the ones that none of them needs:
+
+- every status of every admin command, and an event request answered, refused
+  and ended by a disable;
+- each I/O opcode with each entry count, and the command checks of each
+  opcode (namespace, list alignment, a list read that fails, an address out of
+  range, an unknown opcode);
+- a program failure, a host transfer error and a failed copy source, each
+  with a word line dropped behind it, and a copy onto a word line that fails
+  to program;
+- one and three uncorrectable codewords in a sector, and an SQ and a CQ of
+  four entries filled to the last;
+- a read, a write, a reset and a copy aborted, caught by the deletion of their
+  SQ, and caught by CC.EN cleared, while their LBA lists are held back by the
+  host;
+- a two-plane program and a two-plane erase that never end, which take their
+  dies offline and drop the word line queued behind the program.
+
+Whether a command waiting for its LBA list still waits at admission is left
+to the design, so the Abort test accepts either answer as long as the Abort
+and the command's completion agree.
+
+Reports
+-------
+
+The target writes ``build/coverage/report.txt`` with the figures per unit
+and overall and the state of every cover point, and ``missed.txt`` beside it
+with the lines and branches not hit. It fails on a suite that did not run,
+a test that failed and is not a known failure, a missing or unreadable
+coverage file, and a line of the exclusions, plan or coverage files that it
+cannot parse.
+
+By default the target runs the suites again in ``build/coverage``. With
+``COVERAGE_OWN_RUNS=0`` it reads the runs of ``make test`` instead, which
+must then use ``SIM=verilator SIM_COVERAGE=1``.

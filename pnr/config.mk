@@ -1,0 +1,41 @@
+export PLATFORM         = asap7
+export DESIGN_NAME     ?= sm_admin
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+
+export SDC_FILE = $(realpath $(dir $(DESIGN_CONFIG))../syn/sm_top.sdc)
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# HOLD MARGIN
+# Hold is repaired on estimated parasitics. Input paths of sm_admin met hold
+# there by a few picoseconds and then missed it by 23 ps at BC with the
+# extracted ones, so the repair keeps a margin.
+export HOLD_SLACK_MARGIN = 30
+export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold.tcl
+
+# FLOORPLAN
+# The units have a thousand or more ports each, so the core is kept
+# sparse enough that every pin finds a track on the edge.
+export CORE_UTILIZATION ?= 30
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.50
+
+# MACROS
+# The RAM wrappers tile large arrays from the platform's register files and
+# one-port RAMs.
+MACRO_CELLS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+              fakeram7_2048x39 fakeram_256x64 fakeram7_128x64 fakeram7_256x32
+export ADDITIONAL_LEFS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
+export ADDITIONAL_LIBS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(cell).lib)
+export MACRO_PLACE_HALO = 2 2
+
+# The platform's grids leave the M4 supply pins of the RAM macros
+# unconnected, so the grid has a macro part of its own.
+export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
+export GDS_ALLOW_EMPTY  = fake.*
