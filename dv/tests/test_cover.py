@@ -1,5 +1,6 @@
 import random
 
+import cocotb
 import pyuvm
 from cocotb.triggers import Timer
 
@@ -14,6 +15,7 @@ from tb.config import (CLOCK_PERIOD_PS, HOST_PAGE, MAX_OPEN_PER_PU, OPC_ABORT, O
                        ST_INVALID_VECTOR, ST_LBA_OUT_OF_RANGE, ST_OFFLINE_CHUNK, ST_QID_INVALID, ST_QSIZE_INVALID,
                        ST_SUCCESS, ST_TOO_MANY_OPEN, ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT,
                        ST_WRITE_NEXT_UNIT, status_name)
+from tb.config import REG_TIMEOUT_READ, SECTORS_PER_PAGE
 from tb.env import SmTest
 from tb.ticker import cycle_now
 from test_fail_paths import page_of
@@ -427,52 +429,85 @@ class FaultsAndQueueLimits(CoverTest):
 
 @pyuvm.test()
 class AbortAndDeletionWhileListsLoad(CoverTest):
-    """Commands whose LBA lists are held back, aborted or caught by the deletion of their queue.
+    """Commands with their LBA lists held back, aborted or caught by the deletion of their queue at admission.
 
-    Whether a command still waits at admission while its list loads is the
-    design's choice, so each command may end either way. The Abort's answer
-    must agree with the completion, and none of the commands changes the
-    media whatever its end.
+    Reads stuck on one die hold every op credit, so each command still waits
+    at admission when its Abort or the deletion reaches it, whatever its list
+    read does. Only the CC.EN clear at the end leaves the outcome to timing.
     """
+
+    fresh = True
+    watchdog_cycles = 600_000
+    credit_chunk = 40
+    credit_reads = 16        # 16 x 64 entries, more than the 960 op credits admission holds
+    credit_settle = 4_000
+    credit_timeout = 80_000  # past the Aborts and the deletion while the reads are stuck
 
     async def body(self):
         env = self.env
+        build = env.build
         host = env.host
-        await env.start(pairs=2)
+        stuck = (build.channels - 1, build.dies - 1)
+        unit = stuck[0] * build.dies + stuck[1]
+        env.preload([(*stuck, self.credit_chunk, 64)])
+        vendor = env.functional_vendor()
+        vendor[REG_TIMEOUT_READ] = self.credit_timeout
+        await env.start(pairs=2, vendor=vendor)
         env.host_axi.reorder = True
 
+        # READS STUCK ON ONE DIE HOLD EVERY OP CREDIT
+        # Every entry names a page of its own, so each takes one op.
+        die = env.nand.die(*stuck)
+        env.model.die_stuck(unit)
+        trigger = die.stick("read")
+        lbas = [build.lba(*stuck, self.credit_chunk, SECTORS_PER_PAGE * page) for page in range(64)]
+        reads = [await env.read(lbas, sqid=1, wait=False) for _ in range(self.credit_reads)]
+        await cycles(self.credit_settle)
+        if not trigger.fired:
+            env.fail(f"no read reached die {stuck[0]}.{stuck[1]}")
+
         # ONE OF EACH OPCODE, ABORTED
-        commands = await self.held_commands(1, 40, ST_ABORT_REQUESTED)
+        # An aborted command may complete only once the commands ahead of it
+        # have left admission, so its completion is checked after the timeout.
+        aborted = await self.held_commands(1, 40, ST_ABORT_REQUESTED)
         await cycles(SETTLE)
+        self.expect_held(reads, "the Aborts")
         aborts = [await host.admin(OPC_ABORT, {10: command.sqid | (command.cid << 16)}, wait=False)
-                  for command in commands]
-        for command, abort in zip(commands, aborts):
-            await abort.done.wait()
-            await command.done.wait()
+                  for command in aborted]
+        await host.wait_all(aborts)
+        self.expect_held(reads, "the Aborts completed")
+        for command, abort in zip(aborted, aborts):
             self.expect(abort, ST_SUCCESS, f"Abort of {command}")
-            aborted = abort.completion.dw0 & 1 == 0
-            env.log.info("%s: submitted %d, Abort done %d, %s, completed %d", command, command.submit_cycle,
-                         abort.complete_cycle, "aborted" if aborted else "not aborted", command.complete_cycle)
-            every = (1 << command.entries) - 1
-            if aborted and (command.completion.status, command.completion.bitmap) != (ST_ABORT_REQUESTED, every):
-                env.fail(f"{command}: {status_name(command.completion.status)} bitmap "
-                         f"0x{command.completion.bitmap:x} after an Abort that reported it aborted")
-            if not aborted and command.completion.status == ST_ABORT_REQUESTED:
-                env.fail(f"{command} completed with Abort Requested after an Abort that reported it not aborted")
+            if abort.completion.dw0 & 1:
+                env.fail(f"Abort of {command} reports it not aborted, while every op credit was held")
 
         # ONE OF EACH OPCODE, THEIR QUEUE DELETED
-        commands = await self.held_commands(2, 44, ST_ABORT_SQ_DELETED)
+        deleted = await self.held_commands(2, 44, ST_ABORT_SQ_DELETED)
         await cycles(SETTLE)
-        deletion = await host.delete_sq(2)
-        self.expect(deletion, ST_SUCCESS, "Delete I/O SQ 2")
-        for command in commands:
+        self.expect_held(reads, "the deletion")
+        deletion = cocotb.start_soon(host.delete_sq(2))
+        await cycles(SETTLE)
+        self.expect_held(reads, "the deletion started")
+        self.expect(await deletion, ST_SUCCESS, "Delete I/O SQ 2")
+        for command in deleted:
             if command.completion is None:
                 env.fail(f"{command} has no completion after its queue was deleted")
         self.expect(await host.create_sq(2, 64, 2), ST_SUCCESS, "Create I/O SQ 2 again")
 
+        # THE DIE TIMES OUT, ITS READS FAIL AND THE CREDITS RETURN
+        await host.wait_all(reads + aborted)
+        env.model.die_timeout(unit)
+        for command, abort in zip(aborted, aborts):
+            env.log.info("%s: submitted %d, Abort done %d, completed %d", command, command.submit_cycle,
+                         abort.complete_cycle, command.complete_cycle)
+            every = (1 << command.entries) - 1
+            if (command.completion.status, command.completion.bitmap) != (ST_ABORT_REQUESTED, every):
+                env.fail(f"{command}: {status_name(command.completion.status)} bitmap "
+                         f"0x{command.completion.bitmap:x} after an Abort that reported it aborted")
+
         # ONE OF EACH OPCODE AND A WRITE WAITING FOR ITS DATA, CC.EN CLEARED
-        commands = await self.held_commands(1, 48, ST_ABORT_SQ_DELETED)
-        target = (5 % env.build.channels, 0, 50)
+        commands = await self.held_commands(1, 48, ST_ABORT_SQ_DELETED, whole=False)
+        target = (5 % build.channels, 0, 50)
         write = await env.write(env.lbas(*target, 0, 2 * WL), env.payload(2 * WL), sqid=2, wait=False)
         address, _ = write.data.segments[0]
         env.host_axi.add_delay(address, address + 256, DATA_HOLD)
@@ -487,26 +522,40 @@ class AbortAndDeletionWhileListsLoad(CoverTest):
         env.host_axi.clear_delays()
         env.host_axi.reorder = False
         await env.resume(pairs=2)
-        await env.check_chunks([env.index(*target)])
-        await env.finish()
+        await env.check_chunks([env.index(*target), env.index(*stuck, self.credit_chunk)])
+        die.unstick(cycle_now())
+        await env.wait_nand_idle(quiet=5_000)
+        await env.finish(chan_busy=False, reusable=False)
 
-    async def held_commands(self, sqid, chunk, status):
-        """A read, a write, a reset and a copy that all fail their checks, with lists held back."""
+    def expect_held(self, reads, what):
+        for command in reads:
+            if command.done.is_set():
+                self.env.fail(f"test setup: {command} completed before {what}, so the op credits were not held")
+
+    async def held_commands(self, sqid, chunk, status, whole=True):
+        """A read, a write, a reset and a copy that all fail their checks, with lists held back.
+
+        With whole set, each is expected to end with the status on every
+        entry. Otherwise the status is allowed beside the checks' own.
+        """
         env = self.env
         build = env.build
         lbas = self.spread(4, chunk)
         beyond = [build.lba(0, 0, chunk, SECTORS_PER_CHUNK + index) for index in range(4)]
+        outcome = status if whole else None
         commands = []
         for opcode, entries in ((OPC_VECTOR_READ, lbas), (OPC_VECTOR_WRITE, lbas), (OPC_CHUNK_RESET, beyond)):
             address = env.lba_list(entries)
             env.host_axi.add_delay(address, address + 8 * len(entries), LIST_HOLD)
             datas = env.payload(len(entries)) if opcode == OPC_VECTOR_WRITE else None
-            commands.append(await env.io(opcode, entries, datas, sqid=sqid, list_address=address, wait=False))
+            commands.append(await env.io(opcode, entries, datas, sqid=sqid, list_address=address, wait=False,
+                                         whole=outcome))
         address = env.lba_list(lbas)
         env.host_axi.add_delay(address, address + 8 * len(lbas), LIST_HOLD)
         commands.append(await env.copy(lbas, self.spread(4, chunk + 1), sqid=sqid, list_addresses=(address, None),
-                                       wait=False))
-        for command in commands:
-            for entry in command.expect.entries:
-                entry.allowed = entry.allowed | {status}
+                                       wait=False, whole=outcome))
+        if not whole:
+            for command in commands:
+                for entry in command.expect.entries:
+                    entry.allowed = entry.allowed | {status}
         return commands
