@@ -648,6 +648,33 @@ class Model(CopyModel):
                         chunk.data[sector] = data
         return sorted(indices)
 
+    def rebuild_timeout(self, unit, finished):
+        """The unit timed out during the rebuild, once the probes of the chunk numbers in finished had ended.
+
+        Every other chunk of the unit but the record chunks is offline with
+        WP 768, since its state is unknown, and reads as lost. Of the
+        finished chunks, those found open go offline with the die, and
+        closed and free ones keep their state. Returns the unfinished
+        chunks and those found open, as indices.
+        """
+        self.offline_units.add(unit)
+        unfinished, found_open = [], []
+        for number in range(self.build.chunks):
+            if number in self.build.record_chunks:
+                continue
+            index = unit * self.build.chunks + number
+            chunk = self.chunk(index)
+            if number not in finished:
+                chunk.state = CHUNK_OFFLINE
+                chunk.wp = chunk.rp = chunk.nand_floor = SECTORS_PER_CHUNK
+                chunk.data.clear()
+                chunk.unreadable = set(range(SECTORS_PER_CHUNK))
+                unfinished.append(index)
+            elif chunk.state == CHUNK_OPEN:
+                self.set_state(chunk, CHUNK_OFFLINE)
+                found_open.append(index)
+        return unfinished, found_open
+
     def scan_chunk(self, index):
         die, block, plane = self.die_of(index)
         if index % self.build.chunks in self.build.record_chunks:
