@@ -8,6 +8,8 @@ SETTLE = 8 * MESSAGE_LATENCY
 BURST = 40
 MASK_AFTER = 12          # completions acknowledged before the mask is written
 REACH_LIMIT = 50_000
+RESPONSE_HOLD = 400      # host write response latency while the unmask is written
+RESPONSE_DRAIN = 16      # cycles for the responses already due to go out
 
 
 class BurstTest(IrqTest):
@@ -121,4 +123,79 @@ class FunctionMaskedMidBurst(BurstTest):
         await monitor.check_pending()
         for vector in (1, 2):
             monitor.expect_count(vector, int(pending[vector]), since=cleared, what="after the function mask")
+        await self.close()
+
+
+class UnmaskTest(BurstTest):
+    """A vector unmasked while CQE writes of its own burst are in flight on the host port.
+
+    The host holds its write responses around the unmask, so a message may
+    wait for them beyond the 40 cycles promised to a host port without
+    delay. The interrupt model gets a latency that covers the hold, and the
+    message counts stay exact.
+    """
+
+    async def open(self, queues, **options):
+        return await super().open(queues, latency=MESSAGE_LATENCY + 2 * RESPONSE_HOLD, **options)
+
+    async def unmasked_mid_burst(self):
+        env = self.env
+        monitor = self.monitor
+        axi = env.host_axi
+
+        # A BURST UNDER THE MASK SETS THE PENDING BIT
+        await monitor.mask(1)
+        commands = await self.start_burst(1, BURST)
+        await self.end_burst(1, commands)
+        await cycles(SETTLE)
+        monitor.check()
+        await monitor.check_pending()
+        if not monitor.settled(1, "pending"):
+            env.fail("test setup: the burst under the mask left no pending bit")
+
+        # THE UNMASK COMES BETWEEN CQE WRITES AND THEIR ACKNOWLEDGEMENTS
+        # Write responses are held while the register write runs, so no
+        # completion of the vector is counted inside it and the model,
+        # which takes the unmask at its write response, stays exact.
+        commands = await self.start_burst(1, BURST)
+        await self.after_acks(1, MASK_AFTER)
+        latency = axi.write_latency
+        axi.set_latency(write=RESPONSE_HOLD)
+        await cycles(RESPONSE_DRAIN)
+        unmasked = cycle_now()
+        await monitor.mask(1, False)
+        during = len(monitor.acks(1, since=unmasked))
+        axi.set_latency(write=latency)
+        if during:
+            env.fail(f"test setup: {during} completions of vector 1 acknowledged during the unmask")
+        if all(command.done.is_set() for command in commands):
+            env.fail("test setup: the burst on vector 1 ended before the unmask")
+        await self.end_burst(1, commands)
+        await cycles(SETTLE)
+        monitor.check()
+        await monitor.check_pending()
+        return unmasked
+
+
+@pyuvm.test()
+class VectorUnmaskedMidBurst(UnmaskTest):
+    """Not coalesced: one message for the pending bit, then one for each completion after the unmask."""
+
+    async def body(self):
+        monitor = await self.open({1: 1, 2: 2})
+        unmasked = await self.unmasked_mid_burst()
+        after = len(monitor.acks(1, since=unmasked))
+        monitor.expect_count(1, after + 1, since=unmasked, what="from the unmask")
+        await self.close()
+
+
+@pyuvm.test()
+class VectorUnmaskedMidBurstCoalesced(UnmaskTest):
+    """THR = 3: the count of the burst carries across the unmask."""
+
+    async def body(self):
+        monitor = await self.open({1: 1, 2: 2})
+        command = await monitor.set_coalescing(3, 255)
+        self.expect(command, ST_SUCCESS, "Set Features 0x08")
+        await self.unmasked_mid_burst()
         await self.close()
