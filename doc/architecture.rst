@@ -296,6 +296,11 @@ buckets). When the head is offered and the registered match holds, the
 channel gets the plane 0 op with its partner's id, both ops leave together and
 ``sm_sched_report`` sends two starts. The die's previous-program check tracks
 both ids of a pair, and a failure of either sets the mark of its own chunk.
+The pair counts are taken from the channels, not from the offers. Each
+channel reports the final confirm of a pair a cycle after it leaves the bus,
+and ``sm_sched`` adds the reports of all channels in two registered stages.
+An op that a channel fails at once on an offline die never reaches the bus,
+so a pair taken there is not counted.
 
 ``sm_chan`` runs one op per die and interleaves dies on the bus, so one die's
 array time overlaps another's transfer. A pair runs as one op of its die with

@@ -1416,6 +1416,13 @@ Each op of a pair then ends on its own, as if it had gone alone:
 - Clearing CC.EN lets a pair already on the die finish, both ops updating
   their chunks.
 
+A pair is counted in PAIRED_PROGRAMS or PAIRED_ERASES when its final
+confirm (the 10h of the upper page, or the D0h) goes to the die, and the
+register shows it within 8 cycles. A pair that ends without that confirm is
+not counted. This is the case for a pair taken by an offline die, which
+times out without a bus cycle, and for a pair whose die times out on the
+status poll before it.
+
 Pairing rule
 ~~~~~~~~~~~~
 

@@ -18,13 +18,14 @@ module sm_chan
     output logic           [31:0] chan_regs_busy_count,
 
     // OPS FROM SCHED
-    input  logic        [DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
-    input  sm_op_t      [DIES_PER_CHANNEL-1:0] sched_chan_op,
-    input  sm_op_pair_t [DIES_PER_CHANNEL-1:0] sched_chan_pair,
-    output logic        [DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
-    output logic                               chan_sched_done_valid,
-    output sm_op_done_t                        chan_sched_done,
-    input  logic                               sched_chan_done_ready,
+    input  logic           [DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
+    input  sm_op_t         [DIES_PER_CHANNEL-1:0] sched_chan_op,
+    input  sm_op_pair_t    [DIES_PER_CHANNEL-1:0] sched_chan_pair,
+    output logic           [DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
+    output logic                                  chan_sched_done_valid,
+    output sm_op_done_t                           chan_sched_done,
+    input  logic                                  sched_chan_done_ready,
+    output sm_pair_start_t                        chan_sched_pair_start,
 
     // DECODER INPUT
     output logic               chan_bch_dec_valid,
@@ -66,6 +67,7 @@ module sm_chan
   logic        [D-1:0] die_done;
   logic        [ 15:0] die_word;
   logic        [D-1:0] die_busy;
+  logic        [D-1:0] die_pair_started;
   logic        [D-1:0] stream_req;
   logic        [D-1:0] stream_grant;
   logic        [D-1:0] report_valid;
@@ -92,6 +94,7 @@ module sm_chan
         .done_valid  (report_valid[d]),
         .done        (report[d]),
         .done_ready  (report_ready[d]),
+        .pair_started(die_pair_started[d]),
         .busy        (die_busy[d])
     );
   end
@@ -232,6 +235,29 @@ module sm_chan
 
   assign chan_sched_done_valid = done_valid_q;
   assign chan_sched_done       = done_q;
+
+  // PAIR STARTS
+  // The bus serves one sequence at a time, so at most one die reports a
+  // pair start in a cycle.
+  sm_pair_start_t pair_start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_start_q <= '0;
+    end else begin
+      pair_start_q.valid <= (die_pair_started != '0);
+      pair_start_q.erase <= 1'b0;
+      pair_start_q.lun   <= '0;
+      for (int d = 0; d < D; d++) begin
+        if (die_pair_started[d]) begin
+          pair_start_q.erase <= (die_op[d].kind == OPK_ERASE);
+          pair_start_q.lun   <= LUN_W'(d);
+        end
+      end
+    end
+  end
+
+  assign chan_sched_pair_start = pair_start_q;
 
   // IDLE
   logic idle_q;

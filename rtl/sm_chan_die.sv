@@ -35,7 +35,8 @@ module sm_chan_die
     output sm_op_done_t done,
     input  logic        done_ready,
 
-    output logic busy  // op in progress
+    output logic pair_started,  // a pair's final confirm went out
+    output logic busy           // op in progress
 );
 
   typedef enum logic [3:0] {
@@ -387,6 +388,24 @@ module sm_chan_die
       end
     end
   end
+
+  // PAIR START
+  // A pair reaches the die with the confirm of its last plane 1 part, the
+  // 10h of the upper page or the D0h. A pair that ends without it (offline
+  // die, timeout of the first poll) never reached the die.
+  logic pair_started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_started_q <= 1'b0;
+    end else begin
+      pair_started_q <= seq_done && pair_q.valid && plane_q
+                     && (((state_q == ST_PROG) && (page_q == 2'd2))
+                         || ((state_q == ST_ARRAY) && (op_q.kind == OPK_ERASE)));
+    end
+  end
+
+  assign pair_started = pair_started_q;
 
   // BUSY LIMIT
   // The compare is registered to keep it off the poll result path. It

@@ -508,6 +508,13 @@ package sm_pkg;
     logic [OP_W-1:0] id;
   } sm_op_pair_t;
 
+  // two-plane op whose final confirm went to its die (chan to sched), one cycle a pair
+  typedef struct packed {
+    logic             valid;
+    logic             erase;  // else a program
+    logic [LUN_W-1:0] lun;
+  } sm_pair_start_t;
+
   typedef enum logic [1:0] {
     OPST_PASS,
     OPST_FAIL,

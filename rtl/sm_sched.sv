@@ -35,13 +35,17 @@ module sm_sched
     output logic sched_wbuf_fill_ready,
 
     // CHANNELS
-    output logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
-    output sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
-    output sm_op_pair_t [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair,
-    input  logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
-    input  logic        [NUM_CHANNELS-1:0]                       chan_sched_done_valid,
-    input  sm_op_done_t [NUM_CHANNELS-1:0]                       chan_sched_done,
-    output logic        [NUM_CHANNELS-1:0]                       sched_chan_done_ready,
+    output logic           [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
+    output sm_op_t         [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
+    output sm_op_pair_t    [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair,
+    input  logic           [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
+    input  logic           [NUM_CHANNELS-1:0]                       chan_sched_done_valid,
+    input  sm_op_done_t    [NUM_CHANNELS-1:0]                       chan_sched_done,
+    output logic           [NUM_CHANNELS-1:0]                       sched_chan_done_ready,
+    // The lun of a pair start is for the checker.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sm_pair_start_t [NUM_CHANNELS-1:0]                       chan_sched_pair_start,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // RECOVER
     output logic                  sched_recover_start_valid,
@@ -674,8 +678,10 @@ module sm_sched
   );
 
   // PAIR COUNTS
-  // Pairs taken in a cycle are counted in a second stage, to keep the
-  // population count and the add apart.
+  // A pair counts when the channel reports that its final confirm went to
+  // the die, not when the channel takes it, because an offline die fails a
+  // queued pair without a bus cycle. Pairs reported in a cycle are summed in
+  // a second stage, to keep the population count and the add apart.
   localparam int PAIRS_W = $clog2(NUM_CHANNELS + 1);
 
   logic [NUM_CHANNELS-1:0] pair_program_q;
@@ -695,8 +701,8 @@ module sm_sched
       pair_erases_q      <= '0;
     end else begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-        pair_program_q[ch] <= take_valid[ch] && take_pair[ch] && (take_op[ch].kind == OPK_PROGRAM);
-        pair_erase_q[ch]   <= take_valid[ch] && take_pair[ch] && (take_op[ch].kind == OPK_ERASE);
+        pair_program_q[ch] <= chan_sched_pair_start[ch].valid && !chan_sched_pair_start[ch].erase;
+        pair_erase_q[ch]   <= chan_sched_pair_start[ch].valid && chan_sched_pair_start[ch].erase;
       end
       pair_program_sum_q <= PAIRS_W'($countones(pair_program_q));
       pair_erase_sum_q   <= PAIRS_W'($countones(pair_erase_q));

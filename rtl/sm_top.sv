@@ -377,6 +377,7 @@ module sm_top
   logic                [NUM_CHANNELS-1:0]                       chan_sched_done_valid;
   sm_op_done_t         [NUM_CHANNELS-1:0]                       chan_sched_done;
   logic                [NUM_CHANNELS-1:0]                       sched_chan_done_ready;
+  sm_pair_start_t      [NUM_CHANNELS-1:0]                       chan_sched_pair_start;
 
   // CHANNELS AND BCH
   logic                [NUM_CHANNELS-1:0]                       chan_bch_dec_valid;
@@ -970,6 +971,7 @@ module sm_top
       .chan_sched_done_valid      (chan_sched_done_valid),
       .chan_sched_done            (chan_sched_done),
       .sched_chan_done_ready      (sched_chan_done_ready),
+      .chan_sched_pair_start      (chan_sched_pair_start),
       .sched_recover_start_valid  (sched_route_start_valid),
       .sched_recover_start        (sched_route_start),
       .recover_sched_start_ready  (route_sched_start_ready),
@@ -1032,6 +1034,7 @@ module sm_top
         .chan_sched_done_valid(chan_sched_done_valid[ch]),
         .chan_sched_done      (chan_sched_done[ch]),
         .sched_chan_done_ready(sched_chan_done_ready[ch]),
+        .chan_sched_pair_start(chan_sched_pair_start[ch]),
         .chan_bch_dec_valid   (chan_bch_dec_valid[ch]),
         .chan_bch_dec_data    (chan_bch_dec_data[ch]),
         .chan_bch_dec_last    (chan_bch_dec_last[ch]),

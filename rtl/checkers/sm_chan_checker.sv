@@ -9,13 +9,14 @@ module sm_chan_checker
 
     input logic chan_regs_idle,
 
-    input logic        [DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
-    input sm_op_t      [DIES_PER_CHANNEL-1:0] sched_chan_op,
-    input sm_op_pair_t [DIES_PER_CHANNEL-1:0] sched_chan_pair,
-    input logic        [DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
-    input logic                               chan_sched_done_valid,
-    input sm_op_done_t                        chan_sched_done,
-    input logic                               sched_chan_done_ready,
+    input logic           [DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
+    input sm_op_t         [DIES_PER_CHANNEL-1:0] sched_chan_op,
+    input sm_op_pair_t    [DIES_PER_CHANNEL-1:0] sched_chan_pair,
+    input logic           [DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
+    input logic                                  chan_sched_done_valid,
+    input sm_op_done_t                           chan_sched_done,
+    input logic                                  sched_chan_done_ready,
+    input sm_pair_start_t                        chan_sched_pair_start,
 
     input logic               chan_bch_dec_valid,
     input logic        [63:0] chan_bch_dec_data,
@@ -251,6 +252,69 @@ module sm_chan_checker
                    move_cmd |-> (last_cmd_q == NAND_PROG_1) && !moved_q && (data_words_q == 14'(CW_WORDS)))
   else $error("chan %0d: column move after %0d data words of a program", CHANNEL, data_words_q);
 
+  // PAIR STARTS
+  // A pair start is reported exactly once for each final confirm of a
+  // two-plane sequence on the bus, a 10h after an 11h or a D0h after two
+  // 60h, in the cycle after it.
+  logic [DIES_PER_CHANNEL-1:0] confirm;
+  logic [DIES_PER_CHANNEL-1:0] confirm_erase;
+  logic [DIES_PER_CHANNEL-1:0] confirm_q;
+  logic [DIES_PER_CHANNEL-1:0] confirm_erase_q;
+
+  for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_confirm
+    logic command;
+    logic multi_q;  // an 11h since the last 10h
+    logic row_q;  // the last command was 60h
+    logic rows_q;  // the last two commands were 60h
+
+    assign command = !nand_we_n && nand_cle && !nand_ce_n[lun];
+    assign confirm[lun] = command && ((multi_q && (nand_dq_o[7:0] == NAND_PROG_2))
+                                      || (rows_q && (nand_dq_o[7:0] == NAND_ERASE_2)));
+    assign confirm_erase[lun] = command && rows_q && (nand_dq_o[7:0] == NAND_ERASE_2);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        multi_q <= 1'b0;
+        row_q   <= 1'b0;
+        rows_q  <= 1'b0;
+      end else if (command) begin
+        if (nand_dq_o[7:0] == NAND_PROG_MP_NEXT) begin
+          multi_q <= 1'b1;
+        end else if (nand_dq_o[7:0] == NAND_PROG_2) begin
+          multi_q <= 1'b0;
+        end
+        row_q  <= (nand_dq_o[7:0] == NAND_ERASE_1);
+        rows_q <= (nand_dq_o[7:0] == NAND_ERASE_1) && row_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      confirm_q       <= '0;
+      confirm_erase_q <= '0;
+    end else begin
+      confirm_q       <= confirm;
+      confirm_erase_q <= confirm_erase;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chan_sched_pair_start.valid == (confirm_q != '0))
+  else
+    $error("chan %0d: pair start report without its confirm on the bus, or the reverse", CHANNEL);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   chan_sched_pair_start.valid
+                   |-> confirm_q[chan_sched_pair_start.lun]
+                       && (confirm_erase_q[chan_sched_pair_start.lun] == chan_sched_pair_start.erase))
+  else
+    $error(
+        "chan %0d: pair start reported for lun %0d, kind or lun differs from the bus",
+        CHANNEL,
+        chan_sched_pair_start.lun
+    );
+
   // CODEWORD STREAMS
   logic [7:0] dec_beat_q;
   logic [7:0] enc_beat_q;
@@ -304,6 +368,7 @@ bind sm_chan sm_chan_checker #(
     .chan_sched_done_valid(chan_sched_done_valid),
     .chan_sched_done      (chan_sched_done),
     .sched_chan_done_ready(sched_chan_done_ready),
+    .chan_sched_pair_start(chan_sched_pair_start),
     .chan_bch_dec_valid   (chan_bch_dec_valid),
     .chan_bch_dec_data    (chan_bch_dec_data),
     .chan_bch_dec_last    (chan_bch_dec_last),

@@ -28,13 +28,14 @@ module sm_sched_checker
     input logic                   sched_chunk_mark_done_valid,
     input logic [CHUNK_IDX_W-1:0] sched_chunk_mark_done,
 
-    input logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
-    input sm_op_t      [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
-    input sm_op_pair_t [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair,
-    input logic        [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
-    input logic        [NUM_CHANNELS-1:0]                       chan_sched_done_valid,
-    input sm_op_done_t [NUM_CHANNELS-1:0]                       chan_sched_done,
-    input logic        [NUM_CHANNELS-1:0]                       sched_chan_done_ready,
+    input logic           [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op_valid,
+    input sm_op_t         [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_op,
+    input sm_op_pair_t    [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] sched_chan_pair,
+    input logic           [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_sched_op_ready,
+    input logic           [NUM_CHANNELS-1:0]                       chan_sched_done_valid,
+    input sm_op_done_t    [NUM_CHANNELS-1:0]                       chan_sched_done,
+    input logic           [NUM_CHANNELS-1:0]                       sched_chan_done_ready,
+    input sm_pair_start_t [NUM_CHANNELS-1:0]                       chan_sched_pair_start,
 
     input logic                  sched_recover_start_valid,
     input sm_op_t                sched_recover_start,
@@ -48,6 +49,9 @@ module sm_sched_checker
     input logic                  recover_sched_retry_valid,
     input sm_op_t                recover_sched_retry,
     input logic                  sched_recover_retry_ready,
+
+    input logic [31:0] sched_regs_pair_programs,
+    input logic [31:0] sched_regs_pair_erases,
 
     // internal state
     input logic   [NUM_OPS-1:0] fill_done,
@@ -534,6 +538,116 @@ module sm_sched_checker
                        || (drop_op.kind == OPK_ERASE && drop_erase_blocked))
   else $error("sched: op %0d dropped without a cause", drop_op.id);
 
+  // PAIR COUNTS
+  // A pair is open from its take until its channel reports the final confirm
+  // or its first done arrives. A report must name a die with an open pair of
+  // its kind, and a pair may end unreported only as a timeout (offline die,
+  // or a timeout of the poll before it). PAIRED_PROGRAMS and PAIRED_ERASES
+  // trail the reports by three cycles and count nothing else.
+  localparam int PAIRS_W = $clog2(NUM_CHANNELS + 1);
+
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] pair_open_q;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] pair_erase_q;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0][OP_W-1:0] pair_id_q;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] pair_reported;
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] pair_ended;
+  logic [PAIRS_W-1:0] reported_programs;
+  logic [PAIRS_W-1:0] reported_erases;
+  logic [31:0] expected_programs_q;
+  logic [31:0] expected_erases_q;
+  logic [31:0] programs_late_q;  // expected_programs_q a cycle later
+  logic [31:0] programs_shown_q;  // and two cycles later, as the register shows it
+  logic [31:0] erases_late_q;
+  logic [31:0] erases_shown_q;
+
+  always_comb begin
+    reported_programs = '0;
+    reported_erases   = '0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      reported_programs = reported_programs
+                        + PAIRS_W'(chan_sched_pair_start[ch].valid && !chan_sched_pair_start[ch].erase);
+      reported_erases = reported_erases
+                      + PAIRS_W'(chan_sched_pair_start[ch].valid && chan_sched_pair_start[ch].erase);
+      for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
+        pair_reported[ch][lun] = chan_sched_pair_start[ch].valid
+                              && (chan_sched_pair_start[ch].lun == LUN_W'(lun));
+        pair_ended[ch][lun] = chan_sched_done_valid[ch] && sched_chan_done_ready[ch]
+                           && pair_open_q[ch][lun] && (chan_sched_done[ch].id == pair_id_q[ch][lun]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_open_q         <= '0;
+      pair_erase_q        <= '0;
+      pair_id_q           <= '0;
+      expected_programs_q <= '0;
+      expected_erases_q   <= '0;
+      programs_late_q     <= '0;
+      programs_shown_q    <= '0;
+      erases_late_q       <= '0;
+      erases_shown_q      <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
+          if (sched_chan_op_valid[ch][lun] && sched_chan_pair[ch][lun].valid) begin
+            pair_open_q[ch][lun]  <= 1'b1;
+            pair_erase_q[ch][lun] <= (sched_chan_op[ch][lun].kind == OPK_ERASE);
+            pair_id_q[ch][lun]    <= sched_chan_op[ch][lun].id;
+          end else if (pair_reported[ch][lun] || pair_ended[ch][lun]) begin
+            pair_open_q[ch][lun] <= 1'b0;
+          end
+        end
+      end
+      expected_programs_q <= expected_programs_q + 32'(reported_programs);
+      expected_erases_q   <= expected_erases_q + 32'(reported_erases);
+      programs_late_q     <= expected_programs_q;
+      programs_shown_q    <= programs_late_q;
+      erases_late_q       <= expected_erases_q;
+      erases_shown_q      <= erases_late_q;
+    end
+  end
+
+  for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_pair_count
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     chan_sched_pair_start[ch].valid
+                     |-> pair_open_q[ch][chan_sched_pair_start[ch].lun]
+                         && (pair_erase_q[ch][chan_sched_pair_start[ch].lun] == chan_sched_pair_start[ch].erase))
+    else
+      $error(
+          "sched: pair start reported for die %0d/%0d, which has no open pair of that kind",
+          ch,
+          chan_sched_pair_start[ch].lun
+      );
+
+    for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       pair_ended[ch][lun] |-> chan_sched_done[ch].status == OPST_TIMEOUT)
+      else
+        $error(
+            "sched: pair %0d on die %0d/%0d ended with a die status but was never reported started",
+            pair_id_q[ch][lun],
+            ch,
+            lun
+        );
+
+      cover property (@(posedge clk) disable iff (!rst_n) pair_ended[ch][lun]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (sched_regs_pair_programs == programs_shown_q)
+                   && (sched_regs_pair_erases == erases_shown_q))
+  else
+    $error(
+        "sched: pair counts read %0d and %0d, the reported starts give %0d and %0d",
+        sched_regs_pair_programs,
+        sched_regs_pair_erases,
+        programs_shown_q,
+        erases_shown_q
+    );
+
   // COVER
   cover property (@(posedge clk) disable iff (!rst_n)
                   recover_sched_retry_valid && sched_recover_retry_ready);
@@ -582,6 +696,7 @@ bind sm_sched sm_sched_checker u_sched_checker (
     .chan_sched_done_valid      (chan_sched_done_valid),
     .chan_sched_done            (chan_sched_done),
     .sched_chan_done_ready      (sched_chan_done_ready),
+    .chan_sched_pair_start      (chan_sched_pair_start),
     .sched_recover_start_valid  (sched_recover_start_valid),
     .sched_recover_start        (sched_recover_start),
     .recover_sched_start_ready  (recover_sched_start_ready),
@@ -594,6 +709,8 @@ bind sm_sched sm_sched_checker u_sched_checker (
     .recover_sched_retry_valid  (recover_sched_retry_valid),
     .recover_sched_retry        (recover_sched_retry),
     .sched_recover_retry_ready  (sched_recover_retry_ready),
+    .sched_regs_pair_programs   (sched_regs_pair_programs),
+    .sched_regs_pair_erases     (sched_regs_pair_erases),
     .fill_done                  (u_alloc.fill_done_q),
     .fill_failed                (u_alloc.fill_failed_q),
     .allocated                  (u_alloc.allocated_q),

@@ -194,23 +194,14 @@ which `make test` and `make coverage` read):
   stops. Run alone with the last change to the bus sequence setup of
   `sm_chan` taken back, the test failed earlier, on the read offsets set on
   one die. The cause was not found before the release.
-- Seven bins of three cover points (Abort Requested for writes, resets and
-  copies, Write Fault for copies, busy timeouts of two-plane programs and
-  erases, and the program timeout drop cause) were missed in that run. The
-  last three come from `top_cover::TwoPlaneTimeouts`, a known failure; the
-  others were hit by `top_cover` on an earlier tree.
+- Four bins of one cover point (Abort Requested for writes, resets and
+  copies, and Write Fault for copies) were missed in that run. They were
+  hit by `top_cover` on an earlier tree.
 - `top_host_rates::PrpListMicrosecondRate`: with the last beat of every
   host read 575 cycles after its address, write data behind a PRP list moves
   at 13.36 bytes a cycle, below the 13.7 that 32 reads in flight must carry
   at Gen4 x4. Each read slot turns over in about 613 cycles, 38 more than
   the read itself.
-- `top_cover::TwoPlaneTimeouts`: PAIRED_PROGRAMS reads 2 after a two-plane
-  program times out with another pair queued behind it, where the die saw
-  one pair start. The channel fails the queued pair of the offline die
-  without a bus cycle, but the scheduler counts pairs when a channel takes
-  them. A fix that counts a pair only once it reaches the die is written
-  but was not taken into this release, because it holds a die's next op
-  while a pair is undecided and has not been through the whole regression.
 - `coverage::unit.*`: five units stay below 90% in the Verilator runs that
   fit the coverage target's budget (sm_chunk 85.1% of lines and 81.1% of
   branches, sm_dma 88.9% and 82.7%, sm_recover 87.2% of branches, sm_admin
