@@ -316,7 +316,8 @@ class TwoPlaneTimeouts(PlaneTest):
             env.nand.die(*die_address).unstick(cycle_now())
         self.held.detach()
         self.delivered.detach()
-        await env.finish()
+        # Both dies stay offline until rst_n, so the next test starts afresh.
+        await env.finish(reusable=False)
 
     async def stuck_pair(self, die_address, kind, submit):
         """Queue a pair behind a held die, then let the die stay busy on it."""

@@ -176,7 +176,7 @@ count of the chunk notification log past 16 and 32 bits.
 | layout of sm_chunk, min build (1,024 chunks a unit), WC and BC at 575 MHz | as above | routed, 0 DRC violations, setup +107.3 ps (WC), hold +24.6 ps (BC); the equivalence check gave no answer (missed, see known issues) | `make pnr-unit UNIT=sm_chunk` |
 | gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it (reduced build) | `make gates` |
 | gate level, a write, a read and a completion on every channel | passes | no result: the test had run for over 115 minutes of wall time on the synthesized reduced top when the release was cut (an earlier run was ended by the machine running out of memory) | `make gates` |
-| CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 82 minutes of wall time for a `.ci/run` of the released RTL in a fresh clone with an empty HOME, on 8 cores beside a gate-level simulation (`top_max` alone 52 minutes, `top_fail_load` 40); CPU time not measured whole. That run failed on `top_fail::RetryRestoreTimeout` and seven cover point bins, which are now listed as known failures | `make ci` |
+| CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 82 minutes of wall time for a `.ci/run` of the released RTL in a fresh clone with an empty HOME, on 8 cores beside a gate-level simulation (`top_max` alone 52 minutes, `top_fail_load` 40); CPU time not measured whole. That run failed on `top_fail::RetryRestoreTimeout` and seven cover point bins. Four of the bins are listed as known failures, and the other three come from `top_cover::TwoPlaneTimeouts`, which hits them since its fix (read from `build/top_cover/coverage.xml` after `make test-top_cover`, not from a run of `make coverage`) | `make ci` |
 
 ## Known issues
 
