@@ -1,9 +1,9 @@
 // Random reads and writes of tiled RAM wrappers against a shadow array.
 module sm_ram_tiles_tb;
 
-  localparam int SIZES = 6;
-  localparam int DEPTHS[SIZES] = '{274, 1024, 32, 64, 128, 64};
-  localparam int WIDTHS[SIZES] = '{64, 107, 145, 78, 52, 128};
+  localparam int SIZES = 10;
+  localparam int DEPTHS[SIZES] = '{274, 1024, 32, 64, 128, 64, 1024, 1024, 1024, 6144};
+  localparam int WIDTHS[SIZES] = '{64, 107, 145, 78, 52, 128, 10, 8, 6, 13};
   localparam int CYCLES = 20000;
 
   logic clk = 1'b0;
@@ -145,7 +145,7 @@ module sm_ram_tiles_tb;
 
   // END
   initial begin
-    repeat (CYCLES + 6000) @(posedge clk);
+    repeat (CYCLES + 7000) @(posedge clk);
     if (errors == 0) begin
       $display("sm_ram_tiles_tb: pass");
     end else begin
