@@ -88,18 +88,25 @@ PY
 gatesyn ref --top "$top" --ignore-assertions "${macro_boxes[@]}" -o "$eq_dir/in/ref.v" --findings "$eq_dir/findings.txt" \
   "${sources[@]}" >"$eq_dir/ref.log" 2>&1 || { tail -n 20 "$eq_dir/ref.log"; echo "pnr: no reference" >&2; exit 1; }
 
+# The macros come from their libraries rather than from ref.v.boxes,
+# because the synthesis stages that guide the search name them too, and
+# eqcheck drops every stage when a cell is defined nowhere. Both designs
+# then compare the macros at their pins alone, as with the boxes file.
 libs=""
 for group in AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
   OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz; do
   libs+="${libs:+, }'$platform/lib/NLDM/asap7sc7p5t_$group'"
+done
+for lib in $macro_libs; do
+  libs+=", '$lib'"
 done
 
 # The reference writes undriven bits and x as x (see findings.txt), which
 # the netlist may fill with any value.
 cat >"$eq_dir/job.yaml" <<YAML
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
+  - 'in/ref.v'
+  - 'in/net.v'
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
@@ -118,5 +125,6 @@ log_file: eq.log
 YAML
 eq_status=0
 (cd "$eq_dir" && eqcheck --config job.yaml) >"$eq_dir/run.log" 2>&1 || eq_status=$?
+grep -h -o "ladder left out: [^.]*" "$eq_dir/run.log" | head -n 1 || true
 grep -h "Verdict" "$eq_dir/run.log" | tail -n 1 || true
 echo "result equivalence - $eq_status" >>"$out_dir/results.txt"
