@@ -172,8 +172,8 @@ count of the chunk notification log past 16 and 32 bits.
 | formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
 | mutants | every row killed, proved or waived | 30 rows: 27 killed, 2 waived (rows 5 and 26), 1 known survivor (row 15), in the `.ci/run` below | `make mutants` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover and sm_queue, min build, WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all six: routed, 0 DRC violations, worst setup +88.4 ps (sm_recover, WC) and hold +27.4 ps (BC); each routed netlist proved equal to its RTL | `make pnr` |
-| layout of sm_chunk, min build (1,024 chunks a unit), WC and BC at 575 MHz | as above | routed, 0 DRC violations, setup +107.3 ps (WC), hold +24.6 ps (BC); the equivalence check gave no answer (missed, see known issues) | `make pnr-unit UNIT=sm_chunk` |
+| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk and sm_queue (min build) and sm_sched (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all eight: routed, 0 DRC violations, worst setup +47.9 ps (sm_sched, WC) and hold +24.6 ps (sm_chunk, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_sched`, and so on, see `pnr/README.rst`) |
+| layout of sm_bch (reduced build), sm_vector, sm_wbuf and sm_dma | as above | missed: sm_bch not routed, setup +3.2 ps after clock tree synthesis on placement parasitics; sm_vector, sm_wbuf and sm_dma not laid out (see known issues) | `make pnr-unit UNIT=sm_bch` |
 | gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it (reduced build) | `make gates` |
 | gate level, a write, a read and a completion on every channel | passes | no result: the test had run for over 115 minutes of wall time on the synthesized reduced top when the release was cut (an earlier run was ended by the machine running out of memory) | `make gates` |
 | CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 82 minutes of wall time for a `.ci/run` of the released RTL in a fresh clone with an empty HOME, on 8 cores beside a gate-level simulation (`top_max` alone 52 minutes, `top_fail_load` 40); CPU time not measured whole. That run failed on `top_fail::RetryRestoreTimeout` and seven cover point bins, which are now listed as known failures | `make ci` |
@@ -241,19 +241,17 @@ Missed targets, each after two attempts:
 - Host data rate at one microsecond of latency: 13.36 bytes a cycle against
   13.7 (see above).
 - Coverage: see above.
-- Layout: eight of twelve units are laid out (see the results table). The
-  equivalence check of sm_chunk's routed netlist gives no answer (exit 2
-  after about 1,800 s, and again within 2,400 s with `rst_n` named as its
-  reset). sm_bch (reduced build, 344,390 cells) spent over 65 minutes in
-  global placement on three cores and met setup by only 3.2 ps after clock
-  tree synthesis, on its Chien search, so its routing, DRC and equivalence
-  are not known. sm_chan's layout was made before its bus sequence setup
-  moved to the first command cycle and has not been redone. sm_vector,
-  sm_wbuf, sm_sched and sm_dma are not laid out.
-  Their 1R1W arrays that fit no tiling of the platform's register files
-  (the copy rows and PRP table of sm_dma, the next, free and info arrays of
-  sm_sched, the LBA lists of sm_vector and seven arrays of sm_wbuf) would
-  need banked one-port macros with a conflict rule.
+- Layout: eight units pass (see the results table), and four do not.
+  sm_bch (reduced build, 344,390 cells) spent over 65 minutes in global
+  placement on three cores and met setup by only 3.2 ps after clock tree
+  synthesis, on its Chien search, so its routing, DRC and equivalence are
+  not known. It was not run again. sm_vector, sm_wbuf and sm_dma are not
+  laid out, because each holds at least one 1R1W array larger than 16 of
+  the platform's largest register file: the copy rows (8,192 x 22) and PRP
+  table (8,192 x 52) of sm_dma, the two LBA lists of sm_vector (8,192 x 22
+  each on the reduced build) and the op slot ring of sm_wbuf's window
+  (12,288 x 13). They would need banked one-port macros with a conflict
+  rule, or a tiling of 24 to 64 register files each.
 - Mutants: row 15 (the unit queue of a decoder's host write lane, depth 2
   to 1) survives. The queue holds a second unit only when host write
   responses come more than about 640 cycles after a unit's last beat, and
