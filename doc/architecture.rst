@@ -170,6 +170,27 @@ Every unit reports idle to ``sm_regs`` only when nothing it started is
 outstanding. For ``sm_wbuf`` that includes every DRAM write burst still
 waiting for its response.
 
+Host reads
+----------
+
+``sm_dma_rd`` owns the 32 read IDs of the host port, each with a 256-byte
+landing slot. Four clients share them: SQ fetch, LBA lists, PRP lists and
+fills. Every client gets its data back in its own request order, one beat a
+cycle from the landing buffer.
+
+- One ID is kept for PRP list reads. SQ fetches and LBA list reads can hold
+  IDs whose data waits on a command that needs its list walked, and the kept
+  ID lets that walk go on.
+- A fill may take the kept ID too while no SQ fetch or LBA list read is
+  waiting, because fill data always drains into the buffer. Kept from the
+  fills as well, it would leave them 31 reads in flight, too few for 13.7
+  bytes a cycle at one microsecond of host latency.
+- A fill takes each beat as soon as it has landed, and its ID goes back to
+  the pool as the last beat leaves the landing buffer, two cycles after that
+  beat arrived. The next read on the ID goes out two cycles later. The other
+  clients take a read only once all of it has landed, so that every beat of
+  a failed read reaches them with the error set.
+
 Buffer
 ------
 

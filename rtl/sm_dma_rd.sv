@@ -67,6 +67,15 @@ module sm_dma_rd
     return (client == RD_FILL) ? 32 : (client == RD_PRP) ? 4 : 8;
   endfunction
 
+  // A streamed client takes each beat as soon as it has landed, so its ID
+  // goes back to the pool right behind the last beat instead of after a
+  // 16-cycle drain. Only the fill streams, because it fails the whole fill
+  // on an error beat. The other clients act on each beat as it comes, so
+  // every beat of a failed read must reach them with the error set.
+  function automatic logic streamed(input int client);
+    return client == RD_FILL;
+  endfunction
+
   function automatic logic [READ_ID_W-1:0] lowest_set(input logic [NUM_READ_IDS-1:0] bits);
     logic [READ_ID_W-1:0] index;
     index = '0;
@@ -170,12 +179,25 @@ module sm_dma_rd
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
+  // ID RESERVE
+  // The fill may also take the reserved IDs while no queue or vector read
+  // waits. Its data always drains into the buffer, so it never holds an ID
+  // that a list read needs for long, and it can keep all 32 reads in flight.
+  // A waiting queue or vector read puts the reserve back, so that fills
+  // taking every ID as it frees cannot starve it.
+  logic                                   fill_reserve;
+  logic [NUM_RD_CLIENTS-1:0][COUNT_W-1:0] reserve;
+
+  assign fill_reserve = staged_valid[RD_QUEUE] || staged_valid[RD_VECTOR];
+
   always_comb begin
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      reserve[c] = COUNT_W'(RESERVED_IDS);
+      if (c == RD_PRP || (c == RD_FILL && !fill_reserve)) begin
+        reserve[c] = '0;
+      end
       req_need[c] = staged[c].marker ? 2'd0 : staged[c].split ? 2'd2 : 2'd1;
-      eligible[c]   = staged_valid[c] && order_room[c]
-                   && (free_count_q >= COUNT_W'(req_need[c])
-                                       + ((c == RD_PRP) ? COUNT_W'(0) : COUNT_W'(RESERVED_IDS)));
+      eligible[c] = staged_valid[c] && order_room[c] && (free_count_q >= COUNT_W'(req_need[c]) + reserve[c]);
     end
   end
 
@@ -191,6 +213,7 @@ module sm_dma_rd
   logic                             ar_two_q;
   logic        [     READ_ID_W-1:0] ar_first_q;
   logic        [              15:0] ar_ctx_q;
+  logic                             ar_marker_q;
 
   logic        [NUM_RD_CLIENTS-1:0] ar_grant;
   logic        [               1:0] ar_grant_index;
@@ -208,7 +231,7 @@ module sm_dma_rd
   ) u_ar_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (eligible & {NUM_RD_CLIENTS{ar_state_q == AR_IDLE}}),
+      .request    (eligible & {NUM_RD_CLIENTS{ar_state_q == AR_IDLE && !ar_marker_q}}),
       .advance    (ar_pick),
       .grant      (ar_grant),
       .grant_index(ar_grant_index),
@@ -220,6 +243,17 @@ module sm_dma_rd
   assign picked     = staged[ar_grant_index];
 
   assign ar_done    = ar_valid_q && m_host_arready;
+
+  // A marker takes its order entry in the cycle after its pick, from the
+  // client and context registers, so that no path runs from the arbiter into
+  // the order FIFOs. Nothing is picked in that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_marker_q <= 1'b0;
+    end else begin
+      ar_marker_q <= ar_state_q == AR_IDLE && ar_pick && picked.marker;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,15 +322,14 @@ module sm_dma_rd
         id_second: ar_id_q,
         ctx: ar_ctx_q
     };
-    if (ar_state_q == AR_IDLE && ar_pick && picked.marker) begin
+    if (ar_marker_q) begin
       order_push = 1'b1;
-      order_push_client = ar_grant_index;
       order_push_entry = '{
           marker: 1'b1,
           two: 1'b0,
           id_first: '0,
           id_second: '0,
-          ctx: picked.req.ctx
+          ctx: ar_ctx_q
       };
     end else if (ar_done && (ar_state_q == AR_SECOND || !ar_two_q)) begin
       order_push = 1'b1;
@@ -453,6 +486,9 @@ module sm_dma_rd
   logic [NUM_RD_CLIENTS-1:0]                 out_room;
   logic [NUM_RD_CLIENTS-1:0][ OUT_CNT_W-1:0] out_count;
   logic [NUM_RD_CLIENTS-1:0]                 cur_load;
+  logic [NUM_RD_CLIENTS-1:0]                 cur_landed;
+  logic [NUM_RD_CLIENTS-1:0]                 cur_id_last;
+  logic [NUM_RD_CLIENTS-1:0]                 cur_beat_error;
   logic [NUM_RD_CLIENTS-1:0]                 beat_request;
   logic [NUM_RD_CLIENTS-1:0]                 dl_grant;
   logic [               1:0]                 dl_grant_index;
@@ -466,13 +502,25 @@ module sm_dma_rd
 
   always_comb begin
     for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      logic [BEAT_CNT_W-1:0] landed;
+      landed = beat_count_q[cur_id_q[c]];
       out_room[c] = ({1'b0, out_count[c]} + ((pipe_valid_q && pipe_client_q == 2'(c)) ? 4'd1 : 4'd0))
                     < (OUT_CNT_W + 1)'(OUT_DEPTH);
-      cur_load[c] = !cur_valid_q[c] && order_valid[c]
-                 && (order_head[c].marker
-                     || (id_done_q[order_head[c].id_first]
-                         && (!order_head[c].two || id_done_q[order_head[c].id_second])));
-      beat_request[c] = cur_valid_q[c] && out_room[c];
+      if (streamed(c)) begin
+        cur_load[c]       = !cur_valid_q[c] && order_valid[c];
+        cur_landed[c]     = cur_marker_q[c] || ({1'b0, cur_beat_q[c]} < landed);
+        cur_id_last[c]    = id_done_q[cur_id_q[c]] && ({1'b0, cur_beat_q[c]} == landed - 1'b1);
+        cur_beat_error[c] = id_error_q[cur_id_q[c]];
+      end else begin
+        cur_load[c] = !cur_valid_q[c] && order_valid[c]
+                   && (order_head[c].marker
+                       || (id_done_q[order_head[c].id_first]
+                           && (!order_head[c].two || id_done_q[order_head[c].id_second])));
+        cur_landed[c] = 1'b1;
+        cur_id_last[c] = ({1'b0, cur_beat_q[c]} == cur_nbeats_q[c] - 1'b1);
+        cur_beat_error[c] = cur_error_q[c];
+      end
+      beat_request[c] = cur_valid_q[c] && out_room[c] && cur_landed[c];
     end
   end
 
@@ -494,7 +542,7 @@ module sm_dma_rd
   assign dl_id = cur_id_q[dl_grant_index];
   assign dl_beat = cur_beat_q[dl_grant_index];
   assign dl_issue = dl_grant_valid && !dl_marker;
-  assign dl_id_end = dl_issue && ({1'b0, dl_beat} == cur_nbeats_q[dl_grant_index] - 1'b1);
+  assign dl_id_end = dl_issue && cur_id_last[dl_grant_index];
   assign dl_entry_end = dl_grant_valid
                      && (dl_marker || (dl_id_end && (!cur_two_q[dl_grant_index] || cur_phase_q[dl_grant_index])));
 
@@ -557,7 +605,7 @@ module sm_dma_rd
       pipe_client_q <= dl_grant_index;
       pipe_marker_q <= dl_marker;
       pipe_last_q   <= dl_entry_end;
-      pipe_error_q  <= !dl_marker && cur_error_q[dl_grant_index];
+      pipe_error_q  <= !dl_marker && cur_beat_error[dl_grant_index];
       pipe_ctx_q    <= cur_ctx_q[dl_grant_index];
     end
   end
@@ -592,7 +640,7 @@ module sm_dma_rd
 
   // IDLE
   assign idle = (staged_valid == '0) && (free_count_q == COUNT_W'(NUM_READ_IDS)) && (ar_state_q == AR_IDLE)
-             && (cur_valid_q == '0) && !pipe_valid_q && !r_valid_q
+             && !ar_marker_q && (cur_valid_q == '0) && !pipe_valid_q && !r_valid_q
              && (order_valid == '0) && (rsp_valid == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */

@@ -74,8 +74,8 @@ suites that test it are given in parentheses.
   DRAM buffer, and reads of safe ones from NAND. Entries pass the check at
   one a cycle, each decoder's output reaches the host at 7 bytes a cycle,
   and write data behind a PRP list moves at 15 bytes a cycle when the host
-  answers in 40 cycles (`top_io`, `top_traffic`, `top_rates`,
-  `top_host_rates`).
+  answers in 40 cycles and at 14 with one microsecond of host latency
+  (`top_io`, `top_traffic`, `top_rates`, `top_host_rates`).
 - Write rules at the reservation pointer in whole word lines, the open-chunk
   limit, window release on closed chunks, resets with reads of the same
   chunk before and after, and a window reused after the reset of an offline
@@ -159,14 +159,14 @@ count of the chunk notification log past 16 and 32 bits.
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
 | doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 45 cycles | `make test-top_perf` |
 | copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,347 cycles (60 in 320,418 before grouping), read 15 in 214,576 | `make test-top_copy_pages` |
-| write data behind a PRP list, 60 entries, host reads answered in 40 cycles | 15.06 bytes a cycle (one idle cycle between bursts) | 15.49 bytes a cycle | `make test-top_host_rates` |
-| write data behind a PRP list, 60 entries, last beat of each host read 575 cycles after its address | 13.7 bytes a cycle (Gen4 x4 over 32 reads in flight) | 13.36 bytes a cycle (missed, see known issues) | `make test-top_host_rates` |
+| write data behind a PRP list, 60 entries, host reads answered in 40 cycles | 15.06 bytes a cycle (one idle cycle between bursts) | 15.52 bytes a cycle | `make test-top_host_rates` |
+| write data behind a PRP list, 60 entries, last beat of each host read 575 cycles after its address | 13.7 bytes a cycle (Gen4 x4 over 32 reads in flight) | 14.15 bytes a cycle | `make test-top_host_rates` |
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 0.0% (unit 2.3, another channel); the other dies of the failing die's channel ran 0.4% to 4.6% faster than without the failure | `make test-top_fail_load` |
 | clock, whole top, slow corner | 575 MHz | default build met with 22 ps to spare by the layout estimate, latest path in the Chien search of sm_bch; reduced build missed by 4 ps (0.2%), latest path from the lookup FIFO of sm_vector to the window FIFO of sm_wbuf | `make synth`, `make synth SYNTH_BUILD=reduced` |
-| clock, each unit alone, slow corner | 575 MHz | every unit met: sm_regs 17 ps, sm_queue 0, sm_admin 171, sm_admin_log 38, sm_dma 1, sm_vector 2, sm_chunk 56, sm_wbuf 12, sm_sched 2, sm_media_route 326, sm_chan 2, sm_bch 9, sm_enc_source 182, sm_recover 2 (a met unit shows only a few ps, since synthesis trades spare time for area) | `make synth-units` |
+| clock, each unit alone, slow corner | 575 MHz | every unit met: sm_regs 17 ps, sm_queue 0, sm_admin 171, sm_admin_log 38, sm_dma 9, sm_vector 2, sm_chunk 56, sm_wbuf 12, sm_sched 2, sm_media_route 326, sm_chan 2, sm_bch 9, sm_enc_source 182, sm_recover 2 (a met unit shows only a few ps, since synthesis trades spare time for area) | `make synth-units` |
 | line and branch coverage, per unit | 90% of each | 93.8% of lines and 90.6% of branches overall; sm_bch 99.4% and 97.4%, sm_wbuf 99.8% and 98.8%, sm_queue 99.5% and 97.6%, sm_sched 96.6% and 93.1%, sm_regs 96.9% and 94.9%, sm_chan 96.4% and 91.9%, common wrappers and top 100%; below 90%: sm_chunk 85.1% and 81.1%, sm_dma 88.9% and 82.7%, sm_recover 91.2% and 87.2%, sm_admin 93.7% and 89.4%, sm_vector 91.7% and 89.4% (unit testbenches and five top suites under Verilator, figures from the runs of each before the last RTL merge) | `make coverage` |
 | cover points of the test plan | every bin hit | `top_cover` alone hits every bin of the nine points that were short before; eight bins of two points (die faults per op kind, resets in mid-traffic) are listed as known shortfalls, each with the test expected to hit it, since no whole run has been read for them | `make coverage` |
 | formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
@@ -199,11 +199,6 @@ which `make test` and `make coverage` read):
   erases, and the program timeout drop cause) were missed in that run. The
   last three come from `top_cover::TwoPlaneTimeouts`, a known failure; the
   others were hit by `top_cover` on an earlier tree.
-- `top_host_rates::PrpListMicrosecondRate`: with the last beat of every
-  host read 575 cycles after its address, write data behind a PRP list moves
-  at 13.36 bytes a cycle, below the 13.7 that 32 reads in flight must carry
-  at Gen4 x4. Each read slot turns over in about 613 cycles, 38 more than
-  the read itself.
 - `top_cover::TwoPlaneTimeouts`: PAIRED_PROGRAMS reads 2 after a two-plane
   program times out with another pair queued behind it, where the die saw
   one pair start. The channel fails the queued pair of the offline die
@@ -238,8 +233,6 @@ Missed targets, each after two attempts:
   second Chien stage bought no slack and was taken out again. With the
   setup uncertainty raised from 50 to 120 ps the default top met with 43 ps
   beyond it, at 0.04% more area, so the margin belongs in the constraints.
-- Host data rate at one microsecond of latency: 13.36 bytes a cycle against
-  13.7 (see above).
 - Coverage: see above.
 - Layout: eight of twelve units are laid out (see the results table). The
   equivalence check of sm_chunk's routed netlist gives no answer (exit 2
