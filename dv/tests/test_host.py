@@ -141,6 +141,37 @@ class HostTransferErrors(HostTest):
         await env.finish(chan_busy=False, reusable=False)
 
 
+@pyuvm.test()
+class WriteDataErrorInsideBurst(HostTest):
+    """An error on one beat inside a data read fails its entry, with the beats before it already taken."""
+
+    async def body(self):
+        env = self.env
+        axi = env.host_axi
+        await env.start(pairs=1)
+        target = (0, 0, 55)
+        lbas = env.lbas(*target, 0, 2 * WL)
+        failed = WL + 2
+        write = await env.write(lbas, env.payload(len(lbas)), ring=False, wait=False, write_data_errors={failed})
+        address, length = write.data.segments[failed]
+        # the eighth beat of the fifth 256-byte read of the entry
+        beat = ((address + 1024) & ~0xFF) + 16 * 7
+        if not address <= beat < address + length:
+            env.fail(f"test setup: beat 0x{beat:x} outside entry {failed} at 0x{address:x}")
+        axi.add_error(beat, beat + 16, RESP_SLVERR)
+        await env.host.ring(1)
+        await write.done.wait()
+        axi.clear_errors()
+        await env.check_chunks([env.index(*target)])
+
+        wp = env.model.chunk(env.index(*target)).wp
+        command = await env.write(env.lbas(*target, wp, WL), env.payload(WL))
+        env.expect_status(command, ST_SUCCESS)
+        command = await env.read(env.lbas(*target, 0, wp + WL))
+        self.expect_bitmap(command, 0)
+        await env.finish()
+
+
 class ResetMidTrafficBase(HostTest):
     power_cut = False
     tear_mode = "erased"
