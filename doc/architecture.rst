@@ -175,8 +175,8 @@ Host reads
 
 ``sm_dma_rd`` owns the 32 read IDs of the host port, each with a 256-byte
 landing slot. Four clients share them: SQ fetch, LBA lists, PRP lists and
-fills. Every client gets its data back in its own request order, one beat a
-cycle from the landing buffer.
+fills. The landing buffer gives out one beat a cycle, and every client gets
+its data back in its own request order.
 
 - One ID is kept for PRP list reads. SQ fetches and LBA list reads can hold
   IDs whose data waits on a command that needs its list walked, and the kept
