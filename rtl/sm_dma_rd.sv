@@ -68,10 +68,9 @@ module sm_dma_rd
   endfunction
 
   // A streamed client takes each beat as soon as it has landed, so its ID
-  // goes back to the pool right behind the last beat instead of after a
-  // 16-cycle drain. Only the fill streams, because it fails the whole fill
-  // on an error beat. The other clients act on each beat as it comes, so
-  // every beat of a failed read must reach them with the error set.
+  // frees right behind the last beat instead of after a 16-cycle drain. Only
+  // the fill streams, since it fails the whole fill on an error beat, while
+  // the other clients need the error on every beat of a failed read.
   function automatic logic streamed(input int client);
     return client == RD_FILL;
   endfunction
@@ -180,11 +179,9 @@ module sm_dma_rd
   end
 
   // ID RESERVE
-  // The fill may also take the reserved IDs while no queue or vector read
-  // waits. Its data always drains into the buffer, so it never holds an ID
-  // that a list read needs for long, and it can keep all 32 reads in flight.
-  // A waiting queue or vector read puts the reserve back, so that fills
-  // taking every ID as it frees cannot starve it.
+  // The fill may take the reserved IDs while no queue or vector read waits,
+  // because fill data always drains into the buffer. A waiting queue or
+  // vector read puts the reserve back, or fills would take every ID it needs.
   logic                                   fill_reserve;
   logic [NUM_RD_CLIENTS-1:0][COUNT_W-1:0] reserve;
 
