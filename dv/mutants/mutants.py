@@ -17,6 +17,9 @@ TABLE = pathlib.Path(os.environ.get("MUTANT_TABLE", ROOT / "dv" / "mutants" / "t
 README = pathlib.Path(__file__).resolve().parent / "README.rst"
 EQUIV = pathlib.Path(__file__).resolve().parent / "equiv"
 MAX_WAIVERS = 2
+PROOF_KINDS = ("eqy", "json")
+OUTCOMES = ["killed", "proved", "waived", "survived", "not proved", "error", "no build", "timeout",
+            "not applied", "clean fails", "no outcome"]
 FIELDS = ["id", "unit", "file", "line", "old_text", "new_text", "kind", "test"]
 
 # Failure types that count as a kill: a failed check, an HDL assertion that
@@ -290,25 +293,95 @@ def run_test(test, build, rtl, timeout):
     return "survived", ""
 
 
-def prove_row(row, work, timeout):
+def proof_config(row_id):
+    for kind in PROOF_KINDS:
+        path = EQUIV / f"{row_id}.{kind}"
+        if path.exists():
+            return path
+    return None
+
+
+def proved_rows():
+    return {path.stem for kind in PROOF_KINDS for path in EQUIV.glob(f"*.{kind}")}
+
+
+def run_tool(command, work, log_name, timeout, env=None):
+    """Exit status of a proof tool, or None at the wall-clock limit."""
+    with (work / log_name).open("w") as log:
+        try:
+            process = subprocess.Popen(
+                command, cwd=work, stdout=log, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                start_new_session=True, env=env,
+            )
+        except OSError as error:
+            log.write(f"{command[0]}: {error}\n")
+            return -1
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def prove_eqy(row, work, timeout):
     """Equivalence of the clean and the mutated RTL by eqy, from the row's config."""
     template = (EQUIV / f"{row['id']}.eqy").read_text()
     config = work / "equiv.eqy"
     config.write_text(template.replace("{gold}", str(ROOT / "rtl")).replace("{gate}", str(work / "rtl")))
-    with (work / "eqy.log").open("w") as log:
-        process = subprocess.Popen(
-            ["eqy", "-f", config.name, "-d", "equiv", "-j", "2"], cwd=work, stdout=log,
-            stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL, start_new_session=True,
-        )
-        try:
-            status = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return "timeout", "eqy wall-clock limit"
+    status = run_tool(["eqy", "-f", config.name, "-d", "equiv", "-j", "2"], work, "eqy.log", timeout)
+    if status is None:
+        return "timeout", "eqy wall-clock limit"
     if status != 0:
         return "not proved", f"eqy exit {status}, see {work.name}/eqy.log"
     return "proved", "equivalent by eqy"
+
+
+MITER_SBY = """[options]
+mode prove
+depth {depth}
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_rtlil miter.il
+prep -top miter
+
+[files]
+miter.il
+"""
+
+
+def prove_miter(row, work, timeout):
+    """Equivalence from reset by k-induction on a miter of the clean and the mutated unit."""
+    config = json.loads((EQUIV / f"{row['id']}.json").read_text())
+    (work / "miter.json").write_text(json.dumps(config) + "\n")
+    env = dict(os.environ, MITER_CONFIG=str(work / "miter.json"), MITER_GOLD=str(ROOT / "rtl"),
+               MITER_GATE=str(work / "rtl"), MITER_OUTPUT=str(work / "miter.il"))
+    start = time.monotonic()
+    status = run_tool(["yosys", "-q", "-y", str(EQUIV / "miter.py")], work, "miter.log", timeout, env)
+    if status is None:
+        return "timeout", "miter build wall-clock limit"
+    if status != 0 or not (work / "miter.il").exists():
+        return "error", f"miter build exit {status}, see {work.name}/miter.log"
+    (work / "miter.sby").write_text(MITER_SBY.format(depth=config["depth"]))
+    left = max(1, timeout - int(time.monotonic() - start))
+    status = run_tool(["sby", "-f", "miter.sby"], work, "sby.log", left)
+    if status is None:
+        return "timeout", "sby wall-clock limit"
+    # Only a finished proof counts. A failed base case, a failed or undecided
+    # induction step and a tool error all leave the row unproved.
+    summary = (work / "sby.log").read_text() if (work / "sby.log").exists() else ""
+    if status != 0 or "DONE (PASS" not in summary or "successful proof by k-induction" not in summary:
+        return "not proved", f"sby exit {status}, see {work.name}/sby.log"
+    return "proved", f"equal from reset by {config['depth']}-induction"
+
+
+def prove_row(row, work, timeout):
+    if proof_config(row["id"]).suffix == ".eqy":
+        return prove_eqy(row, work, timeout)
+    return prove_miter(row, work, timeout)
 
 
 def run_row(row, out, timeout, waived):
@@ -322,7 +395,7 @@ def run_row(row, out, timeout, waived):
     # A waived row is only applied, which shows that its line is still there.
     if waived:
         return "waived", "see README.rst"
-    if (EQUIV / f"{row['id']}.eqy").exists():
+    if proof_config(row["id"]):
         return prove_row(row, work, timeout)
     return run_test(row["test"], work, work / "rtl", timeout)
 
@@ -377,7 +450,7 @@ def select_rows(ids):
 def plan(rows):
     """Row ids and clean tests to run, longest first, and the tests that need a clean run."""
     waived = read_waivers()
-    proved = {path.stem for path in EQUIV.glob("*.eqy")}
+    proved = proved_rows()
     tests = sorted({row["test"] for row in rows if row["id"] not in waived | proved})
 
     # Runs start longest first, so that a long row never starts last and
@@ -453,11 +526,13 @@ def command_summary(args):
         return 1
     out = (ROOT / args.build).resolve()
     waived = read_waivers()
-    known = read_waivers("Known survivors")
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} allowed")
         return 1
-    proved = {path.stem for path in EQUIV.glob("*.eqy")}
+    proved = proved_rows()
+    if waived & proved:
+        print(f"mutants: rows {', '.join(sorted(waived & proved, key=int))} are both waived and proved")
+        return 1
     _, tests = plan(rows)
 
     # A mutant counts only when the clean run of its test passed, because a
@@ -475,8 +550,6 @@ def command_summary(args):
         outcome, detail = result["outcome"], result["detail"]
         if row["id"] not in waived | proved and not baseline.get(row["test"], True):
             outcome, detail = "clean fails", f"{row['test']} fails on the clean RTL"
-        elif outcome == "survived" and row["id"] in known:
-            outcome, detail = "known survivor", "listed in README.rst"
         results.append((row, outcome, detail, result["seconds"]))
 
     for row, outcome, detail, seconds in results:
@@ -490,17 +563,17 @@ def command_summary(args):
         for row, outcome, detail, seconds in results:
             writer.writerow([row["id"], row["kind"], row["test"], outcome, seconds, detail])
 
-    counts = {}
+    counts = dict.fromkeys(OUTCOMES, 0)
     for _, outcome, _, _ in results:
         counts[outcome] = counts.get(outcome, 0) + 1
-    # A known survivor is an open weakness of the tests, listed with its
-    # reason like a known failing test, and does not fail the run.
-    passed = (counts.get("killed", 0) + counts.get("waived", 0) + counts.get("proved", 0)
-              + counts.get("known survivor", 0))
-    listing = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+    passed = counts["killed"] + counts["waived"] + counts["proved"]
+    listing = ", ".join(f"{count} {outcome}" for outcome, count in counts.items())
     verdict = "PASS" if passed == len(results) else "FAIL"
     total = sum(seconds for _, _, _, seconds in results)
     print(f"mutants: {verdict}, {len(results)} rows: {listing} ({total} s of runs)")
+    left = len(read_table()) - len(results)
+    if left:
+        print(f"mutants: {left} rows of the table were not selected, so this is no result for the table")
     return 0 if passed == len(results) else 1
 
 
