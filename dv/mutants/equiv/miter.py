@@ -82,9 +82,9 @@ def cut_plain_registers():
     unit.fixup_ports()
 
 
-# One copy: its RAMs and unreset registers become inputs that both copies
-# share and outputs that the miter compares, so their contents never have
-# to be the same from the start.
+# One copy. Its RAMs and unreset registers become inputs that both copies
+# share and outputs that the miter compares. That holds for two copies that
+# power up with the same contents, since what they write is checked equal.
 def read_copy(rtl, label):
     tops = " ".join(f"--top {module}" for module in CONFIG["instances"].values())
     run(f"read_slang --best-effort-hierarchy -F {rtl}/{CONFIG['file_list']} {tops}")
