@@ -30,11 +30,11 @@ top_kills_more_TESTS      := HostBackpressure ProgramBehindQueuedReads
 top_plane_fail_more_FROM  := top_plane_fail
 top_plane_fail_more_TESTS := DisableDuringPairProgram RandomPairTraffic
 top_offline_more_FROM     := top_offline
-top_offline_more_TESTS    := RecordEraseFails PairProgramTimeout QueuedEraseTimeout
+top_offline_more_TESTS    := RecordEraseFails PairProgramTimeout QueuedEraseTimeout RebuildTimeoutAfterOpenChunks
 top_abort_more_FROM       := top_abort
 top_abort_more_TESTS      := AbortsInReadTraffic
 top_record_more_FROM      := top_record
-top_record_more_TESTS     := ShutdownPaddingAcrossReset
+top_record_more_TESTS     := ShutdownPaddingAcrossReset DisableDuringShutdownDrain
 
 TOP_DEFAULT_SUITES += $(TOP_PARTS)
 $(foreach part,$(TOP_PARTS),$(eval $(part)_MODULES = $$($($(part)_FROM)_MODULES)))
@@ -60,11 +60,11 @@ top_host_MODULES     := test_host
 top_powercut_MODULES := test_powercut
 top_review_MODULES   := test_review
 top_fail_MODULES     := test_fail_paths
-top_fail_drops_MODULES := test_fail_drops
+top_fail_drops_MODULES := test_fail_drops test_window_reuse
 top_fail_die_MODULES := test_fail_die
 top_fail_load_MODULES := test_fail_load
 top_fail_reset_MODULES := test_fail_reset
-top_record_MODULES   := test_record
+top_record_MODULES   := test_record test_shutdown_drain
 top_record_faults_MODULES := test_record_faults
 top_plane_MODULES    := test_plane
 top_plane_fail_MODULES := test_plane_fail
@@ -84,13 +84,13 @@ top_aer_MODULES      := test_aer
 top_aer_smart_MODULES := test_aer_smart
 top_abort_MODULES    := test_abort
 top_irq_MODULES      := test_irq test_irq_exact
-top_irq_mask_MODULES := test_irq_mask
+top_irq_mask_MODULES := test_irq_mask test_irq_burst
 top_irq_time_MODULES := test_irq_time
-top_offline_MODULES  := test_offline
+top_offline_MODULES  := test_offline test_rebuild_open
 top_rates_MODULES    := test_rates
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
-top_q3_MODULES       := test_builds test_queue_errors
+top_q3_MODULES       := test_builds test_queue_errors test_queue_limits
 
 # Suites that measure a target run on the default build. So does the offline
 # suite, whose records name chunks above 63 and whose rebuild timeout covers
