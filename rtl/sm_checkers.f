@@ -3,6 +3,7 @@ checkers/sm_fifo_checker.sv
 checkers/sm_admin_checker.sv
 checkers/sm_bch_checker.sv
 checkers/sm_chan_checker.sv
+checkers/sm_chan_die_checker.sv
 checkers/sm_chunk_checker.sv
 checkers/sm_dma_checker.sv
 checkers/sm_dma_copy_checker.sv
