@@ -6,13 +6,15 @@ from cocotb.triggers import Timer
 
 from tb import bch
 from tb.config import (CHUNK_OFFLINE, CHUNK_STATE_NAMES, CLOCK_PERIOD_PS, LID_CHUNK_INFO, PAGES_PER_WORDLINE,
-                       REG_RETRY_LEVELS, REG_RETRY_OFFSET, REG_TIMEOUT_READ, SECTORS_PER_PAGE, SECTORS_PER_WORDLINE,
-                       ST_OFFLINE_CHUNK, ST_SUCCESS, ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT, status_name)
+                       REG_RETRY_LEVELS, REG_RETRY_OFFSET, REG_TIMEOUT_ERASE, REG_TIMEOUT_PROG, REG_TIMEOUT_READ,
+                       SECTORS_PER_PAGE, SECTORS_PER_WORDLINE, ST_OFFLINE_CHUNK, ST_SUCCESS, ST_UNRECOVERED_READ,
+                       ST_UNWRITTEN, ST_WRITE_FAULT, status_name)
 from tb.env import SmTest
 
 WL = SECTORS_PER_WORDLINE
 IMAGE_CHUNK = 30
 IMAGE_WORDLINES = 4
+TIMEOUT = 20_000
 HELD_DATA_CYCLES = 120_000
 
 
@@ -202,8 +204,10 @@ class RetryRestoreTimeout(FailPathTest):
         build = env.build
         suite_media(env)
         vendor = env.functional_vendor()
+        # The record op of each stuck die polls it until the program limit,
+        # one die after the other, so every limit is kept short.
         vendor.update({REG_RETRY_LEVELS: 2, REG_RETRY_OFFSET: 0x10, REG_RETRY_OFFSET + 4: 0x20,
-                       REG_TIMEOUT_READ: 20_000})
+                       REG_TIMEOUT_READ: TIMEOUT, REG_TIMEOUT_PROG: TIMEOUT, REG_TIMEOUT_ERASE: TIMEOUT})
         await env.start(pairs=2, vendor=vendor)
         recovered = (0, 0)
         lost = (build.channels - 1, build.dies - 1)
@@ -217,13 +221,17 @@ class RetryRestoreTimeout(FailPathTest):
                     for address in (recovered, lost)]
         lbas = (env.lbas(*recovered, IMAGE_CHUNK, 4, 4) + env.lbas(*lost, IMAGE_CHUNK, 8, 4)
                 + env.lbas(*healthy, IMAGE_CHUNK, 0, 4))
+        # A fresh start sets every die's offset to 0 after rst_n, so only the
+        # offsets set since the read count.
+        first = len(env.scoreboard.features)
         command = await env.read(lbas)
         for trigger in triggers:
             if not trigger.fired:
                 env.fail("the command ended before both dies were stuck in the offset restore")
         self.expect(command, ST_UNRECOVERED_READ, 1 << 5)
         for address in (recovered, lost):
-            offsets = [offset for group, pu, offset, _ in env.scoreboard.features if (group, pu) == address]
+            offsets = [offset for group, pu, offset, _ in env.scoreboard.features[first:]
+                       if (group, pu) == address]
             if offsets != [0x10, 0]:
                 env.fail(f"read offsets set on die {address[0]}.{address[1]}: {offsets}, expected 0x10, then 0")
 
@@ -238,4 +246,7 @@ class RetryRestoreTimeout(FailPathTest):
         self.expect(command, ST_UNRECOVERED_READ, 0b11)
         command = await env.write(env.lbas(*recovered, IMAGE_CHUNK, IMAGE_WORDLINES * WL, WL), env.payload(WL))
         self.expect(command, ST_OFFLINE_CHUNK, (1 << WL) - 1)
+
+        # BOTH RECORD OPS TIME OUT AND THE BUSES GO QUIET
+        await env.wait_nand_idle(limit=3 * TIMEOUT)
         await env.finish(reusable=False)

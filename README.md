@@ -108,8 +108,9 @@ suites that test it are given in parentheses.
   read-offset restore: the die goes offline with every open chunk, the
   rebuilt ones included, each with a notification entry and a record bit,
   its queued work fails at once, and buffered sectors stay readable. A die
-  that times out during the rebuild gets its entries too (`top_fail_die`,
-  `top_notes`, `top_offline`).
+  that stays busy times out its record op as well and then gets no more
+  bus cycles. A die that times out during the rebuild gets its entries too
+  (`top_fail`, `top_fail_die`, `top_notes`, `top_offline`).
 - PRP lists across list pages and SLVERR or DECERR on lists and data
   (`top_host`).
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
@@ -176,29 +177,22 @@ count of the chunk notification log past 16 and 32 bits.
 | layout of sm_chunk, min build (1,024 chunks a unit), WC and BC at 575 MHz | as above | routed, 0 DRC violations, setup +107.3 ps (WC), hold +24.6 ps (BC); the equivalence check gave no answer (missed, see known issues) | `make pnr-unit UNIT=sm_chunk` |
 | gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it (reduced build) | `make gates` |
 | gate level, a write, a read and a completion on every channel | passes | no result: the test had run for over 115 minutes of wall time on the synthesized reduced top when the release was cut (an earlier run was ended by the machine running out of memory) | `make gates` |
-| CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 82 minutes of wall time for a `.ci/run` of the released RTL in a fresh clone with an empty HOME, on 8 cores beside a gate-level simulation (`top_max` alone 52 minutes, `top_fail_load` 40); CPU time not measured whole. That run failed on `top_fail::RetryRestoreTimeout` and seven cover point bins, which are now listed as known failures | `make ci` |
+| CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 82 minutes of wall time for a `.ci/run` of the released RTL in a fresh clone with an empty HOME, on 8 cores beside a gate-level simulation (`top_max` alone 52 minutes, `top_fail_load` 40); CPU time not measured whole. That run failed on seven cover point bins, which are listed as known failures, and on `top_fail::RetryRestoreTimeout`, a fault of the test that has since been corrected | `make ci` |
 
 ## Known issues
 
-Release 1.0 carries one failing test that can show a hang, found in the
-last full run before the release and not yet explained (the first item
-below). The other items are failing tests, missed targets and weaknesses,
-each listed with its best figure.
+The items below are failing tests, missed targets and weaknesses, each
+listed with its best figure.
 
 Failing tests and coverage shortfalls (listed in `dv/known_failures.txt`,
 which `make test` and `make coverage` read):
 
-- `top_fail::RetryRestoreTimeout`: two dies time out while a read retry
-  sets their read offset back. In the last full run the NAND buses had not
-  gone quiet 2,000,000 cycles later, which may be a channel that never
-  stops. Run alone with the last change to the bus sequence setup of
-  `sm_chan` taken back, the test failed earlier, on the read offsets set on
-  one die. The cause was not found before the release.
 - Seven bins of three cover points (Abort Requested for writes, resets and
   copies, Write Fault for copies, busy timeouts of two-plane programs and
-  erases, and the program timeout drop cause) were missed in that run. The
-  last three come from `top_cover::TwoPlaneTimeouts`, a known failure; the
-  others were hit by `top_cover` on an earlier tree.
+  erases, and the program timeout drop cause) were missed in the last full
+  run before the release. The last three come from
+  `top_cover::TwoPlaneTimeouts`, a known failure; the others were hit by
+  `top_cover` on an earlier tree.
 - `top_host_rates::PrpListMicrosecondRate`: with the last beat of every
   host read 575 cycles after its address, write data behind a PRP list moves
   at 13.36 bytes a cycle, below the 13.7 that 32 reads in flight must carry
