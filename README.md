@@ -258,6 +258,15 @@ Missed targets, each after two attempts:
 
 Weaknesses found by review and not yet fixed:
 
+- A die that stays busy for good holds the record writer for the whole
+  program limit of its record op, because record writes run one at a time
+  on the whole device. With TIMEOUT_PROG at its reset value (16,777,215
+  cycles, about 29 ms) every other die's record write waits that long for
+  each stuck die, and so do a disable and a shutdown, which wait for record
+  writes. In a run of `top_fail::RetryRestoreTimeout` with the limits at
+  20,000 cycles and a log of the bus commands, the record ops of its two
+  stuck dies polled them for 20,000 cycles each, one after the other. The
+  wait of a disable was not run.
 - The entries of a busy timeout come from a walk of the die's rows at no
   more than one row every other cycle (about 2,000 cycles on the default
   build), so a host that reads the notification log at once can miss the
