@@ -108,8 +108,9 @@ suites that test it are given in parentheses.
   read-offset restore: the die goes offline with every open chunk, the
   rebuilt ones included, each with a notification entry and a record bit,
   its queued work fails at once, and buffered sectors stay readable. A die
-  that times out during the rebuild gets its entries too (`top_fail_die`,
-  `top_notes`, `top_offline`).
+  that stays busy times out its record op as well and then gets no more
+  bus cycles. A die that times out during the rebuild gets its entries too
+  (`top_fail`, `top_fail_die`, `top_notes`, `top_offline`).
 - PRP lists across list pages and SLVERR or DECERR on lists and data
   (`top_host`).
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
@@ -180,20 +181,12 @@ count of the chunk notification log past 16 and 32 bits.
 
 ## Known issues
 
-Release 1.0 carries one failing test that can show a hang, found in the
-last full run before the release and not yet explained (the first item
-below). The other items are failing tests, missed targets and weaknesses,
-each listed with its best figure.
+The items below are failing tests, missed targets and weaknesses, each
+listed with its best figure.
 
 Failing tests and coverage shortfalls (listed in `dv/known_failures.txt`,
 which `make test` and `make coverage` read):
 
-- `top_fail::RetryRestoreTimeout`: two dies time out while a read retry
-  sets their read offset back. In the last full run the NAND buses had not
-  gone quiet 2,000,000 cycles later, which may be a channel that never
-  stops. Run alone with the last change to the bus sequence setup of
-  `sm_chan` taken back, the test failed earlier, on the read offsets set on
-  one die. The cause was not found before the release.
 - Four bins of one cover point (Abort Requested for writes, resets and
   copies, and Write Fault for copies) were missed in that run. They were
   hit by `top_cover` on an earlier tree.
@@ -246,6 +239,15 @@ Missed targets, each after two attempts:
 
 Weaknesses found by review and not yet fixed:
 
+- A die that stays busy for good holds the record writer for the whole
+  program limit of its record op, because record writes run one at a time
+  on the whole device. With TIMEOUT_PROG at its reset value (16,777,215
+  cycles, about 29 ms) every other die's record write waits that long for
+  each stuck die, and so do a disable and a shutdown, which wait for record
+  writes. In a run of `top_fail::RetryRestoreTimeout` with the limits at
+  20,000 cycles and a log of the bus commands, the record ops of its two
+  stuck dies polled them for 20,000 cycles each, one after the other. The
+  wait of a disable was not run.
 - The entries of a busy timeout come from a walk of the die's rows at no
   more than one row every other cycle (about 2,000 cycles on the default
   build), so a host that reads the notification log at once can miss the
