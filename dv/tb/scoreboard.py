@@ -45,10 +45,10 @@ class Scoreboard(pyuvm.uvm_component):
         errors = self.env.model.resolve(expectation, completion.status, completion.bitmap)
         if errors:
             fail(f"{command}: " + "; ".join(errors))
-        coverage.sample_io(command)
-        coverage.sample_io_status(command.opcode, completion.status)
         if command.opcode == OPC_VECTOR_READ:
             self._check_read(command)
+        coverage.sample_io(command)
+        coverage.sample_io_status(command.opcode, completion.status)
         for pair in self.env.model.transitions:
             coverage.sample_transition(pair)
         self.env.model.transitions.clear()
