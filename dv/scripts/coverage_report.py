@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import datetime
 import fnmatch
 import pathlib
 import re
@@ -83,6 +84,41 @@ def parse_dat(path):
     if not points:
         raise ReportError(f"{path}: no coverage points")
     return points
+
+
+def run_start(folder):
+    """Start of the suite's last run in seconds, from its results file."""
+    path = folder / "results.xml"
+    if not path.is_file():
+        raise ReportError(f"{folder.name}: no results.xml, the suite did not run or had not finished")
+    try:
+        root = ElementTree.parse(path).getroot()
+    except ElementTree.ParseError as error:
+        raise ReportError(f"{path}: {error}")
+    # A test module's timestamp is taken when its first test ends, so the
+    # run began that test's wall time earlier.
+    starts = []
+    for suite in root.iter("testsuite"):
+        case = suite.find("testcase")
+        if suite.get("timestamp") is None or case is None:
+            continue
+        stamp = datetime.datetime.fromisoformat(suite.get("timestamp")).timestamp()
+        starts.append(stamp - float(case.get("time", "0")))
+    if not starts:
+        raise ReportError(f"{path}: no test ran")
+    return min(starts)
+
+
+def written_in_run(folder, name, start):
+    """A file of the suite folder that its last run wrote."""
+    path = folder / name
+    if not path.is_file():
+        raise ReportError(f"{folder.name}: no {name}, the suite did not run under coverage")
+    # The slack covers the rounding of the timestamps, not a whole run.
+    if path.stat().st_mtime < start - 2.0:
+        raise ReportError(f"{folder.name}: {name} is older than the suite's last run, so it is left from "
+                          f"an earlier one")
+    return path
 
 
 def span(text, default):
@@ -195,16 +231,18 @@ def main():
         known = read_known(args.known)
         exclusions = read_exclusions(args.exclusions)
         plan = read_plan(args.plan)
+        # Each file must come from the suite's last finished run. A report
+        # that runs beside a suite would otherwise read the samples of its
+        # first tests only, or those of an earlier run.
+        starts = {folder: run_start(folder) for folder in [*args.suites, *args.points]}
         for folder in args.suites:
-            for name in ("results.xml", "coverage.dat"):
-                if not (folder / name).is_file():
-                    raise ReportError(f"{folder.name}: no {name}, the suite did not run under coverage")
+            written_in_run(folder, "coverage.dat", starts[folder])
         counts = merge(args.suites)
-        for folder in args.points:
-            if not (folder / "coverage.xml").is_file():
-                raise ReportError(f"{folder.name}: no coverage.xml, the suite did not run")
-        bins = merge_points([folder / "coverage.xml" for folder in [*args.suites, *args.points]
-                             if (folder / "coverage.xml").is_file()])
+        point_files = [written_in_run(folder, "coverage.xml", starts[folder]) for folder in args.points]
+        point_files += [folder / "coverage.xml" for folder in args.suites
+                        if (folder / "coverage.xml").is_file()
+                        and written_in_run(folder, "coverage.xml", starts[folder])]
+        bins = merge_points(point_files)
     except (OSError, ValueError, ReportError) as error:
         print(f"coverage: FAIL, {error}")
         return 1
@@ -269,7 +307,7 @@ def main():
             continue
         for value in missed:
             shortfalls.append((f"{name}.{value}", f"cover point {name} missed bin {value}"))
-    print(f"cover points: {hit_points} of {len(plan)} with every bin hit")
+    print(f"cover points: {hit_points} of {len(plan)} with every bin hit, from {len(point_files)} suites")
 
     failed = False
     for key, message in shortfalls:
