@@ -149,6 +149,16 @@ a test that failed and is not a known failure, a missing or unreadable
 coverage file, and a line of the exclusions, plan or coverage files that it
 cannot parse.
 
+Every coverage file must come from the suite's last finished run. A suite
+removes its ``results.xml`` when it starts, and the report takes the start
+of the run from the new one, so a suite still running or a coverage file
+left from an earlier run fails the target. A suite's ``coverage.xml`` is
+written each time a test passes its final checks, and it holds every sample
+of the run up to then. The samples that a failing test took before its
+failure are each taken after their own check passed, so they count once a
+later test of the suite passes. Samples taken after the last passing test
+of a suite are not written.
+
 By default the target runs the suites again in ``build/coverage``. With
 ``COVERAGE_OWN_RUNS=0`` it reads the runs of ``make test`` instead, which
 must then use ``SIM=verilator SIM_COVERAGE=1``.
