@@ -231,17 +231,36 @@ def main():
         known = read_known(args.known)
         exclusions = read_exclusions(args.exclusions)
         plan = read_plan(args.plan)
-        # Each file must come from the suite's last finished run. A report
-        # that runs beside a suite would otherwise read the samples of its
-        # first tests only, or those of an earlier run.
-        starts = {folder: run_start(folder) for folder in [*args.suites, *args.points]}
-        for folder in args.suites:
-            written_in_run(folder, "coverage.dat", starts[folder])
-        counts = merge(args.suites)
-        point_files = [written_in_run(folder, "coverage.xml", starts[folder]) for folder in args.points]
-        point_files += [folder / "coverage.xml" for folder in args.suites
-                        if (folder / "coverage.xml").is_file()
-                        and written_in_run(folder, "coverage.xml", starts[folder])]
+    except (OSError, ValueError, ReportError) as error:
+        print(f"coverage: FAIL, {error}")
+        return 1
+
+    # Each file must come from the suite's last finished run. A report that
+    # runs beside a suite would otherwise read the samples of its first tests
+    # only, or those of an earlier run. A suite that fails this is left out
+    # and fails the target, and the figures are still given without it.
+    def fresh_files(folder, names, optional=()):
+        try:
+            start = run_start(folder)
+            return [written_in_run(folder, name, start) for name in names] + \
+                   [written_in_run(folder, name, start) for name in optional if (folder / name).is_file()]
+        except (OSError, ValueError, ReportError) as error:
+            problems.append(str(error))
+            return None
+
+    suites = []
+    point_files = []
+    for folder in args.suites:
+        files = fresh_files(folder, ["coverage.dat"], optional=["coverage.xml"])
+        if files is not None:
+            suites.append(folder)
+            point_files += files[1:]
+    for folder in args.points:
+        files = fresh_files(folder, ["coverage.xml"])
+        if files is not None:
+            point_files += files
+    try:
+        counts = merge(suites)
         bins = merge_points(point_files)
     except (OSError, ValueError, ReportError) as error:
         print(f"coverage: FAIL, {error}")
@@ -270,7 +289,7 @@ def main():
     line_figure, branch_figure = percent(total[0], total[1]), percent(total[2], total[3])
     print(f"{'overall':<12}{total[0]:>8} of {total[1]:<6}{line_figure:6.1f}%"
           f"{total[2]:>10} of {total[3]:<6}{branch_figure:6.1f}%")
-    print(f"from {len(args.suites)} suites, {len(exclusions)} exclusions, target {TARGET:.0f}% of each, "
+    print(f"from {len(suites)} suites, {len(exclusions)} exclusions, target {TARGET:.0f}% of each, "
           f"over the units listed")
 
     shortfalls = []
