@@ -25,6 +25,14 @@ spans it is hit. Every arm is a branch, and a process entry is not.
 Parameterized copies of a module and the several instances of ``sm_chan``
 are merged, so a line is hit when any instance or build hits it.
 
+Note that Verilator never counts an arm of a function that ends in
+``return``. We saw this on a small function called once for each of 16
+inputs, whose returning arms all read zero. Such arms are reported as missed
+even when they run. In the RTL this holds 22 points of sm_admin (the event
+and Identify page functions) and 24 in sm_chan_bus, sm_chunk_pad,
+sm_chunk_record, sm_chunk_scan, sm_dma_copy, sm_dma_rd, sm_queue_arb and
+sm_sched.
+
 The target is 90% of the lines and 90% of the branches, in each unit and
 overall. A unit is a top-level block with its submodules (``sm_dma`` with
 ``sm_dma_*``), and the wrappers of ``rtl/common/`` count as one unit.
