@@ -33,6 +33,12 @@ and Identify page functions) and 24 in sm_chan_bus, sm_chunk_pad,
 sm_chunk_record, sm_chunk_scan, sm_dma_copy, sm_dma_rd, sm_queue_arb and
 sm_sched.
 
+The functions of a package get points only in the sm_bch and sm_wbuf
+testbenches, which compile the packages but never call most of their
+functions. The top-level model gives them none. So 22 lines and 7 branches
+of ``sm_chunk_pkg``, 19 lines of ``sm_dma_pkg`` and 3 lines of
+``sm_vector_pkg`` are counted as missed in every run.
+
 The target is 90% of the lines and 90% of the branches, in each unit and
 overall. A unit is a top-level block with its submodules (``sm_dma`` with
 ``sm_dma_*``), and the wrappers of ``rtl/common/`` count as one unit.
