@@ -138,6 +138,7 @@ hits the ones that none of them needs:
 - each I/O opcode with each entry count, and the command checks of each
   opcode (namespace, list alignment, a list read that fails, an address out of
   range, an unknown opcode);
+- a chunk written to closed and then reset;
 - a program failure, a host transfer error and a failed copy source, each
   with a word line dropped behind it, and a copy onto a word line that fails
   to program;

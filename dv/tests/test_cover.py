@@ -13,7 +13,7 @@ from tb.config import (CLOCK_PERIOD_PS, HOST_PAGE, MAX_OPEN_PER_PU, OPC_ABORT, O
                        ST_INVALID_FIELD, ST_INVALID_NS, ST_INVALID_OPCODE, ST_INVALID_QDELETE, ST_INVALID_RESET,
                        ST_INVALID_VECTOR, ST_LBA_OUT_OF_RANGE, ST_OFFLINE_CHUNK, ST_QID_INVALID, ST_QSIZE_INVALID,
                        ST_SUCCESS, ST_TOO_MANY_OPEN, ST_UNRECOVERED_READ, ST_UNWRITTEN, ST_WRITE_FAULT,
-                       ST_WRITE_NEXT_UNIT, status_name)
+                       ST_WRITE_NEXT_UNIT, WORDLINES_PER_BLOCK, status_name)
 from tb.env import SmTest
 from tb.ticker import cycle_now
 from test_fail_paths import page_of
@@ -33,6 +33,7 @@ EVENT_WAIT = 3_000
 BAD_CHUNK = 52
 IMAGE_CHUNK = 54
 IMAGE_WORDLINES = 4
+FULL_CHUNK = 56  # preloaded one word line short of closed
 UNCORRECTABLE_BITS = 45
 SMALL_QUEUE = 4
 QUEUE_LIMIT = 20_000
@@ -174,8 +175,9 @@ class IoShapes(CoverTest):
         build = env.build
         bad = (0, build.dies - 1, BAD_CHUNK)
         image = (1 % build.channels, 0, IMAGE_CHUNK)
+        full = (1 % build.channels, 0, FULL_CHUNK)
         env.add_bad_blocks([bad])
-        env.preload([(*image, IMAGE_WORDLINES)])
+        env.preload([(*image, IMAGE_WORDLINES), (*full, WORDLINES_PER_BLOCK - 1)])
         await env.start(pairs=1)
 
         # ENTRY COUNTS, WITH OUTCOMES FROM THE MODEL
@@ -275,6 +277,14 @@ class IoShapes(CoverTest):
         env.expect_status(command, ST_OFFLINE_CHUNK)
         command = await env.chunk_reset([build.lba(*bad, 0)])
         env.expect_status(command, ST_INVALID_RESET)
+
+        # A CHUNK WRITTEN TO CLOSED, THEN RESET
+        command = await env.write(env.lbas(*full, (WORDLINES_PER_BLOCK - 1) * WL, WL), env.payload(WL))
+        env.expect_status(command, ST_SUCCESS)
+        await env.check_chunks([env.index(*full)])
+        command = await env.chunk_reset([build.lba(*full, 0)])
+        env.expect_status(command, ST_SUCCESS)
+        await env.check_chunks([env.index(*full)])
         await env.finish()
 
     async def list_error(self, opcode, lbas, datas):
