@@ -25,6 +25,20 @@ spans it is hit. Every arm is a branch, and a process entry is not.
 Parameterized copies of a module and the several instances of ``sm_chan``
 are merged, so a line is hit when any instance or build hits it.
 
+Note that Verilator never counts an arm of a function that ends in
+``return``. We saw this on a small function called once for each of 16
+inputs, whose returning arms all read zero. Such arms are reported as missed
+even when they run. In the RTL this holds 22 points of sm_admin (the event
+and Identify page functions) and 24 in sm_chan_bus, sm_chunk_pad,
+sm_chunk_record, sm_chunk_scan, sm_dma_copy, sm_dma_rd, sm_queue_arb and
+sm_sched.
+
+The functions of a package get points only in the sm_bch and sm_wbuf
+testbenches, which compile the packages but never call most of their
+functions. The top-level model gives them none. So 22 lines and 7 branches
+of ``sm_chunk_pkg``, 19 lines of ``sm_dma_pkg`` and 3 lines of
+``sm_vector_pkg`` are counted as missed in every run.
+
 The target is 90% of the lines and 90% of the branches, in each unit and
 overall. A unit is a top-level block with its submodules (``sm_dma`` with
 ``sm_dma_*``), and the wrappers of ``rtl/common/`` count as one unit.
@@ -124,6 +138,7 @@ hits the ones that none of them needs:
 - each I/O opcode with each entry count, and the command checks of each
   opcode (namespace, list alignment, a list read that fails, an address out of
   range, an unknown opcode);
+- a chunk written to closed and then reset;
 - a program failure, a host transfer error and a failed copy source, each
   with a word line dropped behind it, and a copy onto a word line that fails
   to program;
@@ -148,6 +163,16 @@ with the lines and branches not hit. It fails on a suite that did not run,
 a test that failed and is not a known failure, a missing or unreadable
 coverage file, and a line of the exclusions, plan or coverage files that it
 cannot parse.
+
+Every coverage file must come from the suite's last finished run. A suite
+removes its ``results.xml`` when it starts, and the report takes the start
+of the run from the new one, so a suite still running or a coverage file
+left from an earlier run fails the target. A suite's ``coverage.xml`` is
+written each time a test passes its final checks, and it holds every sample
+of the run up to then. The samples that a failing test took before its
+failure are each taken after their own check passed, so they count once a
+later test of the suite passes. Samples taken after the last passing test
+of a suite are not written.
 
 By default the target runs the suites again in ``build/coverage``. With
 ``COVERAGE_OWN_RUNS=0`` it reads the runs of ``make test`` instead, which
