@@ -1,5 +1,10 @@
 # SETTINGS
-SIM         ?= poppy
+# SIM and SIM_COVERAGE given on the command line or in the environment
+# apply to every suite. Left empty, each suite takes its own <suite>_SIM
+# and <suite>_COVERAGE, and SIM_DEFAULT without counting when it sets none.
+SIM_DEFAULT := poppy
+SIM          ?=
+SIM_COVERAGE ?=
 SIM_SEED    ?= 1
 SIM_TIMEOUT ?= 900
 SIM_JOBS    ?= $(shell nproc)
@@ -35,9 +40,11 @@ sim_comma := ,
 sim_join = $(subst $(sim_space),$(2),$(strip $(1)))
 
 # Per-suite settings: <suite>_SEED, <suite>_TIMEOUT, <suite>_DUT (the module
-# that starts in random state, the top level by default), <suite>_PLUSARGS and
-# <suite>_FLAGS (more simulator options).
+# that starts in random state, the top level by default), <suite>_PLUSARGS,
+# <suite>_FLAGS (more Poppy options), <suite>_SIM and <suite>_COVERAGE.
 sim_seed     = $(or $($(1)_SEED),$(SIM_SEED))
+sim_name     = $(or $(SIM),$($(1)_SIM),$(SIM_DEFAULT))
+sim_counting = $(filter 1,$(or $(SIM_COVERAGE),$($(1)_COVERAGE)))
 sim_timeout  = $(or $($(1)_TIMEOUT),$(SIM_TIMEOUT))
 sim_dut      = $(or $($(1)_DUT),$(2))
 sim_defines  = $(addprefix +define+,$(1))
@@ -92,7 +99,8 @@ endef
 
 # VERILATOR
 # Warnings do not stop this build, because the lint target owns them.
-# SIM_COVERAGE=1 adds line and branch counting and cover points. One Vtop is
+# Counting (SIM_COVERAGE=1 or <suite>_COVERAGE=1) adds line and branch
+# points and the cover properties. One Vtop is
 # built for each top level, file list, define set, flag set and coverage
 # setting, and every suite with the same ones runs it, since cocotb takes
 # the test modules from the environment at run time.
@@ -113,7 +121,7 @@ verilator_public = $(if $($(1)_VERILATOR_CONFIG),$(abspath $($(1)_VERILATOR_CONF
 
 # $(1) suite, $(2) file list, $(3) top level, $(6) defines
 verilator_key = $(subst /,_,$(subst =,_,$(subst $(sim_space),_,$(strip \
-  $(3) $(basename $(notdir $(2))) $(6) $(subst -,,$($(1)_VERILATOR_FLAGS)) $(if $(filter 1,$(SIM_COVERAGE)),coverage)))))
+  $(3) $(basename $(notdir $(2))) $(6) $(subst -,,$($(1)_VERILATOR_FLAGS)) $(if $(call sim_counting,$(1)),coverage)))))
 verilator_dir = $(BUILD)/verilator/$(call verilator_key,$(1),$(2),$(3),,,$(6))
 VERILATOR_KEYS :=
 
@@ -134,7 +142,7 @@ $(1)/Vtop: FORCE
 	  --assert \
 	  --x-assign fast --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style \
-	  $(if $(filter 1,$(SIM_COVERAGE)),--coverage-line --coverage-user) \
+	  $(if $(call sim_counting,$(2)),--coverage-line --coverage-user) \
 	  $(if $(filter 1,$(SIM_WAVES)),--trace-fst --trace-structs) \
 	  $(VERILATOR_SIM_FLAGS) \
 	  $($(2)_VERILATOR_FLAGS) \
@@ -154,7 +162,7 @@ define sim_run_verilator
 	    $(if $(filter 1,$(SIM_WAVES)),--trace) \
 	    +verilator+rand+reset+2 \
 	    +verilator+seed+$(call sim_seed,$(1)) \
-	    $(if $(filter 1,$(SIM_COVERAGE)),+verilator+coverage+file+coverage.dat) \
+	    $(if $(call sim_counting,$(1)),+verilator+coverage+file+coverage.dat) \
 	    $($(1)_PLUSARGS) \
 	  >sim.log 2>&1; echo $$? >sim.rc
 	$(call sim_finish,$(1))
@@ -180,10 +188,10 @@ test-$(1): $(BUILD)/$(1)/results.xml
 	$(PYTHON) dv/scripts/check_results.py $(BUILD)/$(1)/results.xml
 
 $(BUILD)/$(1)/results.xml: VERILATOR_DIR := $(call verilator_dir,$(1),$(2),$(3),,,$(6))
-$(BUILD)/$(1)/results.xml: FORCE $(if $(filter verilator,$(SIM)),$(call verilator_dir,$(1),$(2),$(3),,,$(6))/Vtop)
-	$$(call sim_run_$(SIM),$(1),$(2),$(3),$(4),$(5),$(6),$(7))
+$(BUILD)/$(1)/results.xml: FORCE $(if $(filter verilator,$(call sim_name,$(1))),$(call verilator_dir,$(1),$(2),$(3),,,$(6))/Vtop)
+	$$(call sim_run_$(call sim_name,$(1)),$(1),$(2),$(3),$(4),$(5),$(6),$(7))
 
-$(if $(filter verilator,$(SIM)),$(if $(filter $(call verilator_dir,$(1),$(2),$(3),,,$(6)),$(VERILATOR_KEYS)),,\
+$(if $(filter verilator,$(call sim_name,$(1))),$(if $(filter $(call verilator_dir,$(1),$(2),$(3),,,$(6)),$(VERILATOR_KEYS)),,\
   $(eval $(call verilator_build,$(call verilator_dir,$(1),$(2),$(3),,,$(6)),$(1),$(2),$(3),$(6),$(7)))))
 endef
 
