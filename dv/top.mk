@@ -105,12 +105,18 @@ top_min_BUILD := min
 top_max_BUILD := max
 top_q3_BUILD  := q3
 
+# The max build runs with the reduced build's 64 chunks per parallel unit,
+# since its rebuild of 128 dies of 1,024 chunks took most of an hour. The
+# sweep is over channels, dies and queue pairs, and the rebuild of the full
+# table is tested on the default build.
+top_max_DEFINES := SM_CHUNKS_PER_PU=64
+
 # The testbench reads the build from plusargs and checks them against the
 # port widths.
 TOP_PLUSARGS_default := +channels=8 +dies=4 +io_queues=16 +chunks=1024
 TOP_PLUSARGS_reduced := +channels=8 +dies=4 +io_queues=16 +chunks=64
 TOP_PLUSARGS_min     := +channels=2 +dies=1 +io_queues=2 +chunks=1024
-TOP_PLUSARGS_max     := +channels=16 +dies=8 +io_queues=64 +chunks=1024
+TOP_PLUSARGS_max     := +channels=16 +dies=8 +io_queues=64 +chunks=64
 TOP_PLUSARGS_q3      := +channels=2 +dies=1 +io_queues=3 +chunks=1024
 
 # The harness makes its own clock with a delay, which Verilator needs
@@ -120,7 +126,7 @@ TOP_PLUSARGS_q3      := +channels=2 +dies=1 +io_queues=3 +chunks=1024
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_VERILATOR_FLAGS := --timing))
 
 $(foreach suite,$(TOP_SUITES),$(eval \
-  $(call cocotb_suite,$(suite),$(RTL_DIR)/build_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),,$(TOP_HARNESS))))
+  $(call cocotb_suite,$(suite),$(RTL_DIR)/build_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),$($(suite)_DEFINES),$(TOP_HARNESS))))
 
 # A part runs the tests that its filter picks from the modules of the suite
 # it came from, and that suite runs the others. A filter given on the command
@@ -160,9 +166,9 @@ top_review_TIMEOUT        := 3600
 top_offline_TIMEOUT       := 3600
 top_fail_load_TIMEOUT     := 3600
 
-# The max build simulates 128 dies, and its rebuild alone outlasted a limit
-# of 2,400 s in a loaded run, so it gets three times that.
-top_max_TIMEOUT           := 7200
+# The max build simulates 128 dies. With 64 chunks a unit it took 133 CPU
+# seconds (447 s of wall time on a machine loaded threefold).
+top_max_TIMEOUT           := 900
 
 .PHONY: test-top
 test-top: $(foreach suite,$(filter $(TOP_SUITES),$(SUITES_FIRST)) $(TOP_SUITES),$(BUILD)/$(suite)/results.xml)

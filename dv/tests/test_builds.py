@@ -14,7 +14,9 @@ class BuildSmoke(SmTest):
         env = self.env
         build = env.build
         host = env.host
-        env.nand.die(build.channels - 1, build.dies - 1).bad_blocks.add((100, 1))
+        # Chunks that fit 64 a unit
+        bad_block = min(100, build.blocks // 4)
+        env.nand.die(build.channels - 1, build.dies - 1).bad_blocks.add((bad_block, 1))
         scan_cycles = await env.start()
         env.log.info("%d channels of %d dies, %d queue pairs: ready after %d cycles", build.channels, build.dies,
                      build.io_queues, scan_cycles)
@@ -32,7 +34,8 @@ class BuildSmoke(SmTest):
         # EVERY QUEUE PAIR
         commands = []
         for qid in range(1, build.io_queues + 1):
-            lba = build.lba(qid % build.channels, qid % build.dies, 500 + qid % 100, 0)
+            chunk = build.chunks // 2 - 12 + qid % (build.chunks // 4)
+            lba = build.lba(qid % build.channels, qid % build.dies, chunk, 0)
             commands.append(await env.read([lba], sqid=qid, wait=False))
         await host.wait_all(commands)
         for command in commands:
@@ -51,5 +54,5 @@ class BuildSmoke(SmTest):
         command = await env.read(lbas[:64], sqid=build.io_queues)
         env.expect_status(command, ST_SUCCESS)
         await env.check_chunks([env.index(*target) for target in targets]
-                               + [env.index(build.channels - 1, build.dies - 1, 201)])
+                               + [env.index(build.channels - 1, build.dies - 1, 2 * bad_block + 1)])
         await env.finish()
