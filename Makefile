@@ -10,10 +10,13 @@ BUILDS  := default reduced min max q3
 
 .PHONY: ci lint test model mutants format format-check clean
 
-# The longest suites start first, then the mutant runs, because make starts
+# The Verilator models start first, since the suites that run them wait for
+# them, then the longest suites and the mutant runs, because make starts
 # prerequisites in the order they are listed and a long job started last
 # would hold up the end of the run.
-ci: $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) mutants coverage test formal elab lint
+ci: $$(addsuffix /Vtop,$$(VERILATOR_KEYS)) \
+    $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) \
+    mutants coverage test formal elab lint
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
@@ -80,6 +83,10 @@ mutant_targets = $(shell $(PYTHON) dv/mutants/mutants.py targets --build $(MUTAN
 
 mutants: $$(call mutant_targets)
 	$(PYTHON) dv/mutants/mutants.py summary --build $(MUTANT_DIR) $(MUTANT_IDS)
+
+# Every row runs on a changed copy of the RTL, so the runs take the default
+# simulator, which builds no model, whatever simulator the suite takes.
+$(MUTANT_DIR)/%/outcome.json: export SIM = $(SIM_DEFAULT)
 
 $(MUTANT_DIR)/baseline/%/outcome.json: FORCE
 	@$(PYTHON) dv/mutants/mutants.py clean --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*

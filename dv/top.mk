@@ -111,6 +111,15 @@ top_q3_BUILD  := q3
 # table is tested on the default build.
 top_max_DEFINES := SM_CHUNKS_PER_PU=64
 
+# SIMULATORS
+# The suites of the reduced build run under Verilator with counting, which
+# gives their verdict and their line and branch counts in one run, and all
+# of them share one model. The default-build suites and the build sweeps
+# would each need a Verilator model of their own, so they stay on the
+# default simulator, which builds none (see tools/README.rst).
+$(foreach suite,$(TOP_DEFAULT_SUITES),$(if $(filter reduced,$($(suite)_BUILD)),\
+  $(eval $(suite)_SIM := verilator)$(eval $(suite)_COVERAGE := 1)))
+
 # The testbench reads the build from plusargs and checks them against the
 # port widths.
 TOP_PLUSARGS_default := +channels=8 +dies=4 +io_queues=16 +chunks=1024

@@ -11,6 +11,8 @@ top_cover_TIMEOUT      := 1800
 
 $(foreach suite,$(TOP_MORE_SUITES),$(eval $(suite)_BUILD := reduced))
 $(foreach suite,$(TOP_MORE_SUITES),$(eval $(suite)_VERILATOR_FLAGS := --timing))
+$(foreach suite,$(TOP_MORE_SUITES),$(eval $(suite)_SIM := verilator))
+$(foreach suite,$(TOP_MORE_SUITES),$(eval $(suite)_COVERAGE := 1))
 $(foreach suite,$(TOP_MORE_SUITES),$(eval $(suite)_DUT := sm_top))
 $(foreach suite,$(TOP_MORE_SUITES),$(eval $(suite)_PLUSARGS := $(TOP_PLUSARGS_reduced)))
 
