@@ -43,11 +43,11 @@ TOP_BUILD_SUITES   := top_min top_max top_q3
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
 # make test starts these first, longest first, so that none of them is
-# left to run alone at the end. The default-build suites lead, because a
-# cycle of that build takes about twice the CPU time.
-SUITES_FIRST := top_max top_fail_load top_offline top_perf top_rates top_copy top_copy_more top_kills_more \
-                top_abort_more top_review top_record top_plane_perf top_record_faults top_record_more top_copy_credit \
-                top_kills top_min
+# left to run alone at the end. The suites that run the Verilator model wait
+# for it, and the default-build suites fill the slots meanwhile.
+SUITES_FIRST := top_review top_fail_load top_record top_copy top_offline top_abort_more top_kills_more \
+                top_copy_more top_perf top_rates top_io top_chunks top_record_faults top_traffic top_queues \
+                top_copy_credit top_plane_perf top_record_more top_kills
 
 top_bringup_MODULES  := test_bringup
 top_io_MODULES       := test_io
@@ -155,7 +155,10 @@ $(foreach suite,$(TOP_SUITES),$(eval $(suite)_PLUSARGS := $(TOP_PLUSARGS_$($(sui
 # which is about its wall time on a two-core machine under make -j2, and
 # never under 900 s. The suites listed took 50 to 205 CPU seconds on the
 # reduced build. The limits below come from the CPU or wall time of loaded
-# runs, and the other suites keep 2,400 s.
+# runs, and the other suites keep 2,400 s. Under Verilator a limit covers
+# the run alone, since the model is built before it, and each suite's CPU
+# time there was at most 1.5 times its time on the default simulator (the
+# longest, top_review, took 574 CPU seconds).
 TOP_MEASURED_SUITES := top_admin_quick top_logs top_irq_quick top_irq_mask top_bringup top_aer top_aer_smart \
                        top_smart top_irq_time top_abort top_notes top_fail_reset top_powercut top_offline_more
 
