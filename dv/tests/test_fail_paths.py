@@ -197,6 +197,9 @@ class ProgramFailureReadsInFlight(FailPathTest):
 class RetryRestoreTimeout(FailPathTest):
     """Two dies time out while a retry sets the read offset back, one after a pass that decoded."""
 
+    # Three times the longest other test of the suite (about 394,000 cycles)
+    watchdog_cycles = 1_200_000
+
     async def body(self):
         env = self.env
         build = env.build
