@@ -43,11 +43,11 @@ TOP_BUILD_SUITES   := top_min top_max top_q3
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
 # make test starts these first, longest first, so that none of them is
-# left to run alone at the end. The default-build suites lead, because a
-# cycle of that build takes about twice the CPU time.
-SUITES_FIRST := top_max top_fail_load top_offline top_perf top_rates top_copy top_copy_more top_kills_more \
-                top_abort_more top_review top_record top_plane_perf top_record_faults top_record_more top_copy_credit \
-                top_kills top_min
+# left to run alone at the end. The suites that run the Verilator model wait
+# for it, and the default-build suites fill the slots meanwhile.
+SUITES_FIRST := top_review top_fail_load top_record top_copy top_offline top_abort_more top_kills_more \
+                top_copy_more top_perf top_rates top_io top_chunks top_record_faults top_traffic top_queues \
+                top_copy_credit top_plane_perf top_record_more top_kills
 
 top_bringup_MODULES  := test_bringup
 top_io_MODULES       := test_io
@@ -105,12 +105,27 @@ top_min_BUILD := min
 top_max_BUILD := max
 top_q3_BUILD  := q3
 
+# The max build runs with the reduced build's 64 chunks per parallel unit,
+# since its rebuild of 128 dies of 1,024 chunks took most of an hour. The
+# sweep is over channels, dies and queue pairs, and the rebuild of the full
+# table is tested on the default build.
+top_max_DEFINES := SM_CHUNKS_PER_PU=64
+
+# SIMULATORS
+# The suites of the reduced build run under Verilator with counting, which
+# gives their verdict and their line and branch counts in one run, and all
+# of them share one model. The default-build suites and the build sweeps
+# would each need a Verilator model of their own, so they stay on the
+# default simulator, which builds none (see tools/README.rst).
+$(foreach suite,$(TOP_DEFAULT_SUITES),$(if $(filter reduced,$($(suite)_BUILD)),\
+  $(eval $(suite)_SIM := verilator)$(eval $(suite)_COVERAGE := 1)))
+
 # The testbench reads the build from plusargs and checks them against the
 # port widths.
 TOP_PLUSARGS_default := +channels=8 +dies=4 +io_queues=16 +chunks=1024
 TOP_PLUSARGS_reduced := +channels=8 +dies=4 +io_queues=16 +chunks=64
 TOP_PLUSARGS_min     := +channels=2 +dies=1 +io_queues=2 +chunks=1024
-TOP_PLUSARGS_max     := +channels=16 +dies=8 +io_queues=64 +chunks=1024
+TOP_PLUSARGS_max     := +channels=16 +dies=8 +io_queues=64 +chunks=64
 TOP_PLUSARGS_q3      := +channels=2 +dies=1 +io_queues=3 +chunks=1024
 
 # The harness makes its own clock with a delay, which Verilator needs
@@ -120,7 +135,7 @@ TOP_PLUSARGS_q3      := +channels=2 +dies=1 +io_queues=3 +chunks=1024
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_VERILATOR_FLAGS := --timing))
 
 $(foreach suite,$(TOP_SUITES),$(eval \
-  $(call cocotb_suite,$(suite),$(RTL_DIR)/build_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),,$(TOP_HARNESS))))
+  $(call cocotb_suite,$(suite),$(RTL_DIR)/build_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),$($(suite)_DEFINES),$(TOP_HARNESS))))
 
 # A part runs the tests that its filter picks from the modules of the suite
 # it came from, and that suite runs the others. A filter given on the command
@@ -140,7 +155,10 @@ $(foreach suite,$(TOP_SUITES),$(eval $(suite)_PLUSARGS := $(TOP_PLUSARGS_$($(sui
 # which is about its wall time on a two-core machine under make -j2, and
 # never under 900 s. The suites listed took 50 to 205 CPU seconds on the
 # reduced build. The limits below come from the CPU or wall time of loaded
-# runs, and the other suites keep 2,400 s.
+# runs, and the other suites keep 2,400 s. Under Verilator a limit covers
+# the run alone, since the model is built before it, and each suite's CPU
+# time there was at most 1.5 times its time on the default simulator (the
+# longest, top_review, took 574 CPU seconds).
 TOP_MEASURED_SUITES := top_admin_quick top_logs top_irq_quick top_irq_mask top_bringup top_aer top_aer_smart \
                        top_smart top_irq_time top_abort top_notes top_fail_reset top_powercut top_offline_more
 
@@ -160,9 +178,9 @@ top_review_TIMEOUT        := 3600
 top_offline_TIMEOUT       := 3600
 top_fail_load_TIMEOUT     := 3600
 
-# The max build simulates 128 dies, and its rebuild alone outlasted a limit
-# of 2,400 s in a loaded run, so it gets three times that.
-top_max_TIMEOUT           := 7200
+# The max build simulates 128 dies. With 64 chunks a unit it took 133 CPU
+# seconds (447 s of wall time on a machine loaded threefold).
+top_max_TIMEOUT           := 900
 
 .PHONY: test-top
 test-top: $(foreach suite,$(filter $(TOP_SUITES),$(SUITES_FIRST)) $(TOP_SUITES),$(BUILD)/$(suite)/results.xml)
