@@ -1,0 +1,24 @@
+# SUITES ON THE MACRO MODELS
+# A few top-level suites on the layout builds, whose large arrays are tiled
+# from our simulation models of the platform's RAM macros. The reduced build
+# maps register files only, so the min build's suite is there for the
+# one-port RAMs of the chunk table. They run only through make test-macros
+# and stay out of make test and make ci.
+MACRO_SUITES     := top_bringup top_io top_fail top_min
+MACRO_CI_SUITES  := $(SUITES)
+MACRO_CI_RESULTS := $(SUITE_RESULTS)
+
+$(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_VERILATOR_FLAGS := --timing))
+$(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_DUT := sm_top))
+$(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_PLUSARGS := $(TOP_PLUSARGS_$($(suite)_BUILD))))
+$(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_TIMEOUT := $(call sim_timeout,$(suite))))
+
+$(foreach suite,$(MACRO_SUITES),$(eval \
+  $(call cocotb_suite,$(suite)_macros,pnr/layout_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),,$(TOP_HARNESS))))
+
+SUITES        := $(MACRO_CI_SUITES)
+SUITE_RESULTS := $(MACRO_CI_RESULTS)
+
+.PHONY: test-macros
+test-macros: $(foreach suite,$(MACRO_SUITES),$(BUILD)/$(suite)_macros/results.xml)
+	$(PYTHON) dv/scripts/check_results.py $^
