@@ -145,6 +145,7 @@ count of the chunk notification log past 16 and 32 bits.
 | `make format-check` | Verible formatting of every RTL file |
 | `make pnr`, `make pnr-unit UNIT=sm_xxx` | synthesis and layout of units at reduced size, with the results table and equivalence of each routed netlist (outside CI, see `pnr/README.rst`) |
 | `make ram-tiles` | the RAM wrappers tiled from the platform's macros against a shadow array (outside CI) |
+| `make test-macros` | top-level suites on the layout builds with the simulation models of the RAM macros (outside CI, see `pnr/README.rst`) |
 | `make gates` | the gate-level tests of the synthesized top (outside CI) |
 
 `.ci/run` installs the system and Python packages it uses and runs `make ci`.
@@ -193,7 +194,8 @@ which `make test` and `make coverage` read):
   gone quiet 2,000,000 cycles later, which may be a channel that never
   stops. Run alone with the last change to the bus sequence setup of
   `sm_chan` taken back, the test failed earlier, on the read offsets set on
-  one die. The cause was not found before the release.
+  one die. The cause was not found before the release. It fails in the
+  same way on the RAM macro models (`top_fail_macros`).
 - Four bins of one cover point (Abort Requested for writes, resets and
   copies, and Write Fault for copies) were missed in that run. They were
   hit by `top_cover` on an earlier tree.
