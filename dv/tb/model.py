@@ -128,11 +128,16 @@ class Model(CopyModel):
         """
         self.stuck_units.discard(unit)
         self.offline_units.add(unit)
+        # Padding still queued for the die ends with Write Fault and no NAND
+        # cycle, so its chunk goes offline although the shutdown closed it.
+        padding = {index for index, _ in self.padding_expected if self.unit_of(index) == unit}
+        self.padding_expected = {(index, wordline) for index, wordline in self.padding_expected
+                                 if self.unit_of(index) != unit}
         taken = []
         for chunk in self.chunks.values():
             if self.unit_of(chunk.index) != unit:
                 continue
-            if chunk.state == CHUNK_OPEN or chunk.state == CHUNK_FREE and chunk.pending:
+            if chunk.state == CHUNK_OPEN or chunk.state == CHUNK_FREE and chunk.pending or chunk.index in padding:
                 self.set_state(chunk, CHUNK_OFFLINE)
                 taken.append(chunk.index)
         return sorted(taken)

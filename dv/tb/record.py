@@ -106,6 +106,11 @@ class MediaPrograms:
         if expected and (index, wordline) not in expected:
             self.env.fail(f"{die.name}: padding program of chunk {index} word line {wordline}, which the shutdown "
                           f"did not ask for (expected {sorted(expected)[:8]})")
+        if self.env.model.unit_of(index) in self.env.model.offline_units:
+            self.env.fail(f"{die.name}: padding program of chunk {index} word line {wordline} after the die's busy "
+                          f"timeout")
+        # A padding program that the die stays busy on ends as timed out.
+        passed = passed and not self.env.model.die_lost(chunk)
         expected.discard((index, wordline))
         self.paddings.append((index, wordline, passed, cycle))
         self.env.model.padding_ended(index, wordline, passed)
