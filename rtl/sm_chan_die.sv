@@ -93,6 +93,7 @@ module sm_chan_die
   logic                       status_fail;
   logic          [PLANES-1:0] status_planes;
   logic          [BUSY_W-1:0] timeout_limit;
+  logic          [BUSY_W-1:0] timeout_limit_q;  // taken at the op's start
   logic                       limit_hit_q;  // busy timer past the limit, a cycle late
   logic                       poll_due_q;  // poll timer at zero, a cycle late
   logic                       done_seen_q;  // a sequence ended last cycle
@@ -414,13 +415,23 @@ module sm_chan_die
   assign pair_started = pair_started_q;
 
   // BUSY LIMIT
-  // The compare is registered to keep it off the poll result path. It
-  // lags the timer by a cycle, which only moves a timeout to the next poll.
+  // The limit is held from the op's start, so a register write during a
+  // wait applies from the next op. The compare is registered to keep it off
+  // the poll result path. It lags the timer by a cycle, which only moves a
+  // timeout to the next poll.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_limit_q <= '1;
+    end else if (state_q == ST_START) begin
+      timeout_limit_q <= timeout_limit;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_hit_q <= 1'b0;
     end else begin
-      limit_hit_q <= (state_q == ST_WAIT) && (busy_timer_q >= timeout_limit);
+      limit_hit_q <= (state_q == ST_WAIT) && (busy_timer_q >= timeout_limit_q);
     end
   end
 

@@ -10,6 +10,7 @@ module sm_chan_die_checker
     input sm_op_t         op,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input logic          start,         // op taken, before its first step
     input logic          waiting,       // status polls of a busy die
     input logic          seq_grant,
     input logic          seq_done,
@@ -22,15 +23,24 @@ module sm_chan_die_checker
 
   // LIMIT OF THE OP KIND
   // Set Features and the polls after rst_n take the limit of the op they
-  // belong to.
+  // belong to. A limit written during an op applies from the next one.
+  logic [23:0] kind_limit;
   logic [23:0] limit;
 
   always_comb begin
     case (op.kind)
-      OPK_PROGRAM: limit = vendor.timeout_prog;
-      OPK_ERASE:   limit = vendor.timeout_erase;
-      default:     limit = vendor.timeout_read;
+      OPK_PROGRAM: kind_limit = vendor.timeout_prog;
+      OPK_ERASE:   kind_limit = vendor.timeout_erase;
+      default:     kind_limit = vendor.timeout_read;
     endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit <= '1;
+    end else if (start) begin
+      limit <= kind_limit;
+    end
   end
 
   // WAIT LENGTH
@@ -109,6 +119,7 @@ bind sm_chan_die sm_chan_die_checker u_die_checker (
     .rst_n        (rst_n),
     .vendor       (vendor),
     .op           (op_q),
+    .start        (state_q == ST_START),
     .waiting      (state_q == ST_WAIT),
     .seq_grant    (seq_grant),
     .seq_done     (seq_done),
