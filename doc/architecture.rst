@@ -432,7 +432,11 @@ Die offline
 still busy past its limit, marks the die offline until ``rst_n``, and from
 then on ends every op it takes for that die at once, without a bus cycle.
 The die's queues therefore drain through the normal end path, and every
-queued op fails with its kind's status.
+queued op fails with its kind's status. Record writes and erases are the
+only exception. They still go to the die once a poll finds it ready, while
+padding programs end like any other op. The limit is taken from the TIMEOUT
+register of the op's kind when the op starts, so a value written during a
+wait applies from the next op.
 
 ``sm_recover`` queues the die for ``sm_chunk`` on its first timeout end, in
 the same cycle as it queues the chunk event of the op that timed out. The chunk table
