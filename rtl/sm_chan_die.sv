@@ -88,10 +88,12 @@ module sm_chan_die
 
   logic                       accept;
   logic                       retry_read;
+  logic                       record_op;  // offline record write or erase
   logic                       status_ready;
   logic                       status_fail;
   logic          [PLANES-1:0] status_planes;
   logic          [BUSY_W-1:0] timeout_limit;
+  logic          [BUSY_W-1:0] timeout_limit_q;  // taken at the op's start
   logic                       limit_hit_q;  // busy timer past the limit, a cycle late
   logic                       poll_due_q;  // poll timer at zero, a cycle late
   logic                       done_seen_q;  // a sequence ended last cycle
@@ -147,6 +149,10 @@ module sm_chan_die
       first_state = ST_ARRAY;
     end
   end
+
+  // RECORD OPS
+  assign record_op = (op_q.dest == DEST_MEDIA)
+                  && (op_q.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
 
   // REQUEST TO THE SEQUENCER
   always_comb begin
@@ -285,8 +291,9 @@ module sm_chan_die
         // A die that stayed busy past its limit stays out of service until
         // rst_n. Every later op ends at once as timed out, without a bus
         // cycle, so the die's queue drains and a scan still gets an answer.
-        // Record ops still go to it, after a poll finds it ready.
-        if (offline_q && (op_q.dest != DEST_MEDIA)) begin
+        // Record ops still go to it, after a poll finds it ready, but padding
+        // programs never do.
+        if (offline_q && !record_op) begin
           state_q <= ST_FINISH;
         end else if (need_ready_q) begin
           state_q      <= ST_WAIT;
@@ -408,13 +415,23 @@ module sm_chan_die
   assign pair_started = pair_started_q;
 
   // BUSY LIMIT
-  // The compare is registered to keep it off the poll result path. It
-  // lags the timer by a cycle, which only moves a timeout to the next poll.
+  // The limit is held from the op's start, so a register write during a
+  // wait applies from the next op. The compare is registered to keep it off
+  // the poll result path. It lags the timer by a cycle, which only moves a
+  // timeout to the next poll.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timeout_limit_q <= '1;
+    end else if (state_q == ST_START) begin
+      timeout_limit_q <= timeout_limit;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       limit_hit_q <= 1'b0;
     end else begin
-      limit_hit_q <= (state_q == ST_WAIT) && (busy_timer_q >= timeout_limit);
+      limit_hit_q <= (state_q == ST_WAIT) && (busy_timer_q >= timeout_limit_q);
     end
   end
 
