@@ -2,9 +2,10 @@
 # A suite with <suite>_COVERAGE=1 runs under Verilator with line and branch
 # counting, so its run in make test gives both its verdict and its counts,
 # and no suite runs twice. The cover points of the test plan come from every
-# suite, on whichever simulator ran it.
+# top-level suite, on whichever simulator ran it. The unit testbenches sample
+# none.
 COVERAGE_SUITES = $(foreach suite,$(SUITES),$(if $(filter 1,$($(suite)_COVERAGE)),$(suite)))
-COVERAGE_POINTS = $(filter-out $(COVERAGE_SUITES),$(SUITES))
+COVERAGE_POINTS = $(filter-out $(COVERAGE_SUITES),$(filter $(TOP_SUITES),$(SUITES)))
 
 # Public signals and counted files of the top-level model
 sm_tb_VERILATOR_CONFIG := dv/tb/sm_tb.vlt
