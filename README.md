@@ -109,13 +109,16 @@ suites that test it are given in parentheses.
   rebuilt ones included, each with a notification entry and a record bit,
   its queued work fails at once, and buffered sectors stay readable. A die
   that stays busy times out its record op as well and then gets no more
-  bus cycles. A die that times out during the rebuild gets its entries too
-  (`top_fail`, `top_fail_die`, `top_notes`, `top_offline`).
+  bus cycles, and padding programs of a shutdown never reach a die that
+  has timed out. A busy limit written during an op applies from the next
+  op. A die that times out during the rebuild gets its entries too
+  (`top_fail`, `top_fail_die`, `top_notes`, `top_offline`, `top_record`).
 - PRP lists across list pages and SLVERR or DECERR on lists and data
   (`top_host`).
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
-  with 64 queue pairs, a build of 3 I/O queues, and a reduced build with 64
-  chunks per parallel unit (`top_min`, `top_max`, `top_q3`).
+  with 64 queue pairs (run with 64 chunks per parallel unit), a build of 3
+  I/O queues, and a reduced build with 64 chunks per parallel unit
+  (`top_min`, `top_max`, `top_q3`).
 - Two-plane programs and erases of the two chunks of one block, with the fail
   flag of each plane in the status, and counters of the pairs started
   (`top_plane`, `top_plane_fail`, `top_plane_perf`).
@@ -136,9 +139,9 @@ count of the chunk notification log past 16 and 32 bits.
 | --- | --- |
 | `make ci` | the test command that `.ci/run` calls: `lint`, `test`, `elab`, `coverage`, `mutants` and `formal` |
 | `make lint` | Verilator `-Wall` and slang on the default, reduced, min, max and q3 builds |
-| `make test` | the sm_bch and sm_wbuf unit testbenches and the top-level suites, most of them on the reduced build (64 chunks per parallel unit, see `doc/interface.rst`) |
+| `make test` | the sm_bch and sm_wbuf unit testbenches and the top-level suites, most of them on the reduced build (64 chunks per parallel unit, see `doc/interface.rst`); the reduced-build suites and sm_bch run under Verilator with counting, the others on the team's simulator (see `tools/README.rst`) |
 | `make elab` | synthesis reads the whole design and refuses latches, loops and bad drivers |
-| `make coverage` | line and branch coverage from Verilator runs of the unit testbenches and five top-level suites on the reduced build, and the cover points of `doc/test_plan.rst` from every test run |
+| `make coverage` | line and branch coverage from the counted runs of `make test`, and the cover points of `doc/test_plan.rst` from every top-level suite |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each row a make target in make's job slots |
 | `make formal` | the proofs in `formal/` |
 | `make model` | the Murphi models in `model/` (outside CI) |
@@ -148,6 +151,7 @@ count of the chunk notification log past 16 and 32 bits.
 | `make ram-tiles` | the RAM wrappers tiled from the platform's macros against a shadow array (outside CI) |
 | `make test-macros` | top-level suites on the layout builds with the simulation models of the RAM macros (outside CI, see `pnr/README.rst`) |
 | `make gates` | the gate-level tests of the synthesized top (outside CI) |
+| `make test-macros` | four top-level suites on the layout builds, whose large arrays are tiled from our models of the platform's RAM macros (outside CI, see `pnr/README.rst`) |
 
 `.ci/run` installs the system and Python packages it uses and runs `make ci`.
 
@@ -167,58 +171,35 @@ count of the chunk notification log past 16 and 32 bits.
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 0.0% (unit 2.3, another channel); the other dies of the failing die's channel ran 0.4% to 4.6% faster than without the failure | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 22 ps to spare by the layout estimate, latest path in the Chien search of sm_bch; reduced build missed by 4 ps (0.2%), latest path from the lookup FIFO of sm_vector to the window FIFO of sm_wbuf | `make synth`, `make synth SYNTH_BUILD=reduced` |
+| clock, whole top, slow corner | 575 MHz | default build met with 38 ps to spare by the layout estimate, latest path in the Chien search of sm_bch (807,766 cells); min build met with 12 ps | `make synth`, `make synth SYNTH_BUILD=min` |
 | clock, each unit alone, slow corner | 575 MHz | every unit met: sm_regs 17 ps, sm_queue 0, sm_admin 171, sm_admin_log 38, sm_dma 9, sm_vector 2, sm_chunk 56, sm_wbuf 12, sm_sched 2, sm_media_route 326, sm_chan 2, sm_bch 9, sm_enc_source 182, sm_recover 2 (a met unit shows only a few ps, since synthesis trades spare time for area) | `make synth-units` |
-| line and branch coverage, per unit | 90% of each | 93.8% of lines and 90.6% of branches overall; sm_bch 99.4% and 97.4%, sm_wbuf 99.8% and 98.8%, sm_queue 99.5% and 97.6%, sm_sched 96.6% and 93.1%, sm_regs 96.9% and 94.9%, sm_chan 96.4% and 91.9%, common wrappers and top 100%; below 90%: sm_chunk 85.1% and 81.1%, sm_dma 88.9% and 82.7%, sm_recover 91.2% and 87.2%, sm_admin 93.7% and 89.4%, sm_vector 91.7% and 89.4% (unit testbenches and five top suites under Verilator, figures from the runs of each before the last RTL merge) | `make coverage` |
-| cover points of the test plan | every bin hit | `top_cover` alone hits every bin of the nine points that were short before; eight bins of two points (die faults per op kind, resets in mid-traffic) are listed as known shortfalls, each with the test expected to hit it, since no whole run has been read for them | `make coverage` |
+| line and branch coverage, per unit | 90% of each | every unit met: 97.8% of lines and 96.1% of branches overall; lowest sm_admin 94.8% and 90.9%, sm_chunk 93.8% and 91.2%, sm_wbuf 98.7% and 95.0%; every top-level suite of the reduced build and the sm_bch testbench counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
+| cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from every top-level suite | `make coverage` |
 | formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
-| mutants | every row killed, proved or waived | 30 rows: 27 killed, 2 waived (rows 5 and 26), 1 known survivor (row 15), in the `.ci/run` below | `make mutants` |
+| mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk and sm_queue (min build) and sm_sched (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all eight: routed, 0 DRC violations, worst setup +47.9 ps (sm_sched, WC) and hold +24.6 ps (sm_chunk, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_sched`, and so on, see `pnr/README.rst`) |
 | layout of sm_bch (reduced build), sm_vector, sm_wbuf and sm_dma | as above | missed: sm_bch not routed, setup +3.2 ps after clock tree synthesis on placement parasitics; sm_vector, sm_wbuf and sm_dma not laid out (see known issues) | `make pnr-unit UNIT=sm_bch` |
-| gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it (reduced build) | `make gates` |
+| gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it, on the reduced build and again on the min build | `make gates`, `make gates GATES_BUILD=min` |
 | gate level, a write, a read and a completion on every channel | passes | no result: the test had run for over 115 minutes of wall time on the synthesized reduced top when the release was cut (an earlier run was ended by the machine running out of memory) | `make gates` |
 | CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 82 minutes of wall time for a `.ci/run` of the released RTL in a fresh clone with an empty HOME, on 8 cores beside a gate-level simulation (`top_max` alone 52 minutes, `top_fail_load` 40); CPU time not measured whole. That run failed on `top_fail::RetryRestoreTimeout` and seven cover point bins. Four of the bins are listed as known failures, and the other three come from `top_cover::TwoPlaneTimeouts`, which hits them since its fix (read from `build/top_cover/coverage.xml` after `make test-top_cover`, not from a run of `make coverage`) | `make ci` |
 
 ## Known issues
 
-The items below are failing tests, missed targets and weaknesses, each
-listed with its best figure.
-
-Failing tests and coverage shortfalls (listed in `dv/known_failures.txt`,
-which `make test` and `make coverage` read):
-
-- Four bins of one cover point (Abort Requested for writes, resets and
-  copies, and Write Fault for copies) were missed in that run. They were
-  hit by `top_cover` on an earlier tree.
-- `coverage::unit.*`: five units stay below 90% in the Verilator runs that
-  fit the coverage target's budget (sm_chunk 85.1% of lines and 81.1% of
-  branches, sm_dma 88.9% and 82.7%, sm_recover 87.2% of branches, sm_admin
-  and sm_vector 89.4% of branches). The suites aimed at the code missed
-  (copy, failure, record, offline, SMART and AER) run only on the team's
-  simulator, which counts no coverage.
-- `coverage::top.media.op_x_error.*` and `coverage::top.reset.mid_traffic.*`:
-  bins of the test plan's cover points that tests outside `top_cover` are
-  expected to hit, listed by the test that injects each.
+The items below are missed targets and weaknesses, each listed with its
+best figure. `dv/known_failures.txt`, which `make test` and `make coverage`
+read, lists no failing test.
 
 Missed targets, each after two attempts:
 
-- CI time: the whole `.ci/run` takes far more than the 30 minutes and 200
-  CPU minutes aimed at. A run of the released RTL on 8 cores took 82
-  minutes. Most suites now run on the reduced build and the mutant rows on
-  quick tests, but the simulator runs the top at about 2,000 cycles a CPU
-  second (the Python models take about a fifth of that), and `top_max` (128
-  dies of 1,024 chunks each) took 52 minutes alone. Its rebuild on the full
-  table, and the default-build suites that measure targets, are what remain
-  to cut. The run fits CI's 120 minutes on 8 cores, not on 2.
-- Clock margin: the whole default top meets 575 MHz with 22 ps by the
-  layout estimate and the reduced top misses by 4 ps (0.2%, inside the 3% by
-  which layouts part from the estimate). Synthesis spends spare time on
-  area, so the decoder's paths end near zero slack whatever the RTL does: a
-  second Chien stage bought no slack and was taken out again. With the
-  setup uncertainty raised from 50 to 120 ps the default top met with 43 ps
-  beyond it, at 0.04% more area, so the margin belongs in the constraints.
-- Coverage: see above.
+- CI time: CI_TIME_TEXT
+- Clock margin: the whole default top meets 575 MHz with 38 ps by the
+  layout estimate (`make synth`), short of the 70 ps by which runs of the
+  same RTL differ. Synthesis spends spare time on area, so the decoder's
+  paths end near zero slack whatever the RTL does: a second Chien stage
+  bought no slack and was taken out again. With the setup uncertainty
+  raised from 50 to 120 ps the default top met with 43 ps beyond it, at
+  0.04% more area, so the margin belongs in the constraints.
 - Layout: eight units pass (see the results table), and four do not.
   sm_bch (reduced build, 344,390 cells) spent over 65 minutes in global
   placement on three cores and met setup by only 3.2 ps after clock tree
@@ -230,25 +211,45 @@ Missed targets, each after two attempts:
   each on the reduced build) and the op slot ring of sm_wbuf's window
   (12,288 x 13). They would need banked one-port macros with a conflict
   rule, or a tiling of 24 to 64 register files each.
-- Mutants: row 15 (the unit queue of a decoder's host write lane, depth 2
-  to 1) survives. The queue holds a second unit only when host write
-  responses come more than about 640 cycles after a unit's last beat, and
-  the specification states no rate for that case, so no test against the
-  specification can catch it and no equivalence proof holds without an
-  assumption on the host. Both waivers are taken (rows 5 and 26). See
-  `dv/mutants/README.rst`.
+- Gate level: the test of a write, a read and a completion on every channel
+  has no result. On the synthesized reduced top it ran for over 115 minutes
+  without finishing, and on the min top (467,274 cells) it reached the
+  target's limit of two hours, both inside the rebuild of the chunk table
+  at enable (`make gates`, `make gates GATES_BUILD=min`).
 
-Weaknesses found by review and not yet fixed:
+Weaknesses found by review, probes or reasoning, and not yet fixed:
 
 - A die that stays busy for good holds the record writer for the whole
   program limit of its record op, because record writes run one at a time
   on the whole device. With TIMEOUT_PROG at its reset value (16,777,215
   cycles, about 29 ms) every other die's record write waits that long for
   each stuck die, and so do a disable and a shutdown, which wait for record
-  writes. In a run of `top_fail::RetryRestoreTimeout` with the limits at
-  20,000 cycles and a log of the bus commands, the record ops of its two
-  stuck dies polled them for 20,000 cycles each, one after the other. The
-  wait of a disable was not run.
+  writes. The wait of a disable was not run.
+- The poll delays, the poll interval and the retry offsets are read by a
+  channel while an op runs, so a value written then can change that op.
+  The specification says a new value takes effect from the next operation,
+  as the busy limits now do.
+- An aborted command completes only when the commands ahead of it leave
+  admission. In `top_cover::AbortAndDeletionWhileListsLoad` that took
+  about 76,000 cycles, and behind a die stuck at the reset value of
+  TIMEOUT_READ it would take about 29 ms. A Delete of its queue waits the
+  same way. The specification gives no bound.
+- With host write responses 575 cycles late, decoded reads over every
+  channel reach the host at 11.24 bytes a cycle (5.6 a decoder, against 7
+  with prompt responses), because each decoder's host write lane keeps four
+  unit records until their last write response. The specification states
+  the decoder rate only without backpressure on host writes. With write
+  responses held back, the MSI-X message owed at an unmask also came about
+  500 cycles late, and the specification does not say whether its prompt
+  host includes the write response.
+- When fill reads hold all 32 read IDs, a new command's list read waits for
+  the next free ID (about 18 cycles in steady state, up to one host
+  latency after a burst). No data read of a write starts before its whole
+  PRP list is walked, about 1,150 cycles a command at one microsecond of
+  host latency, outside the measured rate.
+- The fill beat path of sm_dma from `cur_id_q` misses 575 MHz by 27 ps
+  with ideal clocks and meets by the layout estimate. A layout of sm_dma
+  may need it cut.
 - The entries of a busy timeout come from a walk of the die's rows at no
   more than one row every other cycle (about 2,000 cycles on the default
   build), so a host that reads the notification log at once can miss the
@@ -265,6 +266,21 @@ Weaknesses found by review and not yet fixed:
   in the builds with one die per channel (min, q3) in `sm_bch`, `sm_chan`,
   `sm_chan_bus` and `sm_chan_pgbuf`. The design never produces those index
   codes.
-- Bitmap rows above 63 of the offline record are read back by one test only
-  (`top_offline::RecordBlockFills`), since most suites run on the reduced
-  build.
+- Tests: bitmap rows above 63 of the offline record are read back by
+  `top_offline::RecordBlockFills` alone. The shutdown test of a die that
+  times out during padding stalls its first padding word line only and
+  checks programs, erases and page reads on that die, not feature writes
+  or polls.
+- Cover samples are written when a test passes its final checks, so the
+  samples of a failing test count only when a later test of its suite
+  passes. Admin completions are sampled whether or not a test checks their
+  status. Verilator counts no function arm that ends in `return` (about 46
+  points, reported missed), and package functions get points only in the
+  unit testbenches, which never call them.
+- The RAM macro models hold their read data until the next read, which the
+  platform's behavioural views of the one-port RAMs do not. The suites of
+  `make test-macros` also passed on copies of the models whose read data
+  turn random after every cycle without a read, which shows no reliance on
+  the hold but proves none. `make lint` does not lint the layout builds,
+  `make ram-tiles` does not check which tiling each shape gets, and the
+  macro suites run in two states, so an unknown read would not show.
