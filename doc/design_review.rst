@@ -671,3 +671,56 @@ their array in some builds.
      - ``make elab`` and ``make lint`` on the default, reduced, min, max and
        q3 builds, ``make test-wbuf``, and ``top_io``, ``top_traffic`` and
        ``top_copy_paths`` on the reduced build
+
+Die faults, pair counts and host reads
+--------------------------------------
+
+Tests and probes of the release found the following faults. They were not
+found by a review of the plan, and the fixes were not reviewed by anyone
+apart from their writers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - F1
+     - medium
+     - A normal shutdown pads three open chunks of one die, and the die
+       stays busy on the first padding program until its limit. The
+       channel still sent the other padding programs to the die after its
+       timeout.
+     - Only record writes and erases reach a die that has timed out.
+       Padding programs of such a die end as timed out with no bus cycle,
+       and their chunks go offline.
+     - ``top_record::ShutdownPaddingOnTimedOutDie``, the channel die
+       checker
+   * - F2
+     - low
+     - TIMEOUT_PROG lowered while a program is held busy. The new limit
+       applied to the program already waiting, which then timed out.
+     - Each die latches the limit of its op's kind when the op starts.
+     - ``top_fail_die::BusyLimitWrittenDuringWait``
+   * - F3
+     - low
+     - A two-plane program times out with another pair queued behind it.
+       PAIRED_PROGRAMS counted both pairs, though the second failed
+       without a bus cycle.
+     - A channel reports the final confirm of each pair as it goes to the
+       die, and the scheduler counts those reports.
+     - ``top_cover::TwoPlaneTimeouts``, the scheduler and channel checkers
+   * - F4
+     - medium
+     - A write behind a PRP list with one microsecond of host latency.
+       Fills had 31 read IDs, since one was kept for list reads, and a
+       read's ID came back only after its whole landing slot drained, so
+       data moved at 13.36 bytes a cycle against the specified 13.7.
+     - Fills may take the kept ID while no list or SQ read waits, and a
+       fill takes each beat as it lands, so its ID frees two cycles after
+       the last beat.
+     - ``top_host_rates::PrpListMicrosecondRate`` (14.15 bytes a cycle),
+       ``top_host::WriteDataErrorInsideBurst``
