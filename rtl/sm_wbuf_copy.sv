@@ -101,15 +101,21 @@ module sm_wbuf_copy
   // The last beat of a copy also queues the drop of its source's reader
   // reference, so it waits for room there.
   logic data_take;
+  logic cancel_pick;
+  logic cancel_wait_q;
 
-  assign wr_valid   = (data_valid && copy_valid && (!data_last || drop_in_ready)) || (cancel_busy_q && !data_valid);
-  assign data_ready = copy_valid && wr_ready && (!data_last || drop_in_ready);
-  assign data_take = data_valid && data_ready;
-  assign copy_pop = data_take && data_last;
+  // A cancel goes out while no copy beat waits. Once shown it stays on the
+  // port until taken, even if copy data lands meanwhile, because a refused
+  // write must hold its payload.
+  assign cancel_pick = cancel_busy_q && (!data_valid || cancel_wait_q);
+  assign wr_valid    = cancel_pick || (data_valid && copy_valid && (!data_last || drop_in_ready));
+  assign data_ready  = !cancel_pick && copy_valid && wr_ready && (!data_last || drop_in_ready);
+  assign data_take   = data_valid && data_ready;
+  assign copy_pop    = data_take && data_last;
 
   always_comb begin
     wr_beat = '{slot: copy_head.dest, beat: beat_q, data: data, last: data_last, cancel: 1'b0};
-    if (!data_valid) begin
+    if (cancel_pick) begin
       wr_beat = '{slot: cancel_slot_q, beat: '0, data: '0, last: 1'b1, cancel: 1'b1};
     end
   end
@@ -118,15 +124,17 @@ module sm_wbuf_copy
     if (!rst_n) begin
       beat_q        <= '0;
       cancel_busy_q <= 1'b0;
+      cancel_wait_q <= 1'b0;
     end else begin
       if (data_take) begin
         beat_q <= data_last ? '0 : beat_q + 1'b1;
       end
       if (take_cancel) begin
         cancel_busy_q <= 1'b1;
-      end else if (wr_valid && wr_ready && !data_valid) begin
+      end else if (cancel_pick && wr_ready) begin
         cancel_busy_q <= 1'b0;
       end
+      cancel_wait_q <= cancel_pick && !wr_ready;
     end
   end
 
