@@ -671,3 +671,31 @@ their array in some builds.
      - ``make elab`` and ``make lint`` on the default, reduced, min, max and
        q3 builds, ``make test-wbuf``, and ``top_io``, ``top_traffic`` and
        ``top_copy_paths`` on the reduced build
+
+Slot copy writes
+----------------
+
+A random copy test failed on the handshake assertion of the slot copy write
+port, under Verilator and the team's simulator alike.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - H1
+     - low
+     - A destination cancel was shown on the slot copy write port while no
+       copy data waited. When the write arbiter refused it and copy data
+       then landed, the port showed the copy beat in its place, so a
+       refused write changed its payload. The arbiter and the write FIFO
+       act only on a taken beat, so no write was lost, but the port broke
+       the handshake rule.
+     - Once a cancel is shown and refused, ``sm_wbuf_copy`` keeps it on the
+       port until it is taken and holds the copy data back meanwhile.
+     - ``wbuf::cancels_among_slot_copies``,
+       ``top_copy_load::RandomCopyTraffic``

@@ -699,3 +699,50 @@ async def copies_into_reserved_slots(dut):
     tb.send_event(WEV_ERASE_START, 0, window)
     await tb.wait_for(lambda: window in tb.releases, what="release after erase start")
     await tb.finish()
+
+
+@cocotb.test(timeout_time=6000, timeout_unit=WATCHDOG_UNIT)
+async def cancels_among_slot_copies(dut):
+    """Destination cancels taken while slot copy reads are in flight, with host fills and NAND copy data
+    holding the write port."""
+    tb = WbufTb(dut, seed=13)
+    await tb.start()
+    tb.set_backpressure(ready_rate=0.6, dram_pause=0.4)
+    await tb.wait_init()
+    window, chunk = 40, chunk_id(3, 12)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    ops = list(range(60, 80))
+    sources = (await program_word_lines(tb, window, ops, 0, 1, full=True))[0]
+    await tb.cycles(200)
+
+    for round_index in range(4):
+        # a reader reference on each source a copy drops at its end
+        tb.answers.clear()
+        for sector in range(SECTORS_PER_WL // 2):
+            tb.send_lookup(window, chunk, sector)
+        await tb.wait_for(lambda: len(tb.answers) == SECTORS_PER_WL // 2, what="source lookups")
+        assert all(answer["hit"] for answer in tb.answers), tb.answers
+
+        # copies and cancels alternate on one word line, host fills and NAND copy beats on another
+        op = ops.pop(0)
+        dests = tb.reserve_wl(op, window, 1 + 2 * round_index)
+        other_op = ops.pop(0)
+        others = tb.reserve_wl(other_op, window, 2 + 2 * round_index)
+        await tb.wait_for(lambda: not tb.awaiting_reserve, what="reservations")
+        for slot in others[:SECTORS_PER_WL // 2]:
+            tb.fill(slot, list(range(SLOT_BEATS)))
+        for slot in others[SECTORS_PER_WL // 2:]:
+            for beat in range(SLOT_BEATS):
+                tb.copy_wr.queue.append({"slot": slot, "beat": beat, "data": tb.rng.getrandbits(128),
+                                         "last": int(beat == SLOT_BEATS - 1), "cancel": 0})
+        for index in range(SECTORS_PER_WL // 2):
+            tb.slot_copy.queue.append({"kind": SCOPY_COPY, "source": sources[index], "dest": dests[2 * index]})
+            tb.slot_copy.queue.append({"kind": SCOPY_CANCEL_DEST, "source": 0, "dest": dests[2 * index + 1]})
+        assert await tb.wait_fill(op)
+        assert not await tb.wait_fill(other_op)
+        tb.send_event(WEV_RESERVE_CANCEL, op, window)
+        tb.send_event(WEV_RESERVE_CANCEL, other_op, window)
+
+    tb.send_event(WEV_ERASE_START, 0, window)
+    await tb.wait_for(lambda: window in tb.releases, what="release after erase start")
+    await tb.finish()
