@@ -724,3 +724,15 @@ apart from their writers.
        the last beat.
      - ``top_host_rates::PrpListMicrosecondRate`` (14.15 bytes a cycle),
        ``top_host::WriteDataErrorInsideBurst``
+   * - F5
+     - low
+     - A destination cancel was shown on the slot copy write port while no
+       copy data waited. When the write arbiter refused it and copy data
+       then landed, the port showed the copy beat in its place, so a
+       refused write changed its payload. The arbiter and the write FIFO
+       act only on a taken beat, so no write was lost, but the port broke
+       the handshake rule (seen as an assertion in ``top_copy_load``).
+     - Once a cancel is shown and refused, ``sm_wbuf_copy`` keeps it on the
+       port until it is taken and holds the copy data back meanwhile.
+     - ``wbuf::cancels_among_slot_copies``,
+       ``top_copy_load::RandomCopyTraffic``
