@@ -247,6 +247,10 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   latency after a burst). No data read of a write starts before its whole
   PRP list is walked, about 1,150 cycles a command at one microsecond of
   host latency, outside the measured rate.
+- A destination cancel on the slot copy write port of sm_wbuf ends the
+  DRAM write arbiter's hold on the copy stream, so a cancel between copy
+  beats cuts a copy's 16-beat DRAM burst short. This costs write
+  efficiency, not data, and no test measures it.
 - The fill beat path of sm_dma from `cur_id_q` misses 575 MHz by 27 ps
   with ideal clocks and meets by the layout estimate. A layout of sm_dma
   may need it cut.
