@@ -182,7 +182,7 @@ count of the chunk notification log past 16 and 32 bits.
 | layout of sm_bch (reduced build), sm_vector, sm_wbuf and sm_dma | as above | missed: sm_bch not routed, setup +3.2 ps after clock tree synthesis on placement parasitics; sm_vector, sm_wbuf and sm_dma not laid out (see known issues) | `make pnr-unit UNIT=sm_bch` |
 | gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it, on the reduced build and again on the min build | `make gates`, `make gates GATES_BUILD=min` |
 | gate level, a write, a read and a completion on every channel | passes | no result: the test had run for over 115 minutes of wall time on the synthesized reduced top when the release was cut (an earlier run was ended by the machine running out of memory) | `make gates` |
-| CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 82 minutes of wall time for a `.ci/run` of the released RTL in a fresh clone with an empty HOME, on 8 cores beside a gate-level simulation (`top_max` alone 52 minutes, `top_fail_load` 40); CPU time not measured whole. That run failed on `top_fail::RetryRestoreTimeout` and seven cover point bins. Four of the bins are listed as known failures, and the other three come from `top_cover::TwoPlaneTimeouts`, which hits them since its fix (read from `build/top_cover/coverage.xml` after `make test-top_cover`, not from a run of `make coverage`) | `make ci` |
+| CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 44.7 minutes of wall time and 258 CPU minutes (15,390 s user and 115 s system) for a `.ci/run` in a fresh clone with an empty HOME on 8 cores, with no other load; 199 tests passed, 0 failed, mutants 1,358 s of runs | `make ci` |
 
 ## Known issues
 
@@ -192,7 +192,18 @@ read, lists no failing test.
 
 Missed targets, each after two attempts:
 
-- CI time: CI_TIME_TEXT
+- CI time: the whole `.ci/run` took 44.7 minutes of wall time and
+  258 CPU minutes on 8 cores, against 30 minutes and 200 CPU minutes. On
+  a machine of 2 cores it would need about 130 minutes, past CI's 120.
+  Every suite now runs once: the reduced-build suites and the BCH
+  testbench under Verilator with counting, which gives both the verdict
+  and the coverage, and `top_max` on 64 chunks a unit (it took 52 minutes
+  alone on 1,024). What remains is the CPU time of the reduced-build
+  suites (about 150 CPU minutes by runs of each suite alone, most of it in
+  the Python models of the
+  testbench) and the mutant runs (about 23). The next cuts are shorter die
+  timings in the functional suites and fewer clean runs for the mutant
+  rows.
 - Clock margin: the whole default top meets 575 MHz with 38 ps by the
   layout estimate (`make synth`), short of the 70 ps by which runs of the
   same RTL differ. Synthesis spends spare time on area, so the decoder's
