@@ -149,7 +149,6 @@ count of the chunk notification log past 16 and 32 bits.
 | `make format-check` | Verible formatting of every RTL file |
 | `make pnr`, `make pnr-unit UNIT=sm_xxx` | synthesis and layout of units at reduced size, with the results table and equivalence of each routed netlist (outside CI, see `pnr/README.rst`) |
 | `make ram-tiles` | the RAM wrappers tiled from the platform's macros against a shadow array (outside CI) |
-| `make test-macros` | top-level suites on the layout builds with the simulation models of the RAM macros (outside CI, see `pnr/README.rst`) |
 | `make gates` | the gate-level tests of the synthesized top (outside CI) |
 | `make test-macros` | four top-level suites on the layout builds, whose large arrays are tiled from our models of the platform's RAM macros (outside CI, see `pnr/README.rst`) |
 
