@@ -1,3 +1,4 @@
+import pathlib
 import random
 
 import cocotb
@@ -13,6 +14,8 @@ from bch_env import (CLOCK_PS, CYCLES_PER_CODEWORD, ERASED_BINS, ERROR_BINS, POL
 THROUGHPUT_TARGET = 7.0  # decoded bytes a cycle, each decoder
 TEST_TIMEOUT_MS = 20
 LONG_TEST_TIMEOUT_MS = 400
+CASES = pathlib.Path(__file__).resolve().parents[2] / "tests" / "cases"
+GOLDEN_GAMMA = np.uint64(0x9E3779B97F4A7C15)
 IDLE_IN_RESET = ("bch_chan_dec_ready", "bch_chan_enc_ready", "bch_wbuf_data_ready", "bch_dma_valid",
                  "bch_recover_valid", "bch_wbuf_rd_valid", "bch_chan_enc_valid")
 
@@ -113,6 +116,17 @@ class BchTest(pyuvm.uvm_test):
         positions = [rng.choice(bch_ref.CW_BITS, int(number), replace=False) for number in errors]
         return self.build_cases(messages, codewords, positions, expect)
 
+    def stored_cases(self, name, count, error_low, error_high, expect):
+        rows = read_cases(name)
+        errors = [len(positions) for _, positions in rows]
+        if len(rows) != count or min(errors) != error_low or max(errors) != error_high:
+            raise ValueError(f"{name}: {len(rows)} codewords with {min(errors)} to {max(errors)} errors, expected "
+                             f"{count} with {error_low} to {error_high}")
+        data = np.stack([seeded_data(seed) for seed, _ in rows])
+        messages = np.unpackbits(data, axis=1)
+        codewords = bch_ref.encode(messages)
+        return self.build_cases(messages, codewords, [positions for _, positions in rows], expect)
+
     def build_cases(self, messages, codewords, positions, expect, labels=None):
         received = bch_ref.flip(codewords, positions)
         beats = bch_ref.bits_to_beats(received)
@@ -170,6 +184,35 @@ class BchTest(pyuvm.uvm_test):
         missed = [f"{point} {bin_}" for point, bin_ in self.covers
                   if after.get((point, bin_), 0) <= before.get((point, bin_), 0)]
         assert not missed, f"cover bins not hit: {', '.join(missed)}"
+
+
+# STORED CASES
+def mix(values):
+    values = (values ^ (values >> np.uint64(30))) * np.uint64(0xBF58476D1CE4E5B9)
+    values = (values ^ (values >> np.uint64(27))) * np.uint64(0x94D049BB133111EB)
+    return values ^ (values >> np.uint64(31))
+
+
+def seeded_data(seed):
+    """The data bytes of a stored codeword, a counter hash of its seed."""
+    start = mix(np.array([seed], dtype=np.uint64))[0]
+    counters = np.arange(1, bch_ref.DATA_BYTES // 8 + 1, dtype=np.uint64)
+    words = mix(start + counters * GOLDEN_GAMMA)
+    return words.astype("<u8").view(np.uint8)
+
+
+def read_cases(name):
+    """Seed, error count and error positions of every codeword of a stored set."""
+    rows = []
+    for line in (CASES / name).read_text().splitlines():
+        if not line or line.startswith("#"):
+            continue
+        seed, errors, *positions = (int(field) for field in line.split())
+        if len(positions) != errors or len(set(positions)) != errors \
+                or any(not 0 <= position < bch_ref.CW_BITS for position in positions):
+            raise ValueError(f"{name}: codeword {seed} lists {len(positions)} positions for {errors} errors")
+        rows.append((seed, np.asarray(positions, dtype=int)))
+    return rows
 
 
 # TESTS
@@ -334,7 +377,7 @@ class correctable_up_to_t(BchTest):
 
     async def body(self):
         count = 2000
-        await self.decode(self.random_cases(count, 0, 40, "correct"))
+        await self.decode(self.stored_cases("bch_correctable.txt", count, 0, 40, "correct"))
         await self.wait_done(self.watchdog_cycles(count))
         self.scoreboard.check_decodes("0 to 40 errors")
         for decoder, rate in sorted(self.scoreboard.throughput().items()):
@@ -350,7 +393,7 @@ class uncorrectable_beyond_t(BchTest):
 
     async def body(self):
         count = 2000
-        await self.decode(self.random_cases(count, 41, 60, "fail"))
+        await self.decode(self.stored_cases("bch_uncorrectable.txt", count, 41, 60, "fail"))
         await self.wait_done(self.watchdog_cycles(count))
         self.scoreboard.check_decodes("41 to 60 errors")
 
