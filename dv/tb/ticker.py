@@ -1,6 +1,6 @@
 import cocotb
+from cocotb import simulator
 from cocotb.triggers import First, RisingEdge, Timer, ValueChange
-from cocotb.utils import get_sim_time
 
 from .config import CLOCK_PERIOD_PS
 
@@ -30,8 +30,16 @@ class Port:
         self.last = value
 
 
+_steps_per_cycle = []
+
+
 def cycle_now():
-    return int(get_sim_time("ps")) // CLOCK_PERIOD_PS
+    # Raw steps, because cocotb's conversion to picoseconds is slow for a
+    # call made every clock.
+    if not _steps_per_cycle:
+        _steps_per_cycle.append(10 ** (-12 - simulator.get_precision()) * CLOCK_PERIOD_PS)
+    high, low = simulator.get_sim_time()
+    return ((high << 32) | low) // _steps_per_cycle[0]
 
 
 class Ticker:
