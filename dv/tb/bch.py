@@ -7,6 +7,7 @@ FIELD_ORDER = 2**14
 CODE_LENGTH = FIELD_ORDER - 1
 PARITY_BITS = 560
 CORRECTABLE = 40
+FIELD_POLYNOMIAL = 0x40A9  # x^14 + x^7 + x^5 + x^3 + 1, galois's default for GF(2^14)
 CODEWORD_BITS = 8 * CODEWORD_BYTES
 
 
@@ -15,14 +16,23 @@ def generator():
     """g(x) as an integer, bit i the coefficient of x^i.
 
     The product runs over the cyclotomic cosets of alpha^1 .. alpha^79 in
-    galois's default GF(2^14), which is far faster than asking galois for
-    the BCH code itself and gives the same polynomial.
+    GF(2^14) built on FIELD_POLYNOMIAL, with alpha = x. Tables of powers and
+    logarithms do the field arithmetic here, because galois took several
+    CPU seconds a suite to compile its own.
     """
-    import galois
+    exponents = [0] * (2 * CODE_LENGTH)
+    logarithms = [0] * FIELD_ORDER
+    value = 1
+    for power in range(CODE_LENGTH):
+        exponents[power] = exponents[power + CODE_LENGTH] = value
+        logarithms[value] = power
+        value <<= 1
+        if value & FIELD_ORDER:
+            value ^= FIELD_POLYNOMIAL
+    if value != 1 or len(set(exponents[:CODE_LENGTH])) != CODE_LENGTH:
+        raise RuntimeError("the field polynomial is not primitive")
 
-    field = galois.GF(FIELD_ORDER)
-    alpha = field.primitive_element
-    product = galois.Poly([1], field=field)
+    product = [1]    # highest power first
     done = set()
     for power in range(1, 2 * CORRECTABLE, 2):
         exponent = power % CODE_LENGTH
@@ -34,11 +44,14 @@ def generator():
             exponent = exponent * 2 % CODE_LENGTH
         done.update(coset)
         for member in coset:
-            product = product * galois.Poly([1, alpha**member], field=field)
-    coefficients = [int(value) for value in product.coeffs]
-    if product.degree != PARITY_BITS or any(value > 1 for value in coefficients):
+            root_log = member
+            product = product + [0]
+            for index in range(len(product) - 2, -1, -1):
+                if product[index]:
+                    product[index + 1] ^= exponents[logarithms[product[index]] + root_log]
+    if len(product) - 1 != PARITY_BITS or any(value > 1 for value in product):
         raise RuntimeError("BCH generator is not a binary polynomial of degree 560")
-    return int("".join(str(value) for value in coefficients), 2)
+    return int("".join(str(value) for value in product), 2)
 
 
 def field_polynomial():
