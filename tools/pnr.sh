@@ -14,7 +14,7 @@ laypnr=$(command -v laypnr) || { echo "pnr: laypnr is not on PATH" >&2; exit 1; 
 config=$(cd "$(dirname "$config")" && pwd)/$(basename "$config")
 
 platform=$FLOW_HOME/platforms/asap7
-macro_cells="fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_2048x39 fakeram_256x64 fakeram7_128x64 fakeram7_256x32"
+macro_cells="fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_128x64 fakeram7_256x32"
 macro_libs=""
 macro_boxes=()
 for cell in $macro_cells; do

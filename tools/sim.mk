@@ -40,7 +40,9 @@ sim_comma := ,
 sim_join = $(subst $(sim_space),$(2),$(strip $(1)))
 
 # Per-suite settings: <suite>_SEED, <suite>_TIMEOUT, <suite>_DUT (the module
-# that starts in random state, the top level by default), <suite>_PLUSARGS,
+# that starts in random state, the top level by default), <suite>_STATES
+# (four: Poppy runs the whole design from unknown values in four states),
+# <suite>_PLUSARGS,
 # <suite>_FLAGS (more Poppy options), <suite>_SIM and <suite>_COVERAGE.
 sim_seed     = $(or $($(1)_SEED),$(SIM_SEED))
 sim_name     = $(or $(SIM),$($(1)_SIM),$(SIM_DEFAULT))
@@ -85,8 +87,8 @@ define sim_run_poppy
 	    --timescale $(SIM_TIMESCALE) \
 	    -vpi $(COCOTB_VPI_ICARUS) \
 	    --seed $(call sim_seed,$(1)) \
-	    --two-state=random:$(call sim_seed,$(1)) \
-	    --two-state-module $(call sim_dut,$(1),$(3)) \
+	    $(if $(filter four,$($(1)_STATES)),,--two-state=random:$(call sim_seed,$(1)) \
+	      --two-state-module $(call sim_dut,$(1),$(3))) \
 	    --stop-after-errors 1 \
 	    $(if $(filter 1,$(SIM_WAVES)),-vcd waves.vcd) \
 	    $($(1)_FLAGS) \
