@@ -9,6 +9,10 @@ MACRO_CI_SUITES  := $(SUITES)
 MACRO_CI_RESULTS := $(SUITE_RESULTS)
 
 $(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_VERILATOR_FLAGS := --timing))
+# The macros drive unknown read data where the platform's views do, so
+# the suites run in four states from unknown registers, where an unknown
+# read that reaches a control decision shows.
+$(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_STATES := four))
 $(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_DUT := sm_top))
 $(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_PLUSARGS := $(TOP_PLUSARGS_$($(suite)_BUILD))))
 $(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_TIMEOUT := $(call sim_timeout,$(suite))))

@@ -29,7 +29,8 @@ export PLACE_DENSITY    ?= 0.50
 # The RAM wrappers tile large arrays from the platform's register files and
 # one-port RAMs.
 MACRO_CELLS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
-              fakeram7_2048x39 fakeram_256x64 fakeram7_128x64 fakeram7_256x32
+              fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
+              fakeram7_128x64 fakeram7_256x32
 export ADDITIONAL_LEFS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lef/$(cell).lef)
 export ADDITIONAL_LIBS = $(foreach cell,$(MACRO_CELLS),$(PLATFORM_DIR)/lib/NLDM/$(cell).lib)
 export MACRO_PLACE_HALO = 2 2

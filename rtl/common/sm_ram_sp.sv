@@ -13,15 +13,19 @@ module sm_ram_sp #(
 );
 
   // The platform's one-port macros have no write mask, so every write
-  // carries the whole word.
+  // carries the whole word. Read data is valid only in the cycle after a
+  // read. The macros return an unknown word after a cycle without a read
+  // and the old word of the written address after a write.
 
   // MACRO CHOICE
   // The layout build tiles arrays over 4,096 bits from the platform's
-  // one-port RAMs (0 none, 1 2048x39, 2 256x64, 3 128x64, 4 256x32), by the
-  // rule of sm_ram_1r1w.
-  localparam int MACRO_COUNT = 4;
-  localparam int MACRO_DEPTHS[MACRO_COUNT] = '{2048, 256, 128, 256};
-  localparam int MACRO_WIDTHS[MACRO_COUNT] = '{39, 64, 64, 32};
+  // one-port RAMs (0 none, 1 2048x39, 2 256x256, 3 256x128, 4 256x64,
+  // 5 128x64, 6 256x32) by the rule of sm_ram_1r1w: at most 16 macros that
+  // use at least half their bits, the fewest macros, and the smaller macro
+  // on a tie. Other arrays stay flops.
+  localparam int MACRO_COUNT = 6;
+  localparam int MACRO_DEPTHS[MACRO_COUNT] = '{2048, 256, 256, 256, 128, 256};
+  localparam int MACRO_WIDTHS[MACRO_COUNT] = '{39, 256, 128, 64, 64, 32};
 
   function automatic int pick_macro(input int depth, input int width);
     int best = 0;
@@ -73,7 +77,16 @@ module sm_ram_sp #(
     end
 
     assign wr_word = (COLUMNS * TILE_WIDTH)'(wdata);
-    assign rdata   = WIDTH'(rd_words[rd_row_q]);
+
+    if (ROWS == (1 << ROW_W)) begin : g_rows_read
+      assign rdata = WIDTH'(rd_words[rd_row_q]);
+    end else begin : g_rows_read_bounded
+      function automatic logic [ROW_W-1:0] bounded(input logic [ROW_W-1:0] row);
+        return (row > ROW_W'(ROWS - 1)) ? ROW_W'(ROWS - 1) : row;
+      endfunction
+
+      assign rdata = WIDTH'(rd_words[bounded(rd_row_q)]);
+    end
 
     // TILES
     for (genvar row = 0; row < ROWS; row++) begin : g_row
@@ -95,7 +108,25 @@ module sm_ram_sp #(
               .wd_in  (wr_word[column*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (tile_rdata)
           );
-        end else if (MACRO == 2) begin : g_256x64
+        end else if (MACRO == 2) begin : g_256x256
+          fakeram7_256x256 u_tile (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(index),
+              .wd_in  (wr_word[column*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_rdata)
+          );
+        end else if (MACRO == 3) begin : g_256x128
+          fakeram_256x128 u_tile (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(index),
+              .wd_in  (wr_word[column*TILE_WIDTH+:TILE_WIDTH]),
+              .rd_out (tile_rdata)
+          );
+        end else if (MACRO == 4) begin : g_256x64
           fakeram_256x64 u_tile (
               .clk    (clk),
               .ce_in  (row_en),
@@ -104,7 +135,7 @@ module sm_ram_sp #(
               .wd_in  (wr_word[column*TILE_WIDTH+:TILE_WIDTH]),
               .rd_out (tile_rdata)
           );
-        end else if (MACRO == 3) begin : g_128x64
+        end else if (MACRO == 5) begin : g_128x64
           fakeram7_128x64 u_tile (
               .clk    (clk),
               .ce_in  (row_en),

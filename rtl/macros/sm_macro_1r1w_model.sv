@@ -15,10 +15,18 @@ module sm_macro_1r1w_model #(
     input  logic [ WIDTH-1:0] wmask_in
 );
 
+  // As in the platform's behavioural view, read data is unknown after a
+  // cycle without ren_in, a read beside a write of its address returns the
+  // old word, and an unknown write address or enable spoils the whole
+  // array. The bit mask is that of the LEF and Liberty views.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge wclk) begin
-    if (wen_in) begin
+    if ($isunknown(wen_in) || (wen_in && $isunknown(waddr_in))) begin
+      for (int word = 0; word < DEPTH; word++) begin
+        mem[word] <= 'x;
+      end
+    end else if (wen_in) begin
       mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
     end
   end
@@ -26,6 +34,8 @@ module sm_macro_1r1w_model #(
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 

@@ -12,15 +12,28 @@ module sm_macro_sp_model #(
     output logic [ WIDTH-1:0] rd_out
 );
 
+  // As in the platform's behavioural view, read data is unknown after a
+  // cycle without ce_in, a write cycle returns the old word at its address,
+  // and an unknown address or write enable spoils the whole array. The view
+  // ORs a written word into the old one, which we take for a flaw of the
+  // view, so a write here replaces the word.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
     if (ce_in) begin
-      if (we_in) begin
-        mem[addr_in] <= wd_in;
+      if ($isunknown(we_in) || $isunknown(addr_in)) begin
+        for (int word = 0; word < DEPTH; word++) begin
+          mem[word] <= 'x;
+        end
+        rd_out <= 'x;
       end else begin
+        if (we_in) begin
+          mem[addr_in] <= wd_in;
+        end
         rd_out <= mem[addr_in];
       end
+    end else begin
+      rd_out <= 'x;
     end
   end
 
