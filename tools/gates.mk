@@ -1,30 +1,95 @@
 # GATE LEVEL
-# The netlist of the whole top from make synth runs the gate-level tests of
-# dv/tests/test_gates.py in Poppy, in four states from unknown registers,
-# with the platform's cell models and the RAM wrappers' own models behind the
-# macro cells of synthesis.
-GATES_BUILD   ?= reduced
-GATES_SYNTH    = $(BUILD)/synth/sm_top_$(GATES_BUILD)
+# The tests of dv/tests/test_gates.py run on the synthesized netlist of the
+# whole top. The build is sized for them: by default the min build (2
+# channels of 1 die) with 64 chunks a parallel unit, the fewest that the
+# specification allows, so the rebuild of the chunk table at enable is
+# short. GATES_BUILD=reduced or min takes a shipped build instead.
+#
+# ResetFromUnknown runs in Poppy in four states from unknown registers, with
+# the platform's cell models (RVT verilog, no specify blocks). The write,
+# read and completion test runs under Verilator on the same netlist, with
+# cell models that Yosys writes from the Liberty functions, because Poppy took
+# over two hours for it. Both runs keep the RAM wrappers' own models behind
+# the macro cells of synthesis.
+GATES_BUILD   ?= small
 GATES_DIR      = $(BUILD)/gates_$(GATES_BUILD)
-GATES_TIMEOUT ?= 7200
+GATES_SYNTH    = $(BUILD)/synth/sm_top_gates_$(GATES_BUILD)
+GATES_TIMEOUT ?= 3600
+GATES_BASE_small    := min
+GATES_DEFINES_small := SM_CHUNKS_PER_PU=64
+TOP_PLUSARGS_small  := +channels=2 +dies=1 +io_queues=2 +chunks=64
+GATES_BASE     = $(or $(GATES_BASE_$(GATES_BUILD)),$(GATES_BUILD))
+GATES_LIST     = $(GATES_DIR)/build.f
+GATES_DEFINES  = $(patsubst +define+%,%,$(filter +define+%,$(file < $(RTL_DIR)/build_$(GATES_BASE).f))) \
+                 $(GATES_DEFINES_$(GATES_BUILD))
+GATES_PLUSARGS = $(TOP_PLUSARGS_$(GATES_BUILD))
+GATES_PACKAGES = $(addprefix $(RTL_DIR)/,$(filter %_pkg.sv,$(file < $(RTL_DIR)/sm_rtl.f)))
+GATES_RTL      = $(GATES_PACKAGES) $(RTL_DIR)/common/sm_ram_1r1w.sv $(RTL_DIR)/common/sm_ram_sp.sv \
+                 $(GATES_DIR)/rams.sv $(TOP_HARNESS)
 GATES_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*.v) \
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATES_DEFINES  = $(patsubst +define+%,%,$(filter +define+%,$(file < $(RTL_DIR)/build_$(GATES_BUILD).f)))
-GATES_PACKAGES = $(addprefix $(RTL_DIR)/,$(filter %_pkg.sv,$(file < $(RTL_DIR)/sm_rtl.f)))
-GATES_SOURCES  = $(GATES_PACKAGES) $(RTL_DIR)/common/sm_ram_1r1w.sv $(RTL_DIR)/common/sm_ram_sp.sv \
-                 $(GATES_SYNTH)/netlist.v $(GATES_DIR)/rams.sv $(TOP_HARNESS)
+GATES_LIBERTY  = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
+GATES_VERILATOR = $(GATES_DIR)/verilator
 
-.PHONY: gates
-gates:
-	@test -s $(GATES_SYNTH)/netlist.v || { echo "gates: no netlist, run make synth SYNTH_BUILD=$(GATES_BUILD)"; exit 1; }
+.PHONY: gates gates-synth gates-reset gates-traffic
+
+gates: gates-reset gates-traffic
+	$(PYTHON) dv/scripts/check_results.py $(GATES_DIR)/reset/results.xml $(GATES_DIR)/traffic/results.xml
+
+# SYNTHESIS
+gates-synth: $(GATES_SYNTH)/netlist.v
+
+$(GATES_SYNTH)/netlist.v:
 	@mkdir -p $(GATES_DIR)
-	@rm -f $(GATES_DIR)/results.xml
-	$(PYTHON) tools/gate_rams.py $(GATES_SYNTH) $(GATES_DIR)/rams.sv
-	cd $(GATES_DIR) && env $(call sim_test_env,gates_$(GATES_BUILD),sm_tb,test_gates,$(TOP_PATH)) \
-	  COCOTB_RESULTS_FILE=$(abspath $(GATES_DIR))/results.xml \
+	printf '%s\n' $(addprefix +define+,$(GATES_DEFINES_$(GATES_BUILD))) "-F $(abspath $(RTL_DIR))/build_$(GATES_BASE).f" \
+	  >$(GATES_LIST)
+	SYNTH_THREADS=$(SYNTH_THREADS) tools/synth.sh $(GATES_SYNTH) sm_top $(GATES_LIST) $(SYNTH_SDC)
+
+$(GATES_DIR)/rams.sv: $(GATES_SYNTH)/netlist.v
+	@mkdir -p $(GATES_DIR)
+	$(PYTHON) tools/gate_rams.py $(GATES_SYNTH) $@
+
+# RESET FROM UNKNOWN
+gates-reset: $(GATES_DIR)/rams.sv
+	@mkdir -p $(GATES_DIR)/reset
+	@rm -f $(GATES_DIR)/reset/results.xml
+	cd $(GATES_DIR)/reset && env $(call sim_test_env,gates_$(GATES_BUILD),sm_tb,test_gates,$(TOP_PATH)) \
+	  COCOTB_RESULTS_FILE=$(abspath $(GATES_DIR))/reset/results.xml COCOTB_TEST_FILTER=ResetFromUnknown \
 	  timeout --kill-after=30 $(GATES_TIMEOUT) \
 	  poppy sim --top sm_tb --timescale $(SIM_TIMESCALE) -vpi $(COCOTB_VPI_ICARUS) --seed 1 -nospecify \
-	    $(call sim_defines,$(GATES_DEFINES)) $(abspath $(GATES_SOURCES) $(GATES_CELLS)) \
-	    $(TOP_PLUSARGS_$(GATES_BUILD)) >sim.log 2>&1; echo $$? >sim.rc
-	@test -s $(GATES_DIR)/results.xml || { tail -n 30 $(GATES_DIR)/sim.log; echo "gates: no results"; exit 1; }
-	$(PYTHON) dv/scripts/check_results.py $(GATES_DIR)/results.xml
+	    $(call sim_defines,$(GATES_DEFINES)) $(abspath $(GATES_RTL) $(GATES_SYNTH)/netlist.v $(GATES_CELLS)) \
+	    $(GATES_PLUSARGS) >sim.log 2>&1; echo $$? >sim.rc
+	@test -s $(GATES_DIR)/reset/results.xml || \
+	  { tail -n 30 $(GATES_DIR)/reset/sim.log; echo "gates: no results from the reset test"; exit 1; }
+
+# WRITE, READ AND COMPLETION ON EVERY CHANNEL
+# Yosys writes every cell of the platform's Liberty files as a module with
+# the logic of its function. Verilator reads the netlist with those modules
+# and the RAM models, and starts every register from a random value.
+$(GATES_DIR)/cells.v:
+	@mkdir -p $(GATES_DIR)
+	cd $(GATES_DIR) && TMPDIR=/tmp yosys -q -l cells.log -p "\
+	  $(foreach lib,$(GATES_LIBERTY),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr cells.v"
+
+$(GATES_VERILATOR)/Vtop: $(GATES_SYNTH)/netlist.v $(GATES_DIR)/cells.v $(GATES_DIR)/rams.sv
+	@mkdir -p $(GATES_VERILATOR)
+	verilator --cc --exe --build -j $(SIM_JOBS) -Mdir $(GATES_VERILATOR)/obj --top-module sm_tb \
+	  --prefix Vtop -o ../Vtop --vpi $(abspath dv/tb/sm_tb.vlt) \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  --timescale $(SIM_TIMESCALE) --timing --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -O3 --output-groups $(VERILATOR_GROUPS) \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  $(call sim_defines,$(GATES_DEFINES)) $(abspath $(GATES_RTL) $(GATES_SYNTH)/netlist.v $(GATES_DIR)/cells.v) \
+	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
+	  >$(GATES_VERILATOR)/build.log 2>&1 || { tail -n 30 $(GATES_VERILATOR)/build.log; exit 1; }
+
+gates-traffic: $(GATES_VERILATOR)/Vtop
+	@mkdir -p $(GATES_DIR)/traffic
+	@rm -f $(GATES_DIR)/traffic/results.xml
+	cd $(GATES_DIR)/traffic && env $(call sim_test_env,gates_$(GATES_BUILD),sm_tb,test_gates,$(TOP_PATH)) \
+	  COCOTB_RESULTS_FILE=$(abspath $(GATES_DIR))/traffic/results.xml COCOTB_TEST_FILTER=WriteAndReadEveryChannel \
+	  timeout --kill-after=30 $(GATES_TIMEOUT) \
+	  $(abspath $(GATES_VERILATOR))/Vtop +verilator+rand+reset+2 +verilator+seed+1 $(GATES_PLUSARGS) \
+	  >sim.log 2>&1; echo $$? >sim.rc
+	@test -s $(GATES_DIR)/traffic/results.xml || \
+	  { tail -n 30 $(GATES_DIR)/traffic/sim.log; echo "gates: no results from the traffic test"; exit 1; }
