@@ -61,19 +61,26 @@ module sm_bch_chien
   logic [BCH_T-1:0][GF_M-1:0] term_init;
   logic [BCH_T-1:0][GF_M-1:0] term_step;
   logic [BEAT_BITS-1:0][GF_M-1:0] position_sum;
+
+  // stage 1: position sums of one beat
+  logic sum_valid_s1_q;
+  logic [BEAT_BITS-1:0][GF_M-1:0] sum_s1_q;
+  logic [GF_M-1:0] sum_lambda0_s1_q;
+  logic [BEAT_W-1:0] sum_beat_s1_q;
+  chien_context_t sum_context_s1_q;
   logic [63:0] root;
 
-  // stage 1: roots of one beat
-  logic hit_valid_s1_q;
-  logic [63:0] hit_s1_q;
-  logic [BEAT_W-1:0] hit_beat_s1_q;
-  logic hit_last_s1_q;
-  chien_context_t hit_context_s1_q;
+  // stage 2: roots of one beat
+  logic hit_valid_s2_q;
+  logic [63:0] hit_s2_q;
+  logic [BEAT_W-1:0] hit_beat_s2_q;
+  logic hit_last_s2_q;
+  chien_context_t hit_context_s2_q;
   logic [COUNT_W-1:0] root_count_q;
   logic [COUNT_W-1:0] hit_count;
   logic [COUNT_W-1:0] root_total;
 
-  // stage 2: verdict
+  // stage 3: verdict
   logic verdict_valid_q;
   chien_context_t verdict_context_q;
   logic verdict_uncorrectable_q;
@@ -139,76 +146,102 @@ module sm_bch_chien
   end
 
   // A position is a root when the terms of lambda_1 to lambda_40 sum to
-  // lambda_0. Offsets below PAD_BITS of the last beat lie past the codeword.
+  // lambda_0.
   always_comb begin
     for (int offset = 0; offset < BEAT_BITS; offset++) begin
       for (int bit_index = 0; bit_index < GF_M; bit_index++) begin
         position_sum[offset][bit_index] = ^(term_q & CHIEN_EVAL_MASK[offset][bit_index]);
       end
-      root[offset] = (position_sum[offset] == lambda0_q);
-    end
-    if (beat_q == LAST_BEAT) begin
-      root[PAD_BITS-1:0] = '0;
     end
   end
 
-  // STAGE 1: MASK WRITE AND ROOT COUNT
+  // STAGE 1: POSITION SUMS
+  // The sums are registered before the compare with lambda_0, because the
+  // sum trees and the compare together left no margin after placement.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_valid_s1_q <= 1'b0;
+      sum_valid_s1_q <= 1'b0;
     end else begin
-      hit_valid_s1_q <= active_q;
+      sum_valid_s1_q <= active_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (active_q) begin
-      hit_s1_q         <= root;
-      hit_beat_s1_q    <= beat_q;
-      hit_last_s1_q    <= (beat_q == LAST_BEAT);
-      hit_context_s1_q <= context_q;
+      sum_s1_q         <= position_sum;
+      sum_lambda0_s1_q <= lambda0_q;
+      sum_beat_s1_q    <= beat_q;
+      sum_context_s1_q <= context_q;
+    end
+  end
+
+  // Offsets below PAD_BITS of the last beat lie past the codeword.
+  always_comb begin
+    for (int offset = 0; offset < BEAT_BITS; offset++) begin
+      root[offset] = (sum_s1_q[offset] == sum_lambda0_s1_q);
+    end
+    if (sum_beat_s1_q == LAST_BEAT) begin
+      root[PAD_BITS-1:0] = '0;
+    end
+  end
+
+  // STAGE 2: MASK WRITE AND ROOT COUNT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_valid_s2_q <= 1'b0;
+    end else begin
+      hit_valid_s2_q <= sum_valid_s1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_valid_s1_q) begin
+      hit_s2_q         <= root;
+      hit_beat_s2_q    <= sum_beat_s1_q;
+      hit_last_s2_q    <= (sum_beat_s1_q == LAST_BEAT);
+      hit_context_s2_q <= sum_context_s1_q;
     end
   end
 
   always_comb begin
     hit_count = '0;
     for (int offset = 0; offset < BEAT_BITS; offset++) begin
-      hit_count += COUNT_W'(hit_s1_q[offset]);
+      hit_count += COUNT_W'(hit_s2_q[offset]);
     end
   end
 
-  assign root_total = ((hit_beat_s1_q == '0) ? '0 : root_count_q) + hit_count;
+  assign root_total = ((hit_beat_s2_q == '0) ? '0 : root_count_q) + hit_count;
 
   always_ff @(posedge clk) begin
-    if (hit_valid_s1_q) begin
+    if (hit_valid_s2_q) begin
       root_count_q <= root_total;
     end
   end
 
   // Roots in the offset order map back to bus bits by reversing the bytes.
-  assign chien_mask_wr_en   = hit_valid_s1_q && (hit_beat_s1_q < BEAT_W'(DATA_BEATS));
-  assign chien_mask_wr_addr = {hit_context_s1_q.mask_slot, hit_beat_s1_q[DATA_BEAT_W-1:0]};
+  assign chien_mask_wr_en   = hit_valid_s2_q && (hit_beat_s2_q < BEAT_W'(DATA_BEATS));
+  assign chien_mask_wr_addr = {hit_context_s2_q.mask_slot, hit_beat_s2_q[DATA_BEAT_W-1:0]};
 
   always_comb begin
     for (int lane = 0; lane < 8; lane++) begin
-      chien_mask_wr_data[8*lane+:8] = hit_s1_q[8*(7-lane)+:8];
+      chien_mask_wr_data[8*lane+:8] = hit_s2_q[8*(7-lane)+:8];
     end
   end
 
-  // STAGE 2: VERDICT
+  // STAGE 3: VERDICT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       verdict_valid_q <= 1'b0;
     end else begin
-      verdict_valid_q <= hit_valid_s1_q && hit_last_s1_q;
+      verdict_valid_q <= hit_valid_s2_q && hit_last_s2_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (hit_valid_s1_q && hit_last_s1_q) begin
-      verdict_context_q <= hit_context_s1_q;
-      verdict_uncorrectable_q <= (hit_context_s1_q.degree > DEGREE_W'(BCH_T))
-                                 || (COUNT_W'(hit_context_s1_q.degree) != root_total);
+    if (hit_valid_s2_q && hit_last_s2_q) begin
+      verdict_context_q <= hit_context_s2_q;
+      verdict_uncorrectable_q <= (hit_context_s2_q.degree > DEGREE_W'(BCH_T))
+                                 || (COUNT_W'(hit_context_s2_q.degree) != root_total);
     end
   end
 
