@@ -37,13 +37,20 @@ gates: gates-reset gates-traffic
 	$(PYTHON) dv/scripts/check_results.py $(GATES_DIR)/reset/results.xml $(GATES_DIR)/traffic/results.xml
 
 # SYNTHESIS
-gates-synth: $(GATES_SYNTH)/netlist.v
-
-$(GATES_SYNTH)/netlist.v:
+# make gates synthesizes only when no netlist is there, and make gates-synth
+# always does.
+define gates_synth
 	@mkdir -p $(GATES_DIR)
 	printf '%s\n' $(addprefix +define+,$(GATES_DEFINES_$(GATES_BUILD))) "-F $(abspath $(RTL_DIR))/build_$(GATES_BASE).f" \
 	  >$(GATES_LIST)
 	SYNTH_THREADS=$(SYNTH_THREADS) tools/synth.sh $(GATES_SYNTH) sm_top $(GATES_LIST) $(SYNTH_SDC)
+endef
+
+gates-synth:
+	$(gates_synth)
+
+$(GATES_SYNTH)/netlist.v:
+	$(gates_synth)
 
 $(GATES_DIR)/rams.sv: $(GATES_SYNTH)/netlist.v
 	@mkdir -p $(GATES_DIR)
