@@ -15,7 +15,9 @@ $(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_VERILATOR_FLAGS := --timi
 $(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_STATES := four))
 $(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_DUT := sm_top))
 $(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_PLUSARGS := $(TOP_PLUSARGS_$($(suite)_BUILD))))
-$(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_TIMEOUT := $(call sim_timeout,$(suite))))
+# Four-state runs are slower, and these suites stay out of CI, so each has
+# two hours.
+$(foreach suite,$(MACRO_SUITES),$(eval $(suite)_macros_TIMEOUT := 7200))
 
 $(foreach suite,$(MACRO_SUITES),$(eval \
   $(call cocotb_suite,$(suite)_macros,pnr/layout_$($(suite)_BUILD).f,sm_tb,$($(suite)_MODULES),$(TOP_PATH),,$(TOP_HARNESS))))
