@@ -75,7 +75,7 @@ gates-reset: $(GATES_DIR)/rams.sv
 # and the RAM models, and starts every register from a random value.
 $(GATES_DIR)/cells.v:
 	@mkdir -p $(GATES_DIR)
-	cd $(GATES_DIR) && TMPDIR=/tmp yosys -q -l cells.log -p "\
+	cd $(GATES_DIR) && yosys -q -l cells.log -p "\
 	  $(foreach lib,$(GATES_LIBERTY),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr cells.v"
 
 $(GATES_VERILATOR)/Vtop: $(GATES_SYNTH)/netlist.v $(GATES_DIR)/cells.v $(GATES_DIR)/rams.sv
