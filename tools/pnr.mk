@@ -9,7 +9,8 @@ PNR_CONFIG := pnr/config.mk
 # Units whose size follows the channel, die and queue counts are laid out
 # on the min build, and the others on the reduced build. sm_chunk takes the
 # min build as well, because the reduced build's small table banks fall
-# under the macro limit and would all be flops.
+# under the macro limit and would all be flops. So does sm_vector, whose
+# tags, lists and queues do not follow those counts.
 pnr_build = $(or $(PNR_BUILD_$(1)),reduced)
 PNR_BUILD_sm_admin     := min
 PNR_BUILD_sm_admin_log := min
@@ -18,6 +19,7 @@ PNR_BUILD_sm_recover   := min
 PNR_BUILD_sm_chunk     := min
 PNR_BUILD_sm_queue     := min
 PNR_BUILD_sm_chan      := min
+PNR_BUILD_sm_vector    := min
 
 .PHONY: pnr pnr-unit pnr-check pnr-table
 
