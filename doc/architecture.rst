@@ -86,6 +86,82 @@ record goes to ``sm_admin_log`` in the cycle after ``sm_queue`` takes the
 CQE, so the counters see exactly one record per I/O completion and none for
 admin commands.
 
+LBA list store
+~~~~~~~~~~~~~~
+
+``sm_vector`` keeps the LBA lists of all 128 tags, a source list and a copy
+destination list each, in ``sm_vector_list``. Every entry is stored as the
+LBA with an out-of-range flag (26 bits in the default build). The store is
+one one-port RAM of 4,096 words behind ``sm_ram_sp``, and a word (a quad)
+holds four consecutive entries of one list, at address {destination list,
+tag, entry / 4}. The layout build tiles it from six ``fakeram7_2048x39``.
+
+List data arrives from the host read port as 16-byte beats of two entries.
+The entries of one read are gathered into a quad, which is queued for the RAM
+when its last slot is filled or the read ends. The macros have no write mask,
+so a quad is always written whole, and the slots past a list's last entry
+hold stale data that is never read. A list of more than 32 entries comes in
+two 256-byte reads, and when it starts in the upper half of a beat both reads
+carry the beat of entries 31 and 32. Each read therefore stores only the
+entries of its own half (0 to 31 or 32 to 63), which are whole quads, so no
+quad is written by both. A single LBA taken from the SQE is a read of one
+entry.
+
+The walk reads a quad once, in the first cycle in which the quad's first
+entry is next to issue, and takes the next three entries from a read buffer.
+The read is formed from the walk's registers alone, which keeps the ready of
+the check port off the RAM's pins. Without a stall the read falls in the
+cycle that issues the entry, and the word reaches the decode stage in the
+next cycle, as with a 1R1W array, so the walk keeps its rate of one entry a
+cycle. There are two buffers, one for source and one for destination lists,
+because a copy issues the source and the destination of each entry in turn.
+A quad read while the walk is stalled waits in an ahead register of its side
+and moves into the buffer when its first entry issues, since the entry before
+it may still be waiting on the buffer. A macro's read data is not held, so
+the RAM word is used or copied in the cycle after the read only.
+
+The port is shared by a fixed rule:
+
+- a read of the walk always has the port;
+- the oldest queued quad is written in every cycle without a read;
+- a read of a quad that is still queued takes the youngest queued copy
+  instead of the RAM word.
+
+A tag is admitted, and its list read, only after the last beat of its list
+has been gathered and queued, so a read never meets a quad still being
+gathered. The write queue holds eight quads. A beat is taken from the host
+port only while the queue has room for the two quads it may add behind those
+of the beat taken a cycle earlier, and otherwise the list client of the port
+waits. The room flag is registered, so the port's ready stays short. Other
+clients of the host read port are served meanwhile.
+
+=====================  ==========================================  ==========================================
+Requester              Peak demand                                 Worst added latency
+=====================  ==========================================  ==========================================
+walk reads             one quad a cycle, at most two cycles        none
+                       running, on average one in four cycles
+                       for a long command and two in three for
+                       one-entry copies
+list writes            two quads from one beat (a quad completed   a quad waits at most two cycles at the
+                       and the partial last quad of a read), one   head of the queue, and a beat waits at
+                       quad per two beats on a long list           most seven cycles at the host port
+=====================  ==========================================  ==========================================
+
+No requester waits without bound. The walk needs a load cycle before each
+command, and only a copy reads two quads in adjacent cycles (its source and
+destination at a quad boundary), so the walk never reads in three cycles
+running. The head of the queue is therefore written within two cycles. When
+the queue lacks room, no beat enters, so no quad is added and the queue drains
+to six quads within seven cycles. The bound checker of ``sm_vector_list``
+asserts both bounds, that the queue never overflows, that every entry read
+returns the word last stored for it, and that a read never meets a quad
+being gathered.
+
+The write runs of each list (256 x 64 bits) stay on the 1R1W wrapper,
+because they tile into two ``fakeregfile_128x64``. They are written once
+per list and read once per admitted command. So are the 512 queued host
+fills of dispatch (512 x 26 bits), which tile into 16 ``fakeregfile_32x46``.
+
 Chunk table and windows
 -----------------------
 

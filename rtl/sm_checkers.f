@@ -12,6 +12,7 @@ checkers/sm_recover_checker.sv
 checkers/sm_regs_checker.sv
 checkers/sm_sched_checker.sv
 checkers/sm_vector_checker.sv
+checkers/sm_vector_list_checker.sv
 checkers/sm_wbuf_checker.sv
 checkers/sm_wbuf_count_checker.sv
 checkers/sm_wbuf_copy_checker.sv

@@ -47,6 +47,7 @@ sm_vector_admit.sv
 sm_vector_dispatch.sv
 sm_vector_fill.sv
 sm_vector_front.sv
+sm_vector_list.sv
 sm_vector_walk.sv
 sm_vector.sv
 sm_chunk_pool.sv

@@ -84,9 +84,6 @@ module sm_vector
 );
 
 
-  localparam int PAIRS = NUM_TAGS * MAX_ENTRIES / 2;
-  localparam int LIST_PAIRS = 2 * PAIRS;  // source lists, then copy destination lists
-
   // CONTROL
   logic cancel_q;
 
@@ -99,47 +96,40 @@ module sm_vector
   end
 
   // LIST STORE
-  logic                   lba_even_wr_en;
-  logic [LIST_ADDR_W-1:0] lba_even_wr_addr;
-  logic [ LBA_WORD_W-1:0] lba_even_wr_data;
-  logic                   lba_odd_wr_en;
-  logic [LIST_ADDR_W-1:0] lba_odd_wr_addr;
-  logic [ LBA_WORD_W-1:0] lba_odd_wr_data;
-  logic                   run_wr_en;
-  logic [ RUN_ADDR_W-1:0] run_wr_addr;
-  logic [MAX_ENTRIES-1:0] run_wr_data;
-  logic                   lba_rd_en;
-  logic [LIST_ADDR_W-1:0] lba_rd_addr;
-  logic [ LBA_WORD_W-1:0] lba_even_rd_data;
-  logic [ LBA_WORD_W-1:0] lba_odd_rd_data;
-  logic                   run_rd_en;
-  logic [ RUN_ADDR_W-1:0] run_rd_addr;
-  logic [MAX_ENTRIES-1:0] run_rd_data;
+  logic                                   list_wr_valid;
+  logic [LIST_ADDR_W-1:0]                 list_wr_addr;
+  logic [            1:0]                 list_wr_lanes;
+  logic [            1:0][LBA_WORD_W-1:0] list_wr_words;
+  logic                                   list_wr_end;
+  logic                                   list_wr_room;
+  logic                                   list_wr_take;
+  logic                                   quad_rd_en;
+  logic [QUAD_ADDR_W-1:0]                 quad_rd_addr;
+  logic                                   lba_rd_en;
+  logic [LIST_ADDR_W-1:0]                 lba_rd_addr;
+  logic [ LBA_WORD_W-1:0]                 lba_rd_data;
+  logic                                   run_wr_en;
+  logic [ RUN_ADDR_W-1:0]                 run_wr_addr;
+  logic [MAX_ENTRIES-1:0]                 run_wr_data;
+  logic                                   run_rd_en;
+  logic [ RUN_ADDR_W-1:0]                 run_rd_addr;
+  logic [MAX_ENTRIES-1:0]                 run_rd_data;
 
-  sm_ram_1r1w #(
-      .DEPTH(LIST_PAIRS),
-      .WIDTH(LBA_WORD_W)
-  ) u_lba_even (
-      .clk    (clk),
-      .rd_en  (lba_rd_en),
-      .rd_addr(lba_rd_addr),
-      .rd_data(lba_even_rd_data),
-      .wr_en  (lba_even_wr_en),
-      .wr_addr(lba_even_wr_addr),
-      .wr_data(lba_even_wr_data)
-  );
-
-  sm_ram_1r1w #(
-      .DEPTH(LIST_PAIRS),
-      .WIDTH(LBA_WORD_W)
-  ) u_lba_odd (
-      .clk    (clk),
-      .rd_en  (lba_rd_en),
-      .rd_addr(lba_rd_addr),
-      .rd_data(lba_odd_rd_data),
-      .wr_en  (lba_odd_wr_en),
-      .wr_addr(lba_odd_wr_addr),
-      .wr_data(lba_odd_wr_data)
+  sm_vector_list u_list (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (list_wr_valid),
+      .wr_addr     (list_wr_addr),
+      .wr_lanes    (list_wr_lanes),
+      .wr_words    (list_wr_words),
+      .wr_end      (list_wr_end),
+      .wr_room     (list_wr_room),
+      .wr_take     (list_wr_take),
+      .quad_rd_en  (quad_rd_en),
+      .quad_rd_addr(quad_rd_addr),
+      .rd_en       (lba_rd_en),
+      .rd_addr     (lba_rd_addr),
+      .rd_data     (lba_rd_data)
   );
 
   sm_ram_1r1w #(
@@ -210,12 +200,13 @@ module sm_vector
       .requested_next               (requested_next),
       .admitted_valid               (taken_valid),
       .admitted_tag                 (taken_tag),
-      .lba_even_wr_en               (lba_even_wr_en),
-      .lba_even_wr_addr             (lba_even_wr_addr),
-      .lba_even_wr_data             (lba_even_wr_data),
-      .lba_odd_wr_en                (lba_odd_wr_en),
-      .lba_odd_wr_addr              (lba_odd_wr_addr),
-      .lba_odd_wr_data              (lba_odd_wr_data),
+      .list_wr_valid                (list_wr_valid),
+      .list_wr_addr                 (list_wr_addr),
+      .list_wr_lanes                (list_wr_lanes),
+      .list_wr_words                (list_wr_words),
+      .list_wr_end                  (list_wr_end),
+      .list_wr_room                 (list_wr_room),
+      .list_wr_take                 (list_wr_take),
       .run_wr_en                    (run_wr_en),
       .run_wr_addr                  (run_wr_addr),
       .run_wr_data                  (run_wr_data)
@@ -282,10 +273,11 @@ module sm_vector
       .adm_last              (adm_last),
       .adm_status            (adm_status),
       .adm_reserved          (adm_reserved),
+      .quad_rd_en            (quad_rd_en),
+      .quad_rd_addr          (quad_rd_addr),
       .lba_rd_en             (lba_rd_en),
       .lba_rd_addr           (lba_rd_addr),
-      .lba_even_rd_data      (lba_even_rd_data),
-      .lba_odd_rd_data       (lba_odd_rd_data),
+      .lba_rd_data           (lba_rd_data),
       .run_rd_en             (run_rd_en),
       .run_rd_addr           (run_rd_addr),
       .run_rd_data           (run_rd_data),

@@ -55,15 +55,16 @@ module sm_vector_front
     input  logic         [   TAG_W-1:0] admitted_tag,
 
     // LIST STORE
-    output logic                   lba_even_wr_en,
-    output logic [LIST_ADDR_W-1:0] lba_even_wr_addr,
-    output logic [ LBA_WORD_W-1:0] lba_even_wr_data,
-    output logic                   lba_odd_wr_en,
-    output logic [LIST_ADDR_W-1:0] lba_odd_wr_addr,
-    output logic [ LBA_WORD_W-1:0] lba_odd_wr_data,
-    output logic                   run_wr_en,
-    output logic [ RUN_ADDR_W-1:0] run_wr_addr,
-    output logic [MAX_ENTRIES-1:0] run_wr_data
+    output logic                                   list_wr_valid,
+    output logic [LIST_ADDR_W-1:0]                 list_wr_addr,
+    output logic [            1:0]                 list_wr_lanes,
+    output logic [            1:0][LBA_WORD_W-1:0] list_wr_words,
+    output logic                                   list_wr_end,
+    input  logic                                   list_wr_room,
+    output logic                                   list_wr_take,
+    output logic                                   run_wr_en,
+    output logic [ RUN_ADDR_W-1:0]                 run_wr_addr,
+    output logic [MAX_ENTRIES-1:0]                 run_wr_data
 );
 
   localparam int LIST_BYTES_W = $clog2(MAX_ENTRIES * 8 + 1);
@@ -360,6 +361,8 @@ module sm_vector_front
   logic                        l1_single_q;  // LBA from the SQE, outside any list in progress
   logic                        l1_dest_q;  // copy destination list
   logic                        l1_closes_q;  // the command's last list
+  logic                        l1_part_q;  // second 256-byte piece of a list
+  logic                        l1_end_q;  // last beat of its read
   logic      [     BEAT_W-1:0] beat_q;
   list_ctx_t                   rsp_ctx;
   logic      [    ENTRY_W+1:0] rsp_entry0;
@@ -375,8 +378,8 @@ module sm_vector_front
     end
   end
 
-  assign inject_taken = a_valid_q && (a_inject_q != '0);
-  assign vector_dma_rsp_ready = live_q && !inject_taken;
+  assign inject_taken = a_valid_q && (a_inject_q != '0) && list_wr_room;
+  assign vector_dma_rsp_ready = live_q && !inject_taken && list_wr_room;
   assign rsp_take = dma_vector_rsp_valid && vector_dma_rsp_ready;
   assign rsp_ctx = list_ctx_t'(dma_vector_rsp.ctx[$bits(list_ctx_t)-1:0]);
   assign rsp_entry0 = (ENTRY_W + 2)'({rsp_ctx.part, 5'b00000}) + (ENTRY_W + 2)'({beat_q, 1'b0})
@@ -405,6 +408,8 @@ module sm_vector_front
       l1_final_q <= 1'b1;
       l1_error_q <= 1'b0;
       l1_single_q <= 1'b1;
+      l1_part_q <= 1'b0;
+      l1_end_q <= 1'b1;
     end else if (rsp_take) begin
       l1_single_q <= 1'b0;
       l1_data_q <= dma_vector_rsp.data;
@@ -416,6 +421,8 @@ module sm_vector_front
       l1_error_q <= dma_vector_rsp.error;
       l1_dest_q <= rsp_ctx.dest;
       l1_closes_q <= rsp_ctx.dest || !copy_q[rsp_ctx.tag];
+      l1_part_q <= rsp_ctx.part;
+      l1_end_q <= dma_vector_rsp.last;
     end
   end
 
@@ -471,30 +478,25 @@ module sm_vector_front
     end
   end
 
-  // even entries go to one bank and odd entries to the other
+  // The two reads of a long list meet at entries 31 and 32, which the beat
+  // at the seam carries in both. Each read stores only the entries of its
+  // own half, so no list word is written by both.
+  logic [1:0] lane_owned;
+
   always_comb begin
-    lba_even_wr_en   = 1'b0;
-    lba_odd_wr_en    = 1'b0;
-    lba_even_wr_addr = {l1_dest_q, l1_tag_q, lane_entry[0][ENTRY_W-1:1]};
-    lba_odd_wr_addr  = {l1_dest_q, l1_tag_q, lane_entry[0][ENTRY_W-1:1]};
-    lba_even_wr_data = lane_word[0];
-    lba_odd_wr_data  = lane_word[0];
     for (int lane = 0; lane < 2; lane++) begin
-      if (l1_valid_q && l1_lanes_q[lane]) begin
-        if (lane_entry[lane][0]) begin
-          lba_odd_wr_en   = 1'b1;
-          lba_odd_wr_addr = {l1_dest_q, l1_tag_q, lane_entry[lane][ENTRY_W-1:1]};
-          lba_odd_wr_data = lane_word[lane];
-        end else begin
-          lba_even_wr_en   = 1'b1;
-          lba_even_wr_addr = {l1_dest_q, l1_tag_q, lane_entry[lane][ENTRY_W-1:1]};
-          lba_even_wr_data = lane_word[lane];
-        end
-      end
+      lane_owned[lane] = l1_lanes_q[lane] && (lane_entry[lane][ENTRY_W-1] == l1_part_q);
     end
   end
 
-  assign run_wr_en   = l1_valid_q && l1_final_q;
+  assign list_wr_valid = l1_valid_q;
+  assign list_wr_addr = {l1_dest_q, l1_tag_q, lane_entry[0]};
+  assign list_wr_lanes = lane_owned;
+  assign list_wr_words = lane_word;
+  assign list_wr_end = l1_end_q;
+  assign list_wr_take = inject_taken || rsp_take;
+
+  assign run_wr_en = l1_valid_q && l1_final_q;
   assign run_wr_addr = {l1_dest_q, l1_tag_q};
   assign run_wr_data = l1_single_q ? '0 : (run_acc_q | run_bits);
 

@@ -6,8 +6,9 @@ package sm_vector_pkg;
   localparam int FILL_DEPTH = 512;  // queued slot fills, also an admission resource
   localparam int FILL_CNT_W = $clog2(FILL_DEPTH + 1);
   localparam int LBA_WORD_W = LBA_W + 1;  // {out of range, LBA}
-  localparam int PAIR_W = $clog2(NUM_TAGS * MAX_ENTRIES / 2);
-  localparam int LIST_ADDR_W = PAIR_W + 1;  // {destination list, tag, entry pair}
+  localparam int LIST_ADDR_W = 1 + TAG_W + ENTRY_W;  // {destination list, tag, entry}
+  localparam int QUAD_ENTRIES = 4;  // list entries in one RAM word
+  localparam int QUAD_ADDR_W = LIST_ADDR_W - 2;
   localparam int RUN_ADDR_W = TAG_W + 1;  // {destination list, tag}
   localparam int CREDIT_RET_W = 3;  // credits given back in one cycle
 

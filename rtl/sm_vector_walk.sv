@@ -17,10 +17,11 @@ module sm_vector_walk
     input  logic                        adm_reserved,
 
     // LIST STORE
+    output logic                   quad_rd_en,
+    output logic [QUAD_ADDR_W-1:0] quad_rd_addr,
     output logic                   lba_rd_en,
     output logic [LIST_ADDR_W-1:0] lba_rd_addr,
-    input  logic [ LBA_WORD_W-1:0] lba_even_rd_data,
-    input  logic [ LBA_WORD_W-1:0] lba_odd_rd_data,
+    input  logic [ LBA_WORD_W-1:0] lba_rd_data,
     output logic                   run_rd_en,
     output logic [ RUN_ADDR_W-1:0] run_rd_addr,
     input  logic [MAX_ENTRIES-1:0] run_rd_data,
@@ -119,10 +120,28 @@ module sm_vector_walk
   assign run_rd_en   = adm_valid && adm_ready;
   assign run_rd_addr = {(adm_kind == CMD_COPY), adm_tag};
   assign lba_rd_en   = issue && (c_status_q == ST_SUCCESS);
-  assign lba_rd_addr = {c_dest_q, c_tag_q, c_entry_q[ENTRY_W-1:1]};
+  assign lba_rd_addr = {c_dest_q, c_tag_q, c_entry_q};
+
+  // The quad of the next entry is read once, from registers alone, as soon
+  // as the entry is next. The read thus stays off the paths from the check
+  // port's ready, and in a cycle without a stall it is the issue cycle.
+  logic quad_read_q;  // the next entry's quad has been read
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quad_read_q <= 1'b0;
+    end else if ((adm_valid && adm_ready) || issue) begin
+      quad_read_q <= 1'b0;
+    end else if (quad_rd_en) begin
+      quad_read_q <= 1'b1;
+    end
+  end
+
+  assign quad_rd_en   = c_valid_q && c_loaded_q && (c_status_q == ST_SUCCESS) && (c_entry_q[1:0] == 2'd0)
+                     && !quad_read_q;
+  assign quad_rd_addr = {c_dest_q, c_tag_q, c_entry_q[ENTRY_W-1:2]};
 
   // W1: DECODE
-  logic                           w1_odd_q;
   logic         [      TAG_W-1:0] w1_tag_q;
   sm_cmd_kind_e                   w1_kind_q;
   logic         [    ENTRY_W-1:0] w1_entry_q;
@@ -135,7 +154,6 @@ module sm_vector_walk
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      w1_odd_q      <= c_entry_q[0];
       w1_tag_q      <= c_tag_q;
       w1_kind_q     <= c_kind_q;
       w1_entry_q    <= c_entry_q;
@@ -161,7 +179,7 @@ module sm_vector_walk
   sm_vec_entry_t w1_entry;
   sm_check_req_t w1_check;
 
-  assign w1_word = w1_odd_q ? lba_odd_rd_data : lba_even_rd_data;
+  assign w1_word = lba_rd_data;
   assign w1_bad = w1_word[LBA_W];
   assign w1_sector = w1_word[SECTOR_W-1:0];
 
