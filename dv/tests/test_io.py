@@ -157,3 +157,51 @@ class OpenChunkLimit(IoTest):
         env.expect_status(command, ST_SUCCESS)
         await env.check_chunks([env.index(channel, lun, chunk) for chunk in (10, 11, 12, 13, 20)])
         await env.finish()
+
+
+@pyuvm.test()
+class ListsOnBothBeatHalves(IoTest):
+    """Lists starting in either half of a host beat, two-read lists among them, and short lists back to back."""
+
+    def list_at(self, lbas, upper):
+        env = self.env
+        address = env.host.alloc(8 * len(lbas) + 16, align=HOST_PAGE) + (8 if upper else 0)
+        for index, lba in enumerate(lbas):
+            env.host_memory.write_u64(address + 8 * index, lba)
+        return address
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        await env.start(pairs=2)
+        source = env.lbas(0, 0, 40, 0, 5 * WL)
+        dest = env.lbas(build.channels - 1, build.dies - 1, 41, 0, 5 * WL)
+
+        # 60-ENTRY WRITE, LIST IN THE UPPER HALF OF ITS FIRST BEAT
+        command = await env.write(source, env.payload(len(source)), list_address=self.list_at(source, True))
+        env.expect_status(command, ST_SUCCESS)
+
+        # 64 AND 33 ENTRIES IN REVERSED ORDER FROM BOTH HALVES
+        order = source[::-1] + source[:4]
+        for upper in (False, True):
+            command = await env.read(order, list_address=self.list_at(order, upper))
+            self.expect_bitmap(command, 0)
+            command = await env.read(order[:33], list_address=self.list_at(order[:33], upper))
+            self.expect_bitmap(command, 0)
+
+        # SHORT LISTS BACK TO BACK
+        commands = []
+        for number in range(16):
+            lbas = source[3 * number:3 * number + 1 + number % 3]
+            address = self.list_at(lbas, number % 2 == 1) if len(lbas) > 1 else None
+            commands.append(await env.read(lbas, list_address=address, sqid=1 + number % 2, wait=False))
+        await env.host.wait_all(commands)
+        for command in commands:
+            self.expect_bitmap(command, 0)
+
+        # 60-ENTRY COPY, SOURCE LIST IN THE UPPER HALF AND DESTINATION LIST IN THE LOWER
+        command = await env.copy(source, dest, list_addresses=(self.list_at(source, True), self.list_at(dest, False)))
+        env.expect_status(command, ST_SUCCESS)
+        command = await env.read(dest, list_address=self.list_at(dest, True))
+        self.expect_bitmap(command, 0)
+        await env.finish()
