@@ -736,3 +736,28 @@ apart from their writers.
        port until it is taken and holds the copy data back meanwhile.
      - ``wbuf::cancels_among_slot_copies``,
        ``top_copy_load::RandomCopyTraffic``
+
+LBA list store
+--------------
+
+A top-level test found the fault below in the one-port list store of
+``sm_vector`` before the store was laid out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - L1
+     - high
+     - A one-entry command took its LBA from the SQE while a list read was
+       partly delivered. The single LBA was stored in the quad being
+       gathered for that read, over one of its entries, and its own list was
+       left unwritten (seen as an assertion of the list store checker in
+       ``top_traffic``).
+     - A single LBA enters only between list reads.
+     - ``top_traffic::RandomTraffic``, the list store checker

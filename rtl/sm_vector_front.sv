@@ -378,7 +378,9 @@ module sm_vector_front
     end
   end
 
-  assign inject_taken = a_valid_q && (a_inject_q != '0) && list_wr_room;
+  // The list store gathers the entries of one read at a time, so a single
+  // LBA waits for the end of a read that is partly delivered.
+  assign inject_taken = a_valid_q && (a_inject_q != '0) && list_wr_room && (beat_q == '0);
   assign vector_dma_rsp_ready = live_q && !inject_taken && list_wr_room;
   assign rsp_take = dma_vector_rsp_valid && vector_dma_rsp_ready;
   assign rsp_ctx = list_ctx_t'(dma_vector_rsp.ctx[$bits(list_ctx_t)-1:0]);
