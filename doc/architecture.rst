@@ -104,8 +104,9 @@ hold stale data that is never read. A list of more than 32 entries comes in
 two 256-byte reads, and when it starts in the upper half of a beat both reads
 carry the beat of entries 31 and 32. Each read therefore stores only the
 entries of its own half (0 to 31 or 32 to 63), which are whole quads, so no
-quad is written by both. A single LBA taken from the SQE is a read of one
-entry.
+quad is written by both. A single LBA taken from the SQE is stored as a
+read of one entry, and only between list reads, because the store gathers
+the entries of one read at a time.
 
 The walk reads a quad once, in the first cycle in which the quad's first
 entry is next to issue, and takes the next three entries from a read buffer.
