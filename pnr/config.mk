@@ -21,6 +21,13 @@ export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold.tcl
 # The units have a thousand or more ports each, so the core is kept
 # sparse enough that every pin finds a track on the edge.
 export CORE_UTILIZATION ?= 30
+
+# sm_vector's macros spread it over about 110,000 um2 at 30%, and its clock
+# tree of some 410 ps then costs the hold buffers of every input path more
+# than the setup slack of the port budget, so its core is packed closer.
+ifeq ($(DESIGN_NAME),sm_vector)
+export CORE_UTILIZATION = 40
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.50
