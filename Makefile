@@ -4,11 +4,15 @@ PYTHON  ?= python3
 TOP     ?= sm_top
 BUILDS  := default reduced min max q3
 
+# Every run writes its CPU and wall seconds to a .time file beside its
+# results, which make cpu-table lists.
+TIMED = $(PYTHON) $(CURDIR)/dv/scripts/timed.py
+
 .DEFAULT_GOAL := ci
 
 .SECONDEXPANSION:
 
-.PHONY: ci lint test model mutants format format-check clean
+.PHONY: ci lint test model mutants format format-check clean cpu-table
 
 # The Verilator models start first, since the suites that run them wait for
 # them, then the longest suites and the mutant runs, because make starts
@@ -38,10 +42,10 @@ lint_files = -F $(RTL_DIR)/build_$(1).f -F $(RTL_DIR)/sm_checkers.f
 lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
 
 lint-verilator-%:
-	verilator $(VERILATOR_LINT_FLAGS) --top-module $(TOP) $(call lint_files,$*)
+	$(TIMED) $(BUILD)/lint/verilator_$*.time verilator $(VERILATOR_LINT_FLAGS) --top-module $(TOP) $(call lint_files,$*)
 
 lint-slang-%:
-	slang $(SLANG_LINT_FLAGS) --top $(TOP) $(call lint_files,$*)
+	$(TIMED) $(BUILD)/lint/slang_$*.time slang $(SLANG_LINT_FLAGS) --top $(TOP) $(call lint_files,$*)
 
 # TESTS
 # Every suite comes from a fragment under dv/. The summary fails on any
@@ -89,10 +93,10 @@ mutants: $$(call mutant_targets)
 $(MUTANT_DIR)/%/outcome.json: export SIM = $(SIM_DEFAULT)
 
 $(MUTANT_DIR)/baseline/%/outcome.json: FORCE
-	@$(PYTHON) dv/mutants/mutants.py clean --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
+	@$(TIMED) $(@D)/run.time $(PYTHON) dv/mutants/mutants.py clean --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
 
 $(MUTANT_DIR)/%/outcome.json: FORCE
-	@$(PYTHON) dv/mutants/mutants.py row --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
+	@$(TIMED) $(@D)/run.time $(PYTHON) dv/mutants/mutants.py row --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
 
 # FORMAL
 # Each harness in formal/ is linted at the small build its proofs use, with
@@ -103,9 +107,10 @@ FORMAL_NAMES   := $(patsubst formal/%.sby,%,$(wildcard formal/*.sby))
 FORMAL_DEFINES := -DSM_NUM_CHANNELS=2 -DSM_DIES_PER_CHANNEL=1 -DSM_NUM_IO_QUEUES=2
 
 formal_sources = $(abspath $(addprefix formal/,$(shell awk '/^\[files\]/ {f = 1; next} /^\[/ {f = 0} f && NF' formal/$(1).sby)))
-formal_lint    = verilator $(VERILATOR_LINT_FLAGS) formal/formal_lint.vlt $(FORMAL_DEFINES) $(2) \
+formal_lint    = $(TIMED) $(BUILD)/formal/$(1)_$(3)_verilator.time \
+                   verilator $(VERILATOR_LINT_FLAGS) formal/formal_lint.vlt $(FORMAL_DEFINES) $(2) \
                    --top-module $(1)_formal $(call formal_sources,$(1)) && \
-                 slang $(SLANG_LINT_FLAGS) $(FORMAL_DEFINES) $(2) --top $(1)_formal $(call formal_sources,$(1))
+                 $(TIMED) $(BUILD)/formal/$(1)_$(3)_slang.time slang $(SLANG_LINT_FLAGS) $(FORMAL_DEFINES) $(2) --top $(1)_formal $(call formal_sources,$(1))
 formal_log     = $(abspath $(BUILD))/formal/$(1).log
 
 .PHONY: formal
@@ -115,9 +120,9 @@ formal: $(addprefix formal-,$(FORMAL_NAMES))
 
 formal-%: formal/%.sby
 	@mkdir -p $(BUILD)/formal
-	$(call formal_lint,$*,)
-	$(call formal_lint,$*,-DSM_FORMAL_PROGRESS)
-	cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby >$(call formal_log,$*) 2>&1 || \
+	$(call formal_lint,$*,,lint)
+	$(call formal_lint,$*,-DSM_FORMAL_PROGRESS,lint_progress)
+	cd formal && $(TIMED) $(abspath $(BUILD))/formal/$*.time sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby >$(call formal_log,$*) 2>&1 || \
 	  { grep -E 'summary|DONE' $(call formal_log,$*); exit 1; }
 	@grep -E 'DONE|successful proof|reached cover' $(call formal_log,$*) | sed 's/^SBY [0-9:]* //'
 
@@ -131,6 +136,12 @@ format:
 # keeps from writing.
 format-check:
 	verible-verilog-format --verify --inplace $(RTL_SOURCES)
+
+# CPU TIME
+# CPU and wall seconds of every run that left a record under the build
+# folder, by job and by group.
+cpu-table:
+	@$(PYTHON) dv/scripts/cpu_table.py $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

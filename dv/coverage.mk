@@ -20,7 +20,7 @@ coverage_points  = $(addprefix $(BUILD)/,$(addsuffix /results.xml,$(COVERAGE_POI
 coverage: $$(SUITE_RESULTS)
 	@mkdir -p $(BUILD)/coverage; \
 	status=0; \
-	$(PYTHON) dv/scripts/coverage_report.py --missed $(BUILD)/coverage/missed.txt \
+	$(TIMED) $(BUILD)/coverage/report.time $(PYTHON) dv/scripts/coverage_report.py --missed $(BUILD)/coverage/missed.txt \
 	  $(dir $(coverage_results)) --points $(dir $(coverage_points)) >$(BUILD)/coverage/report.txt || status=1; \
 	cat $(BUILD)/coverage/report.txt; \
 	exit $$status
