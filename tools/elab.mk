@@ -7,4 +7,4 @@ ELAB_BLACKBOX ?=
 
 .PHONY: elab
 elab:
-	tools/elab.sh $(BUILD)/elab $(ELAB_TOP) $(ELAB_LIST) $(ELAB_BLACKBOX)
+	$(TIMED) $(BUILD)/elab/elab.time tools/elab.sh $(BUILD)/elab $(ELAB_TOP) $(ELAB_LIST) $(ELAB_BLACKBOX)

@@ -79,7 +79,7 @@ define sim_run_poppy
 	@mkdir -p $(BUILD)/$(1)
 	@echo "SIM $(1): $(3) on poppy, log in $(BUILD)/$(1)/sim.log"
 	@cd $(BUILD)/$(1) && env $(call sim_test_env,$(1),$(3),$(4),$(5)) \
-	  timeout --kill-after=30 $(call sim_timeout,$(1)) \
+	  $(TIMED) sim.time timeout --kill-after=30 $(call sim_timeout,$(1)) \
 	  poppy sim \
 	    --top $(3) \
 	    --timescale $(SIM_TIMESCALE) \
@@ -132,7 +132,7 @@ VERILATOR_KEYS += $(1)
 $(1)/Vtop: FORCE
 	@mkdir -p $(1)
 	@echo "VERILATE $(notdir $(1)), log in $(1)/build.log"
-	@verilator --cc --exe --build -j $(SIM_JOBS) \
+	@$(TIMED) $(1)/build.time verilator --cc --exe --build -j $(SIM_JOBS) \
 	  -Mdir $(1)/obj \
 	  --top-module $(4) \
 	  --prefix Vtop -o ../Vtop \
@@ -157,7 +157,7 @@ define sim_run_verilator
 	@mkdir -p $(BUILD)/$(1)
 	@echo "SIM $(1): $(3) on verilator ($(notdir $(VERILATOR_DIR))), log in $(BUILD)/$(1)/sim.log"
 	@cd $(BUILD)/$(1) && env $(call sim_test_env,$(1),$(3),$(4),$(5)) \
-	  timeout --kill-after=30 $(call sim_timeout,$(1)) \
+	  $(TIMED) sim.time timeout --kill-after=30 $(call sim_timeout,$(1)) \
 	  $(abspath $(VERILATOR_DIR))/Vtop \
 	    $(if $(filter 1,$(SIM_WAVES)),--trace) \
 	    +verilator+rand+reset+2 \
