@@ -15,12 +15,11 @@ TIMED = $(PYTHON) $(CURDIR)/dv/scripts/timed.py
 .PHONY: ci lint test model mutants format format-check clean cpu-table
 
 # The Verilator models start first, since the suites that run them wait for
-# them, then the longest suites and the mutant runs, because make starts
-# prerequisites in the order they are listed and a long job started last
-# would hold up the end of the run.
-ci: $$(addsuffix /Vtop,$$(VERILATOR_KEYS)) \
-    $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) \
-    mutants coverage test formal elab lint
+# them. Every other job follows longest first by the CPU seconds in
+# dv/ci_seconds.txt, because make starts prerequisites in the order they are
+# listed and a long job started last would hold up the end of the run. A job
+# that the file does not list starts before the listed ones.
+ci: $$(addsuffix /Vtop,$$(VERILATOR_KEYS)) $$(call ci_order,$$(ci_jobs)) mutants coverage test formal elab lint
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
@@ -29,6 +28,13 @@ include tools/elab.mk
 include tools/pnr.mk
 include tools/gates.mk
 include $(wildcard dv/*/*.mk dv/*.mk)
+
+# JOB ORDER
+CI_SECONDS := dv/ci_seconds.txt
+
+ci_order = $(shell $(PYTHON) dv/scripts/ci_order.py --seconds $(CI_SECONDS) --build $(BUILD) --mutants $(MUTANT_DIR) $(1))
+ci_jobs  = $(SUITE_RESULTS) $(call mutant_targets) $(addprefix formal-,$(FORMAL_NAMES)) \
+           $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) elab
 
 # LINT
 # Waivers for Verilator stand in rtl/sm_lint.vlt, each with its reason.
@@ -50,8 +56,8 @@ lint-slang-%:
 # TESTS
 # Every suite comes from a fragment under dv/. The summary fails on any
 # failure that dv/known_failures.txt does not list, and when no test ran.
-# The suites that a fragment lists in SUITES_FIRST start before the others.
-test: $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) $$(SUITE_RESULTS)
+# The suites start longest first, as in make ci.
+test: $$(call ci_order,$$(SUITE_RESULTS))
 	$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS)
 
 # MODELS

@@ -42,13 +42,6 @@ $(foreach part,$(TOP_PARTS),$(eval $(part)_MODULES = $$($($(part)_FROM)_MODULES)
 TOP_BUILD_SUITES   := top_min top_max top_q3
 TOP_SUITES         := $(TOP_DEFAULT_SUITES) $(TOP_BUILD_SUITES)
 
-# make test starts these first, longest first, so that none of them is
-# left to run alone at the end. The suites that run the Verilator model wait
-# for it, and the default-build suites fill the slots meanwhile.
-SUITES_FIRST := top_review top_fail_load top_record top_copy top_offline top_abort_more top_kills_more \
-                top_copy_more top_perf top_rates top_io top_chunks top_record_faults top_traffic top_queues \
-                top_copy_credit top_plane_perf top_record_more top_kills
-
 top_bringup_MODULES  := test_bringup
 top_io_MODULES       := test_io
 top_traffic_MODULES  := test_traffic
@@ -183,5 +176,5 @@ top_fail_load_TIMEOUT     := 3600
 top_max_TIMEOUT           := 900
 
 .PHONY: test-top
-test-top: $(foreach suite,$(filter $(TOP_SUITES),$(SUITES_FIRST)) $(TOP_SUITES),$(BUILD)/$(suite)/results.xml)
+test-top: $$(call ci_order,$(foreach suite,$(TOP_SUITES),$(BUILD)/$(suite)/results.xml))
 	$(PYTHON) dv/scripts/check_results.py $^

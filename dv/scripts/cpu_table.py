@@ -37,6 +37,7 @@ def group_name(name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build", nargs="?", default="build")
+    parser.add_argument("--seconds", action="store_true", help="print 'job seconds' lines for dv/ci_seconds.txt")
     args = parser.parse_args()
     build = pathlib.Path(args.build)
 
@@ -58,6 +59,11 @@ def main():
     if not jobs:
         print(f"cpu-table: no .time records under {build}")
         return 1
+
+    if args.seconds:
+        for cpu, _, _, name in sorted(jobs, reverse=True):
+            print(f"{name} {cpu:.0f}")
+        return 0
 
     print(f"{'CPU s':>8} {'wall s':>8} {'status':>6}  job")
     for cpu, wall, status, name in sorted(jobs, reverse=True):
