@@ -18,8 +18,10 @@ TIMED = $(PYTHON) $(CURDIR)/dv/scripts/timed.py
 # them. Every other job follows longest first by the CPU seconds in
 # dv/ci_seconds.txt, because make starts prerequisites in the order they are
 # listed and a long job started last would hold up the end of the run. A job
-# that the file does not list starts before the listed ones.
+# that the file does not list starts before the listed ones. The run ends
+# with the count of passed and failed tests.
 ci: $$(addsuffix /Vtop,$$(VERILATOR_KEYS)) $$(call ci_order,$$(ci_jobs)) mutants coverage test formal elab lint
+	@$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS) | tail -n 1
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
