@@ -109,10 +109,14 @@ endef
 # Modules stay classes of their own (-fno-inline), which made the C++ of
 # sm_tb a third smaller. Small files are compiled in groups, because the
 # headers alone cost each file about 2 CPU seconds, and the code that runs
-# only at start-up is compiled without optimization. The RTL assigns no X,
-# so --x-assign fast below changes nothing but speed.
+# only at start-up is compiled without optimization. The model's fast path
+# and Verilator's runtime take -O2 instead of -Os, which cut the CPU time of
+# top_bringup by 3 to 7 % in two runs for about 10 % more build time, since most of a
+# suite's time is spent in the model. The RTL assigns no X, so --x-assign
+# fast below changes nothing but speed.
 VERILATOR_GROUPS    ?= 24
-VERILATOR_SIM_FLAGS ?= -O2 -fno-inline --output-groups $(VERILATOR_GROUPS) -MAKEFLAGS OPT_SLOW=-O0
+VERILATOR_SIM_FLAGS ?= -O2 -fno-inline --output-groups $(VERILATOR_GROUPS) -MAKEFLAGS OPT_SLOW=-O0 \
+                       -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
 
 # A top level may name a configuration file (<top>_VERILATOR_CONFIG) that
 # makes public only the signals its tests reach. Without one every signal is
