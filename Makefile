@@ -4,19 +4,24 @@ PYTHON  ?= python3
 TOP     ?= sm_top
 BUILDS  := default reduced min max q3
 
+# Every run writes its CPU and wall seconds to a .time file beside its
+# results, which make cpu-table lists.
+TIMED = $(PYTHON) $(CURDIR)/dv/scripts/timed.py
+
 .DEFAULT_GOAL := ci
 
 .SECONDEXPANSION:
 
-.PHONY: ci lint test model mutants format format-check clean
+.PHONY: ci lint test model mutants format format-check clean cpu-table
 
 # The Verilator models start first, since the suites that run them wait for
-# them, then the longest suites and the mutant runs, because make starts
-# prerequisites in the order they are listed and a long job started last
-# would hold up the end of the run.
-ci: $$(addsuffix /Vtop,$$(VERILATOR_KEYS)) \
-    $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) \
-    mutants coverage test formal elab lint
+# them. Every other job follows longest first by the CPU seconds in
+# dv/ci_seconds.txt, because make starts prerequisites in the order they are
+# listed and a long job started last would hold up the end of the run. A job
+# that the file does not list starts before the listed ones. The run ends
+# with the count of passed and failed tests.
+ci: $$(addsuffix /Vtop,$$(VERILATOR_KEYS)) $$(call ci_order,$$(ci_jobs)) mutants coverage test formal elab lint
+	@$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS) | tail -n 1
 
 # TOOL SETUP AND TEST FRAGMENTS
 include tools/sim.mk
@@ -25,6 +30,13 @@ include tools/elab.mk
 include tools/pnr.mk
 include tools/gates.mk
 include $(wildcard dv/*/*.mk dv/*.mk)
+
+# JOB ORDER
+CI_SECONDS := dv/ci_seconds.txt
+
+ci_order = $(shell $(PYTHON) dv/scripts/ci_order.py --seconds $(CI_SECONDS) --build $(BUILD) --mutants $(MUTANT_DIR) $(1))
+ci_jobs  = $(SUITE_RESULTS) $(call mutant_targets) $(addprefix formal-,$(FORMAL_NAMES)) \
+           $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build)) elab
 
 # LINT
 # Waivers for Verilator stand in rtl/sm_lint.vlt, each with its reason.
@@ -38,16 +50,16 @@ lint_files = -F $(RTL_DIR)/build_$(1).f -F $(RTL_DIR)/sm_checkers.f
 lint: $(foreach build,$(BUILDS),lint-verilator-$(build) lint-slang-$(build))
 
 lint-verilator-%:
-	verilator $(VERILATOR_LINT_FLAGS) --top-module $(TOP) $(call lint_files,$*)
+	$(TIMED) $(BUILD)/lint/verilator_$*.time verilator $(VERILATOR_LINT_FLAGS) --top-module $(TOP) $(call lint_files,$*)
 
 lint-slang-%:
-	slang $(SLANG_LINT_FLAGS) --top $(TOP) $(call lint_files,$*)
+	$(TIMED) $(BUILD)/lint/slang_$*.time slang $(SLANG_LINT_FLAGS) --top $(TOP) $(call lint_files,$*)
 
 # TESTS
 # Every suite comes from a fragment under dv/. The summary fails on any
 # failure that dv/known_failures.txt does not list, and when no test ran.
-# The suites that a fragment lists in SUITES_FIRST start before the others.
-test: $$(foreach suite,$$(filter $$(SUITES),$$(SUITES_FIRST)),$(BUILD)/$$(suite)/results.xml) $$(SUITE_RESULTS)
+# The suites start longest first, as in make ci.
+test: $$(call ci_order,$$(SUITE_RESULTS))
 	$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS)
 
 # MODELS
@@ -89,10 +101,10 @@ mutants: $$(call mutant_targets)
 $(MUTANT_DIR)/%/outcome.json: export SIM = $(SIM_DEFAULT)
 
 $(MUTANT_DIR)/baseline/%/outcome.json: FORCE
-	@$(PYTHON) dv/mutants/mutants.py clean --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
+	@$(TIMED) $(@D)/run.time $(PYTHON) dv/mutants/mutants.py clean --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
 
 $(MUTANT_DIR)/%/outcome.json: FORCE
-	@$(PYTHON) dv/mutants/mutants.py row --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
+	@$(TIMED) $(@D)/run.time $(PYTHON) dv/mutants/mutants.py row --build $(MUTANT_DIR) --timeout $(MUTANT_TIMEOUT) $*
 
 # FORMAL
 # Each harness in formal/ is linted at the small build its proofs use, with
@@ -103,9 +115,10 @@ FORMAL_NAMES   := $(patsubst formal/%.sby,%,$(wildcard formal/*.sby))
 FORMAL_DEFINES := -DSM_NUM_CHANNELS=2 -DSM_DIES_PER_CHANNEL=1 -DSM_NUM_IO_QUEUES=2
 
 formal_sources = $(abspath $(addprefix formal/,$(shell awk '/^\[files\]/ {f = 1; next} /^\[/ {f = 0} f && NF' formal/$(1).sby)))
-formal_lint    = verilator $(VERILATOR_LINT_FLAGS) formal/formal_lint.vlt $(FORMAL_DEFINES) $(2) \
+formal_lint    = $(TIMED) $(BUILD)/formal/$(1)_$(3)_verilator.time \
+                   verilator $(VERILATOR_LINT_FLAGS) formal/formal_lint.vlt $(FORMAL_DEFINES) $(2) \
                    --top-module $(1)_formal $(call formal_sources,$(1)) && \
-                 slang $(SLANG_LINT_FLAGS) $(FORMAL_DEFINES) $(2) --top $(1)_formal $(call formal_sources,$(1))
+                 $(TIMED) $(BUILD)/formal/$(1)_$(3)_slang.time slang $(SLANG_LINT_FLAGS) $(FORMAL_DEFINES) $(2) --top $(1)_formal $(call formal_sources,$(1))
 formal_log     = $(abspath $(BUILD))/formal/$(1).log
 
 .PHONY: formal
@@ -115,9 +128,9 @@ formal: $(addprefix formal-,$(FORMAL_NAMES))
 
 formal-%: formal/%.sby
 	@mkdir -p $(BUILD)/formal
-	$(call formal_lint,$*,)
-	$(call formal_lint,$*,-DSM_FORMAL_PROGRESS)
-	cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby >$(call formal_log,$*) 2>&1 || \
+	$(call formal_lint,$*,,lint)
+	$(call formal_lint,$*,-DSM_FORMAL_PROGRESS,lint_progress)
+	cd formal && $(TIMED) $(abspath $(BUILD))/formal/$*.time sby -f --prefix $(abspath $(BUILD))/formal/$* $*.sby >$(call formal_log,$*) 2>&1 || \
 	  { grep -E 'summary|DONE' $(call formal_log,$*); exit 1; }
 	@grep -E 'DONE|successful proof|reached cover' $(call formal_log,$*) | sed 's/^SBY [0-9:]* //'
 
@@ -131,6 +144,12 @@ format:
 # keeps from writing.
 format-check:
 	verible-verilog-format --verify --inplace $(RTL_SOURCES)
+
+# CPU TIME
+# CPU and wall seconds of every run that left a record under the build
+# folder, by job and by group.
+cpu-table:
+	@$(PYTHON) dv/scripts/cpu_table.py $(BUILD)
 
 clean:
 	rm -rf $(BUILD)

@@ -81,7 +81,7 @@ define sim_run_poppy
 	@mkdir -p $(BUILD)/$(1)
 	@echo "SIM $(1): $(3) on poppy, log in $(BUILD)/$(1)/sim.log"
 	@cd $(BUILD)/$(1) && env $(call sim_test_env,$(1),$(3),$(4),$(5)) \
-	  timeout --kill-after=30 $(call sim_timeout,$(1)) \
+	  $(TIMED) sim.time timeout --kill-after=30 $(call sim_timeout,$(1)) \
 	  poppy sim \
 	    --top $(3) \
 	    --timescale $(SIM_TIMESCALE) \
@@ -111,10 +111,14 @@ endef
 # Modules stay classes of their own (-fno-inline), which made the C++ of
 # sm_tb a third smaller. Small files are compiled in groups, because the
 # headers alone cost each file about 2 CPU seconds, and the code that runs
-# only at start-up is compiled without optimization. The RTL assigns no X,
-# so --x-assign fast below changes nothing but speed.
+# only at start-up is compiled without optimization. The model's fast path
+# and Verilator's runtime take -O2 instead of -Os, which cut the CPU time of
+# top_bringup by 3 to 7 % in two runs for about 10 % more build time, since most of a
+# suite's time is spent in the model. The RTL assigns no X, so --x-assign
+# fast below changes nothing but speed.
 VERILATOR_GROUPS    ?= 24
-VERILATOR_SIM_FLAGS ?= -O2 -fno-inline --output-groups $(VERILATOR_GROUPS) -MAKEFLAGS OPT_SLOW=-O0
+VERILATOR_SIM_FLAGS ?= -O2 -fno-inline --output-groups $(VERILATOR_GROUPS) -MAKEFLAGS OPT_SLOW=-O0 \
+                       -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
 
 # A top level may name a configuration file (<top>_VERILATOR_CONFIG) that
 # makes public only the signals its tests reach. Without one every signal is
@@ -134,7 +138,7 @@ VERILATOR_KEYS += $(1)
 $(1)/Vtop: FORCE
 	@mkdir -p $(1)
 	@echo "VERILATE $(notdir $(1)), log in $(1)/build.log"
-	@verilator --cc --exe --build -j $(SIM_JOBS) \
+	@$(TIMED) $(1)/build.time verilator --cc --exe --build -j $(SIM_JOBS) \
 	  -Mdir $(1)/obj \
 	  --top-module $(4) \
 	  --prefix Vtop -o ../Vtop \
@@ -159,7 +163,7 @@ define sim_run_verilator
 	@mkdir -p $(BUILD)/$(1)
 	@echo "SIM $(1): $(3) on verilator ($(notdir $(VERILATOR_DIR))), log in $(BUILD)/$(1)/sim.log"
 	@cd $(BUILD)/$(1) && env $(call sim_test_env,$(1),$(3),$(4),$(5)) \
-	  timeout --kill-after=30 $(call sim_timeout,$(1)) \
+	  $(TIMED) sim.time timeout --kill-after=30 $(call sim_timeout,$(1)) \
 	  $(abspath $(VERILATOR_DIR))/Vtop \
 	    $(if $(filter 1,$(SIM_WAVES)),--trace) \
 	    +verilator+rand+reset+2 \
