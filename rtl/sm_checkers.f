@@ -16,6 +16,7 @@ checkers/sm_wbuf_checker.sv
 checkers/sm_wbuf_count_checker.sv
 checkers/sm_wbuf_copy_checker.sv
 checkers/sm_wbuf_wrarb_checker.sv
+checkers/sm_wbuf_opslot_checker.sv
 checkers/sm_chunk_record_checker.sv
 checkers/sm_chunk_pad_checker.sv
 checkers/sm_media_route_checker.sv

@@ -64,6 +64,7 @@ sm_wbuf_rd.sv
 sm_wbuf_ref.sv
 sm_wbuf_win.sv
 sm_wbuf_win_seq.sv
+sm_wbuf_opslot.sv
 sm_wbuf_wr.sv
 sm_wbuf_wrarb.sv
 sm_wbuf.sv

@@ -107,7 +107,7 @@ module sm_wbuf
 );
 
   localparam int DELTA_W = 3;
-  localparam int OPSLOT_ADDR_W = $clog2(NUM_OPS * SECTORS_PER_WL);
+  localparam int OPSLOT_ADDR_W = OP_W + 4;  // op and sector within its word line
   localparam int FREE_CNT_W = $clog2(NUM_SLOTS + 3);
   localparam int STARVE_LIMIT = 8;
   localparam int STARVE_W = $clog2(STARVE_LIMIT + 1);
@@ -294,8 +294,7 @@ module sm_wbuf
       .count    (reserve_count)
   );
 
-  assign reserve_addr   = OPSLOT_ADDR_W'({reserve_head.op, 3'b000}) + OPSLOT_ADDR_W'({reserve_head.op, 2'b00})
-                        + OPSLOT_ADDR_W'(reserve_head.index);
+  assign reserve_addr = {reserve_head.op, reserve_head.index};
 
   // WINDOWS
   logic                     enc_slot_valid;

@@ -2,8 +2,10 @@
 package sm_wbuf_pkg;
   import sm_pkg::*;
 
-  localparam int OPSLOT_DEPTH = NUM_OPS * SECTORS_PER_WL;
-  localparam int OPSLOT_ADDR_W = $clog2(OPSLOT_DEPTH);
+  localparam int OPSLOT_ADDR_W = OP_W + 4;  // op and sector within its word line
+  localparam int OPSLOT_LANES = 3;  // records to a RAM word
+  localparam int OPSLOT_WORDS = NUM_OPS * SECTORS_PER_WL / OPSLOT_LANES;
+  localparam int OPSLOT_WORD_W = OP_W + 2;
   localparam int RING_DEPTH = NUM_WINDOWS * RING_ENTRIES;
   localparam int RING_ADDR_W = $clog2(RING_DEPTH);
   localparam int WL_COUNT_W = WL_W + 1;  // 0 to 64 word lines

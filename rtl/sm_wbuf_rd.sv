@@ -2,7 +2,7 @@
 module sm_wbuf_rd
   import sm_pkg::*;
 #(
-    localparam int OPSLOT_ADDR_W = $clog2(NUM_OPS * SECTORS_PER_WL)
+    localparam int OPSLOT_ADDR_W = OP_W + 4  // op and sector within its word line
 ) (
     input logic clk,
     input logic rst_n,
@@ -145,11 +145,7 @@ module sm_wbuf_rd
     logic     [OPSLOT_ADDR_W+1:0] req_head;
     enc_job_t                     job_in;
 
-    assign req_in = {
-      OPSLOT_ADDR_W'({enc_rd[e].op, 3'b000}) + OPSLOT_ADDR_W'({enc_rd[e].op, 2'b00})
-                     + OPSLOT_ADDR_W'(enc_rd[e].index),
-      enc_rd[e].cw
-    };
+    assign req_in = {enc_rd[e].op, enc_rd[e].index, enc_rd[e].cw};
 
     sm_fifo #(
         .WIDTH(OPSLOT_ADDR_W + 2),

@@ -165,8 +165,7 @@ module sm_wbuf_win
   logic                     source_advance;
   logic                     issue_valid;
   uop_t                     issue_uop;
-  logic                     uses_opslot;
-  logic [OPSLOT_ADDR_W-1:0] issue_opslot_addr;
+  logic                     opslot_stall;  // a move or drop waits for the record RAM
 
   localparam int SRC_ATTACH = 0;
   localparam int SRC_EVENT = 1;
@@ -208,11 +207,10 @@ module sm_wbuf_win
                                         - {lookup_ring_turn, 4'b0000});
 
   always_comb begin
-    issue_uop         = '0;
-    issue_valid       = 1'b0;
-    issue_opslot_addr = seq_opslot_addr;
+    issue_uop   = '0;
+    issue_valid = 1'b0;
     if (!hold && !init_valid && seq_uop_valid) begin
-      issue_valid = 1'b1;
+      issue_valid = !opslot_stall;
       issue_uop   = seq_uop;
     end else if (lookup_pop) begin
       issue_valid        = 1'b1;
@@ -234,30 +232,32 @@ module sm_wbuf_win
     end
   end
 
-  assign uses_opslot = issue_valid && ((issue_uop.kind == UOP_MOVE) || (issue_uop.kind == UOP_DROP_OP));
-
   // RESERVATION RECORDS
-  // The slot of sector i of op o sits at o * 12 + i, the word line at o.
-  logic                     opslot_rd_en;
-  logic [OPSLOT_ADDR_W-1:0] opslot_rd_addr;
-  logic [       SLOT_W-1:0] opslot_rd_data;
-  logic [         WL_W-1:0] header_rd_data;
+  // The slot of sector i of op o sits at {o, i}, the word line at o. A move
+  // or drop that meets a record write on the RAM port waits a cycle.
+  logic              opslot_seq_valid;
+  logic              opslot_seq_ready;
+  logic [SLOT_W-1:0] opslot_rd_data;
+  logic [  WL_W-1:0] header_rd_data;
 
-  assign enc_slot_ready = !uses_opslot;
-  assign opslot_rd_en   = uses_opslot || enc_slot_valid;
-  assign opslot_rd_addr = uses_opslot ? issue_opslot_addr : enc_slot_addr;
+  assign opslot_seq_valid = !hold && !init_valid && seq_uop_valid
+                         && ((seq_uop.kind == UOP_MOVE) || (seq_uop.kind == UOP_DROP_OP));
+  assign opslot_stall = opslot_seq_valid && !opslot_seq_ready;
 
-  sm_ram_1r1w #(
-      .DEPTH(OPSLOT_DEPTH),
-      .WIDTH(SLOT_W)
-  ) u_opslot_ram (
-      .clk    (clk),
-      .rd_en  (opslot_rd_en),
-      .rd_addr(opslot_rd_addr),
-      .rd_data(opslot_rd_data),
-      .wr_en  (record_valid),
-      .wr_addr(record_addr),
-      .wr_data(record_slot)
+  sm_wbuf_opslot u_opslot (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .record_valid(record_valid),
+      .record_addr (record_addr),
+      .record_slot (record_slot),
+      .seq_valid   (opslot_seq_valid),
+      .seq_addr    (seq_opslot_addr),
+      .seq_ready   (opslot_seq_ready),
+      .enc_valid   (enc_slot_valid),
+      .enc_addr    (enc_slot_addr),
+      .enc_ready   (enc_slot_ready),
+      .seq_rd_data (opslot_rd_data),
+      .enc_rd_data (enc_slot_rsp)
   );
 
   sm_ram_1r1w #(
@@ -280,8 +280,6 @@ module sm_wbuf_win
       enc_slot_rsp_valid <= enc_slot_valid && enc_slot_ready;
     end
   end
-
-  assign enc_slot_rsp = opslot_rd_data;
 
   // WINDOW STATE
   logic                   state_rd_en;
@@ -509,7 +507,7 @@ module sm_wbuf_win
   sm_wbuf_win_seq u_seq (
       .clk            (clk),
       .rst_n          (rst_n),
-      .hold           (hold),
+      .hold           (hold || opslot_stall),
       .init_valid     (init_valid),
       .attach_pop     (attach_pop),
       .attach_window  (attach_head.window),

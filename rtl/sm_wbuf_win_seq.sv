@@ -192,7 +192,7 @@ module sm_wbuf_win_seq
           seq_window_q <= event_head.window;
           seq_window_base_q <= RING_ADDR_W'({event_head.window, 5'b00000})
                              + RING_ADDR_W'({event_head.window, 4'b0000});
-          seq_opslot_addr_q <= OPSLOT_ADDR_W'({event_head.op, 3'b000}) + OPSLOT_ADDR_W'({event_head.op, 2'b00});
+          seq_opslot_addr_q <= {event_head.op, 4'b0000};
           seq_op_q <= event_head.op;
           seq_owner_q <= event_head.chunk;
           seq_count_q <= DROP_W'(SECTORS_PER_WL);

@@ -1,5 +1,5 @@
 # Unit testbench of the write buffer, on the default build.
-WBUF_RTL      := sm_wbuf_pkg.sv sm_wbuf_ref.sv sm_wbuf_win_seq.sv sm_wbuf_win.sv sm_wbuf_fill.sv sm_wbuf_wr.sv sm_wbuf_rd.sv sm_wbuf.sv
+WBUF_RTL      := sm_wbuf_pkg.sv sm_wbuf_ref.sv sm_wbuf_win_seq.sv sm_wbuf_opslot.sv sm_wbuf_win.sv sm_wbuf_fill.sv sm_wbuf_wr.sv sm_wbuf_rd.sv sm_wbuf.sv
 WBUF_CHECKERS := checkers/sm_wbuf_checker.sv
 
 # Sources not yet in the shared file lists are added here, and dropped again

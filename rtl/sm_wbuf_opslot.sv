@@ -1,0 +1,227 @@
+// Reservation record slots on a one-port RAM, three records to a word.
+module sm_wbuf_opslot
+  import sm_pkg::*;
+  import sm_wbuf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // record writes, at most one a cycle, always taken
+    input logic                     record_valid,
+    input logic [OPSLOT_ADDR_W-1:0] record_addr,
+    input logic [       SLOT_W-1:0] record_slot,
+
+    // sequencer reads, walking an op's records in order
+    input  logic                     seq_valid,
+    input  logic [OPSLOT_ADDR_W-1:0] seq_addr,
+    output logic                     seq_ready,
+
+    // encoder reads
+    input  logic                     enc_valid,
+    input  logic [OPSLOT_ADDR_W-1:0] enc_addr,
+    output logic                     enc_ready,
+
+    output logic [SLOT_W-1:0] seq_rd_data,  // a cycle after a taken read
+    output logic [SLOT_W-1:0] enc_rd_data
+);
+
+  localparam int LANE_W = 2;
+  localparam int LINE_W = OPSLOT_LANES * SLOT_W;
+
+  typedef logic [SLOT_W-1:0] lane_words_t[OPSLOT_LANES];
+
+  // ADDRESS SPLIT
+  // Sector s of an op sits in word s / 3 of the op, in lane s mod 3.
+  function automatic logic [LANE_W-1:0] lane_of(input logic [3:0] sector);
+    if (sector < 4'd3) begin
+      return LANE_W'(sector);
+    end else if (sector < 4'd6) begin
+      return LANE_W'(sector - 4'd3);
+    end else if (sector < 4'd9) begin
+      return LANE_W'(sector - 4'd6);
+    end else begin
+      return LANE_W'(sector - 4'd9);
+    end
+  endfunction
+
+  function automatic logic [OPSLOT_WORD_W-1:0] word_of(input logic [OPSLOT_ADDR_W-1:0] addr);
+    logic [3:0] sector = addr[3:0];
+    logic [1:0] quarter;
+    if (sector < 4'd3) begin
+      quarter = 2'd0;
+    end else if (sector < 4'd6) begin
+      quarter = 2'd1;
+    end else if (sector < 4'd9) begin
+      quarter = 2'd2;
+    end else begin
+      quarter = 2'd3;
+    end
+    return {addr[OPSLOT_ADDR_W-1:4], quarter};
+  endfunction
+
+  logic [       LANE_W-1:0] record_lane;
+  logic [OPSLOT_WORD_W-1:0] record_word;
+  logic [       LANE_W-1:0] seq_lane;
+  logic [OPSLOT_WORD_W-1:0] seq_word;
+  logic [       LANE_W-1:0] enc_lane;
+  logic [OPSLOT_WORD_W-1:0] enc_word;
+
+  assign record_lane = lane_of(record_addr[3:0]);
+  assign record_word = word_of(record_addr);
+  assign seq_lane    = lane_of(seq_addr[3:0]);
+  assign seq_word    = word_of(seq_addr);
+  assign enc_lane    = lane_of(enc_addr[3:0]);
+  assign enc_word    = word_of(enc_addr);
+
+  // WRITE GATHER
+  // Records of a word line arrive in sector order, so lanes 0 and 1 wait
+  // here and the record of lane 2 writes the whole word. The RAM has no
+  // write mask, and this is what lets a write skip a read of the old word.
+  logic [       SLOT_W-1:0] gather_q                      [2];
+  logic [OPSLOT_WORD_W-1:0] gather_word_q;
+  logic [              1:0] gather_lanes_q;  // lanes held
+  logic                     write_now;
+  logic [       LINE_W-1:0] write_line;
+
+  assign write_now  = record_valid && (record_lane == LANE_W'(2));
+  assign write_line = {record_slot, gather_q[1], gather_q[0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_lanes_q <= '0;
+    end else if (record_valid) begin
+      case (record_lane)
+        LANE_W'(0): gather_lanes_q <= 2'b01;
+        LANE_W'(1): gather_lanes_q <= gather_lanes_q | 2'b10;
+        default:    gather_lanes_q <= '0;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (record_valid && (record_lane == LANE_W'(0))) begin
+      gather_q[0]   <= record_slot;
+      gather_word_q <= record_word;
+    end
+    if (record_valid && (record_lane == LANE_W'(1))) begin
+      gather_q[1] <= record_slot;
+    end
+  end
+
+  // PORT RULE
+  // A write goes in the cycle its word completes, at most one cycle in
+  // three. The sequencer reads the port only when its word is not in the
+  // read-ahead word, and waits one cycle when that meets a write. The
+  // encoder takes the cycles that neither uses.
+  logic                     ahead_valid_q;
+  logic [OPSLOT_WORD_W-1:0] ahead_word_q;
+  logic [       LINE_W-1:0] ahead_line_q;
+  logic                     ahead_load_q;  // the port returns the read-ahead word now
+  logic                     seq_hit;
+  logic                     seq_port;
+  logic                     seq_take;
+  logic                     enc_take;
+  logic                     port_read;
+  logic                     port_en;
+  logic [OPSLOT_WORD_W-1:0] port_addr;
+  logic [       LINE_W-1:0] port_rdata;
+
+  assign seq_hit   = ahead_valid_q && (ahead_word_q == seq_word);
+  assign seq_port  = seq_valid && !seq_hit;
+  assign seq_ready = !(seq_port && write_now);
+  assign enc_ready = !write_now && !seq_port;
+  assign seq_take  = seq_valid && seq_ready;
+  assign enc_take  = enc_valid && enc_ready;
+  assign port_read = (seq_port && !write_now) || enc_take;
+  assign port_en   = write_now || port_read;
+  assign port_addr = write_now ? record_word : (seq_port ? seq_word : enc_word);
+
+  sm_ram_sp #(
+      .DEPTH(OPSLOT_WORDS),
+      .WIDTH(LINE_W)
+  ) u_opslot_ram (
+      .clk  (clk),
+      .en   (port_en),
+      .we   (write_now),
+      .addr (port_addr),
+      .wdata(write_line),
+      .rdata(port_rdata)
+  );
+
+  // READ-AHEAD WORD
+  // The word is kept equal to the RAM: a write of its word updates it, and
+  // that write wins over a read of it returning in the same cycle.
+  lane_words_t ahead_lanes;
+  lane_words_t ram_lanes;
+
+  for (genvar lane = 0; lane < OPSLOT_LANES; lane++) begin : g_lanes
+    assign ahead_lanes[lane] = ahead_load_q ? port_rdata[lane*SLOT_W+:SLOT_W]
+                                            : ahead_line_q[lane*SLOT_W+:SLOT_W];
+    assign ram_lanes[lane] = port_rdata[lane*SLOT_W+:SLOT_W];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_valid_q <= 1'b0;
+      ahead_load_q  <= 1'b0;
+    end else begin
+      ahead_load_q <= seq_take && seq_port;
+      if (seq_take && seq_port) begin
+        ahead_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_take && seq_port) begin
+      ahead_word_q <= seq_word;
+    end
+    if (write_now && ahead_valid_q && (record_word == ahead_word_q)) begin
+      ahead_line_q <= write_line;
+    end else if (ahead_load_q) begin
+      ahead_line_q <= port_rdata;
+    end
+  end
+
+  // READ ANSWERS
+  // A read that finds its record still in the gather, or in the read-ahead
+  // word, is answered from a register, otherwise from the RAM lane.
+  function automatic logic gather_has(
+      input logic [OPSLOT_WORD_W-1:0] word, input logic [LANE_W-1:0] lane,
+      input logic [OPSLOT_WORD_W-1:0] held_word, input logic [1:0] held_lanes);
+    return (held_word == word) && (((lane == LANE_W'(0)) && held_lanes[0]) || ((lane == LANE_W'(1)) && held_lanes[1]));
+  endfunction
+
+  logic              seq_gather_hit;
+  logic              enc_gather_hit;
+  logic              seq_direct_q;
+  logic [SLOT_W-1:0] seq_direct_slot_q;
+  logic [LANE_W-1:0] seq_lane_q;
+  logic              enc_direct_q;
+  logic [SLOT_W-1:0] enc_direct_slot_q;
+  logic [LANE_W-1:0] enc_lane_q;
+
+  assign seq_gather_hit = gather_has(seq_word, seq_lane, gather_word_q, gather_lanes_q);
+  assign enc_gather_hit = gather_has(enc_word, enc_lane, gather_word_q, gather_lanes_q);
+
+  always_ff @(posedge clk) begin
+    if (seq_take) begin
+      seq_direct_q <= seq_gather_hit || seq_hit;
+      seq_lane_q   <= seq_lane;
+      if (seq_gather_hit) begin
+        seq_direct_slot_q <= (seq_lane == LANE_W'(0)) ? gather_q[0] : gather_q[1];
+      end else begin
+        seq_direct_slot_q <= ahead_lanes[seq_lane];
+      end
+    end
+    if (enc_take) begin
+      enc_direct_q      <= enc_gather_hit;
+      enc_lane_q        <= enc_lane;
+      enc_direct_slot_q <= (enc_lane == LANE_W'(0)) ? gather_q[0] : gather_q[1];
+    end
+  end
+
+  assign seq_rd_data = seq_direct_q ? seq_direct_slot_q : ram_lanes[seq_lane_q];
+  assign enc_rd_data = enc_direct_q ? enc_direct_slot_q : ram_lanes[enc_lane_q];
+
+endmodule
