@@ -18,6 +18,7 @@ PNR_BUILD_sm_recover   := min
 PNR_BUILD_sm_chunk     := min
 PNR_BUILD_sm_queue     := min
 PNR_BUILD_sm_chan      := min
+PNR_BUILD_sm_wbuf      := min
 
 .PHONY: pnr pnr-unit pnr-check pnr-table
 
