@@ -205,6 +205,61 @@ Each reserved word line's 12 slots are recorded against its program op. When
 the program passes they move into the window's ring, and the word line three
 before it becomes safe. Safe word lines leave the ring and drop residency.
 
+Buffer memories
+~~~~~~~~~~~~~~~
+
+Every array of ``sm_wbuf`` over 4,096 bits but one tiles into at most 16
+register files, several of them with 4 or 8 words to a macro word, so they
+keep their one read and one write a cycle. The reservation records (12,288
+slots of 13 bits) would need 24 register files, so they sit on the one-port
+wrapper as 4,096 words of three records (39 bits), which is two
+``fakeram7_2048x39`` in the layout build.
+
+===============================  ==============  ========  ============  =============
+Array                            Entries         Macros    Peak a cycle  Port
+===============================  ==============  ========  ============  =============
+``u_win.u_opslot``               12,288 x 13     2 RAM     1 W, 2 R      one-port rule
+``u_win.u_ring_ram``             6,144 x 13      12 RF     1 R, 1 W      1R1W
+``u_win.u_header_ram``           1,024 x 6       1 RF      1 R, 1 W      1R1W
+``u_ref.u_count_ram``            8,192 x 14      16 RF     1 R, 1 W      1R1W
+``u_free_list``                  8,192 x 13      16 RF     1 R, 1 W      1R1W
+``u_fill.u_slot_op_ram``         8,192 x 10      16 RF     1 R, 1 W      1R1W
+``u_fill.u_count_ram``           1,024 x 6       1 RF      1 R, 1 W      1R1W
+``u_rd`` slot data FIFO          128 x 128       2 RF      1 R, 1 W      1R1W
+``u_rd`` encoder data FIFO       64 x 128        2 RF      1 R, 1 W      1R1W
+===============================  ==============  ========  ============  =============
+
+The record store (``sm_wbuf_opslot``) has three users. Reservations write
+at most one record a cycle, in sector order within a word line. The window
+sequencer reads the 12 records of an op in sector order, at most one a
+cycle, for a ring move or a residency drop. The encoder path reads one
+record per codeword it fetches. The port is shared as follows:
+
+- Records for lanes 0 and 1 of a word wait in a gather register. The record
+  of lane 2 writes the whole word in its own cycle, so writes never wait and
+  take at most one cycle in three. The RAM has no write mask, and the gather
+  is what spares a read of the old word.
+- The sequencer reads the port only for a word that is not in its
+  read-ahead register, which is once per three records. When that read
+  meets a write, the sequencer waits one cycle.
+- The encoder takes any cycle with neither a write nor a sequencer read.
+  Writes and sequencer reads each come at most once in three cycles, so it
+  waits at most two cycles.
+- A read of a record still in the gather register is answered from there,
+  and a write of the word held in the read-ahead register updates it. A read
+  therefore returns every record written before its own cycle.
+
+The worst added latency is one cycle for each of the four words of a
+sequencer step, so a pass or drop of 12 slots takes at most 16 cycles
+instead of 12, and two cycles for an encoder slot lookup. No requester waits
+without bound, because the write has fixed priority but its rate is capped by
+the one-record-a-cycle reservation stream, and every cycle that follows a
+write or a sequencer port read is free for the next requester in line. The
+bound checker asserts the gather order, both waits, and a shadow of every
+record against each read answer. The ordering of lookups and drops in the
+window pipeline is unchanged, because a waiting sequencer step holds back
+the lookups behind it, as it did before.
+
 Copies
 ------
 
