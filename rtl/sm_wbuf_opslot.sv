@@ -74,45 +74,54 @@ module sm_wbuf_opslot
   assign enc_word    = word_of(enc_addr);
 
   // WRITE GATHER
-  // Records of a word line arrive in sector order, so lanes 0 and 1 wait
-  // here and the record of lane 2 writes the whole word. The RAM has no
-  // write mask, and this is what lets a write skip a read of the old word.
-  logic [       SLOT_W-1:0] gather_q                      [2];
-  logic [OPSLOT_WORD_W-1:0] gather_word_q;
-  logic [              1:0] gather_lanes_q;  // lanes held
-  logic                     write_now;
-  logic [       LINE_W-1:0] write_line;
+  // The 12 records of an op arrive together, in any order, and wait here.
+  // The record that completes a word writes the whole word, because the RAM
+  // has no write mask and a write must not need a read of the old word.
+  logic [        SLOT_W-1:0] gather_q                                        [SECTORS_PER_WL];
+  logic [          OP_W-1:0] gather_op_q;
+  logic [SECTORS_PER_WL-1:0] gather_held_q;  // sectors held
+  logic [          OP_W-1:0] record_op;
+  logic [               3:0] record_sector;
+  logic [SECTORS_PER_WL-1:0] record_held;  // held sectors of the record's op
+  logic [SECTORS_PER_WL-1:0] record_bit;
+  logic [SECTORS_PER_WL-1:0] word_bits;  // sectors of the record's word
+  logic [               3:0] word_first;
+  logic                      write_now;
+  logic [        LINE_W-1:0] write_line;
 
-  assign write_now  = record_valid && (record_lane == LANE_W'(2));
-  assign write_line = {record_slot, gather_q[1], gather_q[0]};
+  assign record_op     = record_addr[OPSLOT_ADDR_W-1:4];
+  assign record_sector = record_addr[3:0];
+  assign record_held   = (gather_op_q == record_op) ? gather_held_q : '0;
+  assign record_bit    = SECTORS_PER_WL'(1) << record_sector;
+  assign word_first    = record_sector - 4'(record_lane);
+  assign word_bits     = SECTORS_PER_WL'(3'b111) << word_first;
+  assign write_now     = record_valid && (((record_held | record_bit) & word_bits) == word_bits);
 
+  for (genvar lane = 0; lane < OPSLOT_LANES; lane++) begin : g_write_lanes
+    assign write_line[lane*SLOT_W+:SLOT_W] = (record_lane == LANE_W'(lane)) ? record_slot
+                                                                            : gather_q[word_first+4'(lane)];
+  end
+
+  // A written word leaves the gather, since the RAM now holds it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      gather_lanes_q <= '0;
+      gather_held_q <= '0;
     end else if (record_valid) begin
-      case (record_lane)
-        LANE_W'(0): gather_lanes_q <= 2'b01;
-        LANE_W'(1): gather_lanes_q <= gather_lanes_q | 2'b10;
-        default:    gather_lanes_q <= '0;
-      endcase
+      gather_held_q <= write_now ? (record_held & ~word_bits) : (record_held | record_bit);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (record_valid && (record_lane == LANE_W'(0))) begin
-      gather_q[0]   <= record_slot;
-      gather_word_q <= record_word;
-    end
-    if (record_valid && (record_lane == LANE_W'(1))) begin
-      gather_q[1] <= record_slot;
+    if (record_valid) begin
+      gather_op_q <= record_op;
+      gather_q[record_sector] <= record_slot;
     end
   end
 
   // PORT RULE
-  // A write goes in the cycle its word completes, at most one cycle in
-  // three. The sequencer reads the port only when its word is not in the
-  // read-ahead word, and waits one cycle when that meets a write. The
-  // encoder takes the cycles that neither uses.
+  // A write goes in the cycle its word completes. The sequencer reads the
+  // port only when its word is not in the read-ahead word, and waits while
+  // it meets a write. The encoder takes the cycles that neither uses.
   logic                     ahead_valid_q;
   logic [OPSLOT_WORD_W-1:0] ahead_word_q;
   logic [       LINE_W-1:0] ahead_line_q;
@@ -186,12 +195,6 @@ module sm_wbuf_opslot
   // READ ANSWERS
   // A read that finds its record still in the gather, or in the read-ahead
   // word, is answered from a register, otherwise from the RAM lane.
-  function automatic logic gather_has(
-      input logic [OPSLOT_WORD_W-1:0] word, input logic [LANE_W-1:0] lane,
-      input logic [OPSLOT_WORD_W-1:0] held_word, input logic [1:0] held_lanes);
-    return (held_word == word) && (((lane == LANE_W'(0)) && held_lanes[0]) || ((lane == LANE_W'(1)) && held_lanes[1]));
-  endfunction
-
   logic              seq_gather_hit;
   logic              enc_gather_hit;
   logic              seq_direct_q;
@@ -201,15 +204,15 @@ module sm_wbuf_opslot
   logic [SLOT_W-1:0] enc_direct_slot_q;
   logic [LANE_W-1:0] enc_lane_q;
 
-  assign seq_gather_hit = gather_has(seq_word, seq_lane, gather_word_q, gather_lanes_q);
-  assign enc_gather_hit = gather_has(enc_word, enc_lane, gather_word_q, gather_lanes_q);
+  assign seq_gather_hit = (gather_op_q == seq_addr[OPSLOT_ADDR_W-1:4]) && gather_held_q[seq_addr[3:0]];
+  assign enc_gather_hit = (gather_op_q == enc_addr[OPSLOT_ADDR_W-1:4]) && gather_held_q[enc_addr[3:0]];
 
   always_ff @(posedge clk) begin
     if (seq_take) begin
       seq_direct_q <= seq_gather_hit || seq_hit;
       seq_lane_q   <= seq_lane;
       if (seq_gather_hit) begin
-        seq_direct_slot_q <= (seq_lane == LANE_W'(0)) ? gather_q[0] : gather_q[1];
+        seq_direct_slot_q <= gather_q[seq_addr[3:0]];
       end else begin
         seq_direct_slot_q <= ahead_lanes[seq_lane];
       end
@@ -217,7 +220,7 @@ module sm_wbuf_opslot
     if (enc_take) begin
       enc_direct_q      <= enc_gather_hit;
       enc_lane_q        <= enc_lane;
-      enc_direct_slot_q <= (enc_lane == LANE_W'(0)) ? gather_q[0] : gather_q[1];
+      enc_direct_slot_q <= gather_q[enc_addr[3:0]];
     end
   end
 

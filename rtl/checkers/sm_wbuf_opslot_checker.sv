@@ -1,26 +1,23 @@
-// Assertions on the op slot records: write gather order, port rule and read answers.
+// Assertions on the op slot records: write gather, port rule and read answers.
 module sm_wbuf_opslot_checker
   import sm_pkg::*;
   import sm_wbuf_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     record_valid,
-    input logic [OPSLOT_ADDR_W-1:0] record_addr,
-    input logic [       SLOT_W-1:0] record_slot,
-    input logic [              1:0] record_lane,
-    input logic [OPSLOT_WORD_W-1:0] record_word,
-    input logic [OPSLOT_WORD_W-1:0] gather_word_q,
-    input logic [              1:0] gather_lanes_q,
-    input logic                     write_now,
-    input logic                     seq_valid,
-    input logic [OPSLOT_ADDR_W-1:0] seq_addr,
-    input logic                     seq_ready,
-    input logic [       SLOT_W-1:0] seq_rd_data,
-    input logic                     enc_valid,
-    input logic [OPSLOT_ADDR_W-1:0] enc_addr,
-    input logic                     enc_ready,
-    input logic [       SLOT_W-1:0] enc_rd_data
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      record_valid,
+    input logic [ OPSLOT_ADDR_W-1:0] record_addr,
+    input logic [        SLOT_W-1:0] record_slot,
+    input logic [          OP_W-1:0] gather_op_q,
+    input logic [SECTORS_PER_WL-1:0] gather_held_q,
+    input logic                      seq_valid,
+    input logic [ OPSLOT_ADDR_W-1:0] seq_addr,
+    input logic                      seq_ready,
+    input logic [        SLOT_W-1:0] seq_rd_data,
+    input logic                      enc_valid,
+    input logic [ OPSLOT_ADDR_W-1:0] enc_addr,
+    input logic                      enc_ready,
+    input logic [        SLOT_W-1:0] enc_rd_data
 );
 
   localparam int RECORDS = 1 << OPSLOT_ADDR_W;
@@ -38,38 +35,48 @@ module sm_wbuf_opslot_checker
     enc_valid |-> (enc_addr[3:0] < 4'(SECTORS_PER_WL)))
   else $error("op slots: encoder read of sector %0d", enc_addr[3:0]);
 
-  // GATHER ORDER
-  // A word is written whole, so its three records must arrive in lane
-  // order with no record of another word between them.
+  // GATHER
+  // Words are written whole, so an op's records must all arrive before a
+  // record of another op.
   assert property (@(posedge clk) disable iff (!rst_n)
-    (record_valid && (record_lane == 2'd0)) |-> (gather_lanes_q == 2'b00))
+    (record_valid && (gather_held_q != '0)) |-> (record_addr[OPSLOT_ADDR_W-1:4] == gather_op_q))
   else
     $error(
-        "op slots: word %0h started with lanes %b of word %0h still open",
-        record_word,
-        gather_lanes_q,
-        gather_word_q
+        "op slots: record of op %0h with sectors %b of op %0h still held",
+        record_addr[OPSLOT_ADDR_W-1:4],
+        gather_held_q,
+        gather_op_q
     );
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    (record_valid && (record_lane == 2'd1)) |-> ((gather_lanes_q == 2'b01) && (gather_word_q == record_word)))
-  else $error("op slots: lane 1 of word %0h out of order", record_word);
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (record_valid && (record_lane == 2'd2)) |-> ((gather_lanes_q == 2'b11) && (gather_word_q == record_word)))
-  else $error("op slots: lane 2 of word %0h out of order", record_word);
+    record_valid |-> !gather_held_q[record_addr[3:0]] || (record_addr[OPSLOT_ADDR_W-1:4] != gather_op_q))
+  else $error("op slots: sector %0d of op %0h recorded twice", record_addr[3:0], gather_op_q);
 
   // PORT RULE
-  assert property (@(posedge clk) disable iff (!rst_n) write_now |=> !write_now [* 2])
-  else $error("op slots: two writes within three cycles");
+  // An op's last four words can complete on four records in a row. A
+  // sequencer read waits out at most those writes, and an encoder read
+  // also the sequencer read behind them.
+  localparam int SEQ_WAIT_MAX = 4;
+  localparam int ENC_WAIT_MAX = 5;
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (seq_valid && !seq_ready) |=> !(seq_valid && !seq_ready))
-  else $error("op slots: sequencer read waited two cycles");
+  logic [2:0] seq_wait_q;
+  logic [2:0] enc_wait_q;
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((enc_valid && !enc_ready) ##1 (enc_valid && !enc_ready)) |=> !(enc_valid && !enc_ready))
-  else $error("op slots: encoder read waited three cycles");
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_wait_q <= '0;
+      enc_wait_q <= '0;
+    end else begin
+      seq_wait_q <= (seq_valid && !seq_ready) ? seq_wait_q + 1'b1 : '0;
+      enc_wait_q <= (enc_valid && !enc_ready) ? enc_wait_q + 1'b1 : '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(seq_wait_q) <= SEQ_WAIT_MAX)
+  else $error("op slots: sequencer read waited %0d cycles", seq_wait_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(enc_wait_q) <= ENC_WAIT_MAX)
+  else $error("op slots: encoder read waited %0d cycles", enc_wait_q);
 
   // READ ANSWERS
   // A shadow of every record written so far. A read returns the record as
@@ -115,22 +122,19 @@ module sm_wbuf_opslot_checker
 endmodule
 
 bind sm_wbuf_opslot sm_wbuf_opslot_checker u_opslot_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .record_valid  (record_valid),
-    .record_addr   (record_addr),
-    .record_slot   (record_slot),
-    .record_lane   (record_lane),
-    .record_word   (record_word),
-    .gather_word_q (gather_word_q),
-    .gather_lanes_q(gather_lanes_q),
-    .write_now     (write_now),
-    .seq_valid     (seq_valid),
-    .seq_addr      (seq_addr),
-    .seq_ready     (seq_ready),
-    .seq_rd_data   (seq_rd_data),
-    .enc_valid     (enc_valid),
-    .enc_addr      (enc_addr),
-    .enc_ready     (enc_ready),
-    .enc_rd_data   (enc_rd_data)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .record_valid (record_valid),
+    .record_addr  (record_addr),
+    .record_slot  (record_slot),
+    .gather_op_q  (gather_op_q),
+    .gather_held_q(gather_held_q),
+    .seq_valid    (seq_valid),
+    .seq_addr     (seq_addr),
+    .seq_ready    (seq_ready),
+    .seq_rd_data  (seq_rd_data),
+    .enc_valid    (enc_valid),
+    .enc_addr     (enc_addr),
+    .enc_ready    (enc_ready),
+    .enc_rd_data  (enc_rd_data)
 );
