@@ -230,35 +230,37 @@ Array                            Entries         Macros    Peak a cycle  Port
 ===============================  ==============  ========  ============  =============
 
 The record store (``sm_wbuf_opslot``) has three users. Reservations write
-at most one record a cycle, in sector order within a word line. The window
-sequencer reads the 12 records of an op in sector order, at most one a
-cycle, for a ring move or a residency drop. The encoder path reads one
-record per codeword it fetches. The port is shared as follows:
+at most one record a cycle, and the 12 records of an op arrive together, in
+any sector order. The window sequencer reads the 12 records of an op in
+sector order, at most one a cycle, for a ring move or a residency drop. The
+encoder path reads one record per codeword it fetches. The port is shared as
+follows:
 
-- Records for lanes 0 and 1 of a word wait in a gather register. The record
-  of lane 2 writes the whole word in its own cycle, so writes never wait and
-  take at most one cycle in three. The RAM has no write mask, and the gather
-  is what spares a read of the old word.
+- Records wait in a gather register of one op until the three records of
+  their word are present. The record that completes a word writes the whole
+  word in its own cycle, so writes never wait. The RAM has no write mask,
+  and the gather is what spares a read of the old word.
 - The sequencer reads the port only for a word that is not in its
-  read-ahead register, which is once per three records. When that read
-  meets a write, the sequencer waits one cycle.
+  read-ahead register, which is once per three records. It waits while its
+  read meets a write.
 - The encoder takes any cycle with neither a write nor a sequencer read.
-  Writes and sequencer reads each come at most once in three cycles, so it
-  waits at most two cycles.
 - A read of a record still in the gather register is answered from there,
   and a write of the word held in the read-ahead register updates it. A read
   therefore returns every record written before its own cycle.
 
-The worst added latency is one cycle for each of the four words of a
-sequencer step, so a pass or drop of 12 slots takes at most 16 cycles
-instead of 12, and two cycles for an encoder slot lookup. No requester waits
-without bound, because the write has fixed priority but its rate is capped by
-the one-record-a-cycle reservation stream, and every cycle that follows a
-write or a sequencer port read is free for the next requester in line. The
-bound checker asserts the gather order, both waits, and a shadow of every
-record against each read answer. The ordering of lookups and drops in the
-window pipeline is unchanged, because a waiting sequencer step holds back
-the lookups behind it, as it did before.
+Records in sector order complete a word every third record, so a sequencer
+read then waits at most one cycle and an encoder read at most two. In the
+worst order, eight records leave all four words of an op one record short,
+and the next four records write in four cycles in a row. A sequencer read
+waits at most those four cycles, and an encoder read at most five, the
+sequencer's read included. The next op's first write comes at least three
+records later, so no requester waits without bound. A pass or drop of 12
+slots takes at most 16 cycles instead of 12 with records in order, and an
+encoder slot lookup at most five cycles more. The bound checker asserts the
+gather's one-op rule, both wait bounds, and a shadow of every record against
+each read answer. The ordering of lookups and drops in the window pipeline
+is unchanged, because a waiting sequencer step holds back the lookups behind
+it, as it did before.
 
 Copies
 ------
