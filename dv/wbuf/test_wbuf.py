@@ -318,6 +318,37 @@ async def read_stream_rates(dut):
     assert slot_rate > 0.9 and codeword_rate > 0.8, (slot_rate, codeword_rate)
 
 
+@cocotb.test(timeout_time=3000, timeout_unit=WATCHDOG_UNIT)
+async def records_in_any_order(dut):
+    """Word lines reserved with their sectors shuffled, then codeword reads, passes, lookups and drops."""
+    tb = WbufTb(dut, seed=11)
+    await tb.start()
+    tb.set_backpressure(ready_rate=0.7, dram_pause=0.2)
+    await tb.wait_init()
+    window, chunk = 30, chunk_id(3, 17)
+    tb.attach.queue.append({"window": window, "chunk": chunk})
+    ops = list(range(200, 210))
+    slots = {}
+    for wl, op in enumerate(ops):
+        slots[op] = tb.reserve_wl(op, window, wl, shuffle=True)
+        for slot in slots[op]:
+            tb.short_fill(slot)
+    for wl, op in enumerate(ops):
+        assert not await tb.wait_fill(op)
+        # codeword reads of the op race the sequencer's moves of the one before
+        for index in tb.rng.sample(range(SECTORS_PER_WL), 4):
+            tb.enc_read(op, index, tb.rng.randrange(4), slots[op][index])
+        tb.send_event(WEV_PROGRAM_PASS, op, window)
+    await tb.wait_for(lambda: not tb.enc_reads and tb.enc_rd.idle, limit=60000, what="codeword reads")
+    # the last three word lines are still in the ring, the earlier ones safe
+    for sector in range(12 * (len(ops) - 3), 12 * len(ops)):
+        tb.send_lookup(window, chunk, sector)
+    hits = await drop_hits(tb, 36)
+    tb.send_event(WEV_ERASE_START, 0, window)
+    await tb.finish()
+    assert hits == 36 and tb.enc_reads_done == 4 * len(ops)
+
+
 async def drop_hits(tb, count):
     """Wait for `count` lookup answers and give back the references of the hits."""
     await tb.wait_for(lambda: len(tb.answers) >= count, what="lookup answers")

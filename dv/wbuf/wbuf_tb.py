@@ -434,11 +434,13 @@ class WbufTb:
     def take_slots(self, count):
         return [self.pool.popleft() for _ in range(count)]
 
-    def reserve_wl(self, op, window, wl, reverse=False):
-        """Reserve a word line, its sectors in index order or, to stress the op records, backwards."""
+    def reserve_wl(self, op, window, wl, reverse=False, shuffle=False):
+        """Reserve a word line, its sectors in index order or, to stress the op records, backwards or shuffled."""
         slots = self.take_slots(SECTORS_PER_WL)
         self.awaiting_reserve.update(slots)
-        order = reversed(range(SECTORS_PER_WL)) if reverse else range(SECTORS_PER_WL)
+        order = list(reversed(range(SECTORS_PER_WL))) if reverse else list(range(SECTORS_PER_WL))
+        if shuffle:
+            self.rng.shuffle(order)
         for index in order:
             self.reserve.queue.append({"op": op, "window": window, "wl": wl, "index": index, "slot": slots[index]})
         return slots
