@@ -736,3 +736,30 @@ apart from their writers.
        port until it is taken and holds the copy data back meanwhile.
      - ``wbuf::cancels_among_slot_copies``,
        ``top_copy_load::RandomCopyTraffic``
+
+Buffer record store
+-------------------
+
+The reservation records moved to a one-port RAM with three records to a
+word. The unit testbench found the fault below in the first form of that
+change. The fix was not reviewed by anyone apart from its writer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 10 34 30 20
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - M1
+     - high
+     - The gather took the records of a word in sector order only and
+       wrote the word on its third sector. A word line reserved backwards
+       (sectors 11 down to 0) wrote each word from one new record and two
+       stale ones, so a later ring move or residency drop would have named
+       the wrong slots (seen as the gather order assertion).
+     - The gather holds all 12 records of an op and writes a word once its
+       three records are present, in any order.
+     - ``wbuf::op_ids_reused_at_done``, ``wbuf::records_in_any_order``
