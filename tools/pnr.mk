@@ -1,7 +1,7 @@
 # LAYOUT
 # Each unit is synthesized alone and then placed and routed by laypnr under
 # the OpenROAD flow scripts, with the settings of pnr/config.mk.
-PNR_UNITS  ?= sm_admin sm_regs sm_chan sm_admin_log sm_recover sm_chunk sm_queue sm_sched sm_bch_enc sm_vector
+PNR_UNITS  ?= sm_admin sm_regs sm_chan sm_admin_log sm_recover sm_chunk sm_queue sm_sched sm_bch_enc sm_vector sm_wbuf
 PNR_DIR    ?= $(BUILD)/pnr
 PNR_CORES  ?= 4
 PNR_CONFIG := pnr/config.mk
@@ -9,8 +9,8 @@ PNR_CONFIG := pnr/config.mk
 # Units whose size follows the channel, die and queue counts are laid out
 # on the min build, and the others on the reduced build. sm_chunk takes the
 # min build as well, because the reduced build's small table banks fall
-# under the macro limit and would all be flops. So does sm_vector, whose
-# tags, lists and queues do not follow those counts.
+# under the macro limit and would all be flops. So do sm_vector and sm_wbuf,
+# whose arrays do not follow those counts.
 pnr_build = $(or $(PNR_BUILD_$(1)),reduced)
 PNR_BUILD_sm_admin     := min
 PNR_BUILD_sm_admin_log := min
@@ -20,6 +20,7 @@ PNR_BUILD_sm_chunk     := min
 PNR_BUILD_sm_queue     := min
 PNR_BUILD_sm_chan      := min
 PNR_BUILD_sm_vector    := min
+PNR_BUILD_sm_wbuf      := min
 
 .PHONY: pnr pnr-unit pnr-check pnr-table
 
