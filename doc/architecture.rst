@@ -191,6 +191,53 @@ its data back in its own request order.
   clients take a read only once all of it has landed, so that every beat of
   a failed read reaches them with the error set.
 
+PRP table and copy rows
+-----------------------
+
+``sm_dma`` keeps two tables of one row per tag and entry (8,192 rows). The
+platform's RAMs have one port and no write mask, so both sit behind the
+one-port wrapper, and the layout build tiles each from ``fakeram7_2048x39``.
+Page 0 of every tag (128 x 52) stays in a 1R1W register file of its own,
+read beside the page table and written at setup.
+
+The PRP page table holds pages 1 to 64 of a tag two to a word (4,096 words
+of 104 bits). The list parser moves one page a cycle and keeps an even page
+in its walk until the odd page that completes the word arrives, so a whole
+word is written and no half is lost. The last page of a list, and the even
+page left by a failed list, is written alone with a copy of itself in the
+other half, which is never looked up. Words go through a queue of two, and
+the parser waits only while the queue is full. A lookup whose word is still
+queued takes it from the queue, the newest first.
+
+The copy writer handles one event at a time. It reads the row at the pick
+of a codeword or a source failure, registers the word a cycle later and
+writes the row back in ``ST_DECIDE``. A destination record is written at a
+pick that takes nothing else. The sequence itself keeps reads and writes in
+separate cycles, and a read always follows the last write of its row.
+
+==============  ====================  ===========================  ============================  ==================
+Array           Peak demand           Port rule                    Worst added latency           Bound on waiting
+==============  ====================  ===========================  ============================  ==================
+PRP page table  one lookup a cycle    when a lookup and a queued   one cycle for a lookup (its   a lookup that loses
+(``u_table``)   (fill and decoded     write meet, the write goes   answer three cycles after     follows a write, so
+                data, round robin),   unless the port wrote in     the request instead of two),  it wins the next
+                one word written per  the cycle before             one cycle for a queued write  cycle, and a write
+                two pages parsed                                                                 that loses wins the
+                                                                                                 next
+copy rows       one read and one      no sharing: at most one      none                          no requester meets
+(``u_rows``)    write per codeword    access a cycle by the                                      another on the port
+                (64 beats) or source  sequence
+                failure, one record
+                write a cycle
+==============  ====================  ===========================  ============================  ==================
+
+Lookups come at most once per host burst of 16 beats for each requester,
+so the one-cycle loss does not show in the host rates. A list walk writes
+one word every other cycle, against at least one free cycle in two from the
+port rule, so the parser keeps its rate of one page a cycle. The bound
+checkers assert the port rule, both one-cycle bounds and the queue's room,
+and compare every looked-up base with a shadow copy of the pages written.
+
 Buffer
 ------
 

@@ -7,6 +7,7 @@ checkers/sm_chan_die_checker.sv
 checkers/sm_chunk_checker.sv
 checkers/sm_dma_checker.sv
 checkers/sm_dma_copy_checker.sv
+checkers/sm_dma_prp_checker.sv
 checkers/sm_queue_checker.sv
 checkers/sm_recover_checker.sv
 checkers/sm_regs_checker.sv

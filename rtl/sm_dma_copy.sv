@@ -123,32 +123,52 @@ module sm_dma_copy
   assign fail_ready = pick_fail;
 
   // ROW TABLE
+  // The rows sit on one-port RAM. The sequence never reads and writes them
+  // in one cycle: a destination record is written only at the pick, which
+  // then takes no event, the row is read at the pick of an event and written
+  // back in ST_DECIDE, and the next pick follows that write.
   row_t                  row_rd;
+  row_t                  row_rd_q;  // read data, registered in ST_READ
   row_t                  row_new;
   row_t                  row_dest;
+  logic                  row_rd_en;
   logic                  row_wr_en;
-  logic [ROW_ADDR_W-1:0] row_wr_addr;
+  logic [ROW_ADDR_W-1:0] row_addr;
   row_t                  row_wr_data;
-  logic [ROW_ADDR_W-1:0] row_rd_addr;
 
-  assign row_rd_addr = pick_fail ? {fail.tag, fail.entry} : {granted_tag, granted_entry};
+  assign row_rd_en = pick_fail || pick_cw;
   assign row_dest = '{slot: dest.slot, written: '0, failed: 1'b0, good: '0};
   assign row_wr_en = pick_dest || (state_q == ST_DECIDE);
-  assign row_wr_addr = pick_dest ? {dest.tag, dest.entry} : {tag_q, entry_q};
   assign row_wr_data = pick_dest ? row_dest : row_new;
 
-  sm_ram_1r1w #(
+  always_comb begin
+    row_addr = {tag_q, entry_q};
+    if (pick_dest) begin
+      row_addr = {dest.tag, dest.entry};
+    end else if (pick_fail) begin
+      row_addr = {fail.tag, fail.entry};
+    end else if (pick_cw) begin
+      row_addr = {granted_tag, granted_entry};
+    end
+  end
+
+  sm_ram_sp #(
       .DEPTH(NUM_TAGS * MAX_ENTRIES),
       .WIDTH($bits(row_t))
   ) u_rows (
-      .clk    (clk),
-      .rd_en  (pick_fail || pick_cw),
-      .rd_addr(row_rd_addr),
-      .rd_data(row_rd),
-      .wr_en  (row_wr_en),
-      .wr_addr(row_wr_addr),
-      .wr_data(row_wr_data)
+      .clk  (clk),
+      .en   (row_rd_en || row_wr_en),
+      .we   (row_wr_en),
+      .addr (row_addr),
+      .wdata(row_wr_data),
+      .rdata(row_rd)
   );
+
+  always_ff @(posedge clk) begin
+    if (state_q == ST_READ) begin
+      row_rd_q <= row_rd;
+    end
+  end
 
   // DECISION
   logic [CW_PER_SECTOR-1:0] cw_bit;
@@ -157,12 +177,12 @@ module sm_dma_copy
   logic                     cancel_now;
 
   assign cw_bit   = CW_PER_SECTOR'(1) << cw_q;
-  assign cw_write = is_cw_q && !row_rd.written[cw_q];
+  assign cw_write = is_cw_q && !row_rd_q.written[cw_q];
 
   always_comb begin
-    row_new = row_rd;
+    row_new = row_rd_q;
     if (is_cw_q) begin
-      row_new.written = row_rd.written | cw_bit;
+      row_new.written = row_rd_q.written | cw_bit;
     end else begin
       row_new.failed = 1'b1;
       row_new.good   = fail_good_q;
@@ -223,7 +243,7 @@ module sm_dma_copy
       write_q  <= cw_write;
       full_q   <= cw_full;
       cancel_q <= cancel_now;
-      slot_q   <= row_rd.slot;
+      slot_q   <= row_rd_q.slot;
     end
   end
 

@@ -43,7 +43,11 @@ module sm_dma_prp
 );
 
   localparam int TABLE_DEPTH = NUM_TAGS * MAX_ENTRIES;  // pages 1 to 64 of every tag
-  localparam int TABLE_AW = $clog2(TABLE_DEPTH);
+  localparam int TABLE_LANES = 2;  // pages to a table word
+  localparam int TABLE_WORDS = TABLE_DEPTH / TABLE_LANES;
+  localparam int TABLE_AW = $clog2(TABLE_WORDS);
+  localparam int TABLE_WORD_W = TABLE_LANES * PAGE_BASE_W;
+  localparam int WRITE_DEPTH = 2;  // table words waiting for the port
   localparam int LIST_SLOT_W = 9;  // 8-byte entry within a 4 KiB list page
   localparam int WALK_ADDR_W = HOST_ADDR_W - 3;
   localparam int LOOKUP_W = (NUM_LOOKUPS > 1) ? $clog2(NUM_LOOKUPS) : 1;
@@ -81,16 +85,19 @@ module sm_dma_prp
   end
 
   // PAGE TABLES
-  logic                   page0_wr_en;
-  logic [PAGE_BASE_W-1:0] page0_rd_data;
-  logic                   table_wr_en;
-  logic [   TABLE_AW-1:0] table_wr_addr;
-  logic [PAGE_BASE_W-1:0] table_wr_data;
-  logic                   table_rd_en;
-  logic [   TABLE_AW-1:0] table_rd_addr;
-  logic [PAGE_BASE_W-1:0] table_rd_data;
-  logic [      TAG_W-1:0] lookup_pick_tag;
-  logic [ PAGE_IDX_W-1:0] lookup_pick_page;
+  // Page 0 of every tag sits in a register file of its own. Pages 1 to 64
+  // sit two to a word in one-port RAM (see PORT SHARING).
+  logic                    page0_wr_en;
+  logic [ PAGE_BASE_W-1:0] page0_rd_data;
+  logic                    table_rd_en;
+  logic                    table_wr_en;
+  logic [    TABLE_AW-1:0] table_addr;
+  logic [TABLE_WORD_W-1:0] table_rd_word;
+  logic [       TAG_W-1:0] lookup_pick_tag;
+  logic [  PAGE_IDX_W-1:0] lookup_pick_page;
+  logic [    TABLE_AW-1:0] lookup_word;
+  logic [    TABLE_AW-1:0] write_addr_q     [WRITE_DEPTH];
+  logic [TABLE_WORD_W-1:0] write_word_q     [WRITE_DEPTH];
 
   sm_ram_1r1w #(
       .DEPTH(NUM_TAGS),
@@ -105,17 +112,16 @@ module sm_dma_prp
       .wr_data(vector_dma_prp.prp1[HOST_ADDR_W-1:PAGE_OFS_W])
   );
 
-  sm_ram_1r1w #(
-      .DEPTH(TABLE_DEPTH),
-      .WIDTH(PAGE_BASE_W)
+  sm_ram_sp #(
+      .DEPTH(TABLE_WORDS),
+      .WIDTH(TABLE_WORD_W)
   ) u_table (
-      .clk    (clk),
-      .rd_en  (table_rd_en),
-      .rd_addr(table_rd_addr),
-      .rd_data(table_rd_data),
-      .wr_en  (table_wr_en),
-      .wr_addr(table_wr_addr),
-      .wr_data(table_wr_data)
+      .clk  (clk),
+      .en   (table_rd_en || table_wr_en),
+      .we   (table_wr_en),
+      .addr (table_addr),
+      .wdata(write_word_q[0]),
+      .rdata(table_rd_word)
   );
 
   // SETUP
@@ -133,6 +139,10 @@ module sm_dma_prp
   logic       [  NUM_WALKS-1:0] walk_valid_q;
   logic       [  NUM_WALKS-1:0] walk_stale_q;
   logic                         parse_write;
+  logic                         parse_push;
+  logic                         fail_push;
+  logic                         write_push;
+  logic                         write_room;
 
   assign setup_pages = {1'b0, vector_dma_prp.last_entry}
                      + PAGE_IDX_W'(vector_dma_prp.prp1[PAGE_OFS_W-1:0] != '0);
@@ -142,7 +152,8 @@ module sm_dma_prp
   assign setup_accept = vector_dma_prp_valid && dma_vector_prp_ready;
   assign page0_wr_en = setup_accept;
 
-  assign setup_second_write = (set_state_q == SET_PAGES) && (set_kind_q == PAGES_TWO) && !parse_write;
+  assign setup_second_write = (set_state_q == SET_PAGES) && (set_kind_q == PAGES_TWO)
+                           && !parse_push && !fail_push && write_room;
   assign setup_walk = (set_state_q == SET_PAGES) && (set_kind_q == PAGES_LIST);
   assign setup_done         = (set_state_q == SET_PAGES)
                            && ((set_kind_q == PAGES_ONE) || setup_second_write || setup_walk);
@@ -180,6 +191,7 @@ module sm_dma_prp
   logic [  NUM_WALKS-1:0][ PAGE_IDX_W-1:0] walk_left_q;  // pages still to find
   logic [  NUM_WALKS-1:0][WALK_ADDR_W-1:0] walk_addr_q;  // next list entry, in 8-byte units
   logic [  NUM_WALKS-1:0][            5:0] walk_count_q;  // entries asked for by the read in flight
+  logic [  NUM_WALKS-1:0][PAGE_BASE_W-1:0] walk_hold_q;  // even page waiting for its odd neighbour
   logic [     WALK_W-1:0]                  walk_new;
   logic [     WALK_W-1:0]                  walk_next;
   logic [            5:0]                  walk_next_count;
@@ -191,6 +203,7 @@ module sm_dma_prp
   logic [ PAGE_IDX_W-1:0]                  parse_page_next;
   logic [ PAGE_IDX_W-1:0]                  parse_left_next;
   logic [WALK_ADDR_W-1:0]                  parse_addr_next;
+  logic [PAGE_BASE_W-1:0]                  parse_hold_next;
 
   assign walk_new  = lowest_walk(~walk_valid_q);
   assign walk_next = lowest_walk(walk_issue_q & ~walk_stale_q);
@@ -264,6 +277,7 @@ module sm_dma_prp
       walk_page_q[par_walk_q] <= parse_page_next;
       walk_left_q[par_walk_q] <= parse_left_next;
       walk_addr_q[par_walk_q] <= parse_addr_next;
+      walk_hold_q[par_walk_q] <= parse_hold_next;
     end
   end
 
@@ -296,7 +310,11 @@ module sm_dma_prp
   logic [ PAGE_IDX_W-1:0] par_left_q;
   logic [WALK_ADDR_W-1:0] par_addr_q;
   logic [            5:0] par_count_q;
+  logic [PAGE_BASE_W-1:0] par_hold_q;
   logic [HOST_ADDR_W-1:3] par_entry;
+  logic [PAGE_BASE_W-1:0] par_base;
+  logic [            5:0] par_index;  // table index of the page
+  logic                   par_valid;
   logic                   par_chain;
   logic                   parse_entry;
   logic                   par_stale;
@@ -306,14 +324,19 @@ module sm_dma_prp
 
   assign rsp_walk = rsp.ctx[WALK_W-1:0];
   assign par_entry = par_addr_q[0] ? rsp.data[127:67] : rsp.data[63:3];
+  assign par_base = par_entry[HOST_ADDR_W-1:PAGE_OFS_W];
+  assign par_index = 6'(par_page_q - 1'b1);
+
+  // The parser waits while the table's write queue is full.
+  assign par_valid = rsp_valid && write_room;
 
   // The last slot of a list page points to the next list page while more
   // than one entry is still needed.
   assign par_chain = (par_addr_q[LIST_SLOT_W-1:0] == '1) && (par_left_q > PAGE_IDX_W'(1));
-  assign parse_entry = par_active_q && rsp_valid && !rsp.error && (par_count_q != '0) && !par_chain;
+  assign parse_entry = par_active_q && par_valid && !rsp.error && (par_count_q != '0) && !par_chain;
   assign par_stale = walk_stale_q[par_walk_q] || (setup_accept && (vector_dma_prp.tag == par_tag_q));
   assign parse_write = parse_entry && !par_stale;
-  assign par_consume = par_active_q && rsp_valid
+  assign par_consume = par_active_q && par_valid
                     && (rsp.error || (par_count_q == '0) || par_chain || par_addr_q[0]
                         || (par_count_q == 6'd1));
   assign par_failed = par_failed_q || rsp.error;
@@ -324,12 +347,13 @@ module sm_dma_prp
   assign parse_page_next = parse_entry ? par_page_q + 1'b1 : par_page_q;
   assign parse_left_next = parse_entry ? par_left_q - 1'b1 : par_left_q;
   assign parse_addr_next = par_chain ? par_entry : parse_entry ? par_addr_q + 1'b1 : par_addr_q;
+  assign parse_hold_next = (parse_entry && !par_index[0]) ? par_base : par_hold_q;
   assign parse_keep = !par_failed && !par_stale && (parse_left_next != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       par_active_q <= 1'b0;
-    end else if (!par_active_q && rsp_valid) begin
+    end else if (!par_active_q && par_valid) begin
       par_active_q <= 1'b1;
     end else if (parse_finish) begin
       par_active_q <= 1'b0;
@@ -337,15 +361,17 @@ module sm_dma_prp
   end
 
   always_ff @(posedge clk) begin
-    if (!par_active_q && rsp_valid) begin
+    if (!par_active_q && par_valid) begin
       par_walk_q   <= rsp_walk;
       par_tag_q    <= walk_tag_q[rsp_walk];
       par_page_q   <= walk_page_q[rsp_walk];
       par_left_q   <= walk_left_q[rsp_walk];
       par_addr_q   <= walk_addr_q[rsp_walk];
       par_count_q  <= walk_count_q[rsp_walk];
+      par_hold_q   <= walk_hold_q[rsp_walk];
       par_failed_q <= 1'b0;
-    end else if (par_active_q && rsp_valid) begin
+    end else if (par_active_q && par_valid) begin
+      par_hold_q   <= parse_hold_next;
       par_page_q   <= parse_page_next;
       par_left_q   <= parse_left_next;
       par_addr_q   <= parse_addr_next;
@@ -359,13 +385,54 @@ module sm_dma_prp
   end
 
   // TABLE WRITES
+  // A table word is written whole, because the macros have no write mask.
+  // An even page waits in its walk for the odd page that completes the word.
+  // The last page of a list, or an even page left by a failed list, is
+  // written alone with a copy of itself in the other half, which is never
+  // looked up.
+  logic [    TABLE_AW-1:0] push_addr;
+  logic [TABLE_WORD_W-1:0] push_word;
+
+  assign parse_push = parse_write && (par_index[0] || (par_left_q == PAGE_IDX_W'(1)));
+  assign fail_push  = parse_finish && !par_stale && par_failed && par_index[0];
+  assign write_push = parse_push || fail_push || setup_second_write;
+
   always_comb begin
-    table_wr_en   = parse_write || setup_second_write;
-    table_wr_addr = {set_tag_q, 6'd0};
-    table_wr_data = set_prp2_q[HOST_ADDR_W-1:PAGE_OFS_W];
-    if (parse_write) begin
-      table_wr_addr = {par_tag_q, 6'(par_page_q - 1'b1)};
-      table_wr_data = par_entry[HOST_ADDR_W-1:PAGE_OFS_W];
+    push_addr = {set_tag_q, 5'd0};
+    push_word = {2{set_prp2_q[HOST_ADDR_W-1:PAGE_OFS_W]}};
+    if (parse_push) begin
+      push_addr = {par_tag_q, par_index[5:1]};
+      push_word = {par_base, par_index[0] ? par_hold_q : par_base};
+    end else if (fail_push) begin
+      push_addr = {par_tag_q, par_index[5:1]};
+      push_word = {2{par_hold_q}};
+    end
+  end
+
+  // WRITE QUEUE
+  logic [$clog2(WRITE_DEPTH+1)-1:0] write_count_q;
+  logic [$clog2(WRITE_DEPTH+1)-1:0] write_slot;
+
+  assign write_room = (write_count_q != ($clog2(WRITE_DEPTH + 1))'(WRITE_DEPTH));
+  assign write_slot = write_count_q - ($clog2(WRITE_DEPTH + 1))'(table_wr_en);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_count_q <= '0;
+    end else if (write_push != table_wr_en) begin
+      write_count_q <= write_push ? write_count_q + 1'b1 : write_count_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WRITE_DEPTH; i++) begin
+      if (write_push && (write_slot == ($clog2(WRITE_DEPTH + 1))'(i))) begin
+        write_addr_q[i] <= push_addr;
+        write_word_q[i] <= push_word;
+      end else if (table_wr_en && (i < WRITE_DEPTH - 1)) begin
+        write_addr_q[i] <= write_addr_q[i+1];
+        write_word_q[i] <= write_word_q[i+1];
+      end
     end
   end
 
@@ -397,12 +464,41 @@ module sm_dma_prp
   end
 
   // LOOKUPS
-  logic [NUM_LOOKUPS-1:0] lookup_grant;
-  logic [   LOOKUP_W-1:0] lookup_grant_index;
-  logic                   lookup_grant_valid;
-  logic                   s1_valid_q;
-  logic [   LOOKUP_W-1:0] s1_requester_q;
-  logic                   s1_first_q;
+  logic [ NUM_LOOKUPS-1:0] lookup_grant;
+  logic [    LOOKUP_W-1:0] lookup_grant_index;
+  logic                    lookup_grant_valid;
+  logic [             5:0] lookup_index;
+  logic [ WRITE_DEPTH-1:0] forward_hit;
+  logic [TABLE_WORD_W-1:0] forward_word;
+  logic                    s1_valid_q;
+  logic [    LOOKUP_W-1:0] s1_requester_q;
+  logic                    s1_first_q;
+  logic                    s1_lane_q;
+  logic                    s1_forward_q;
+  logic [TABLE_WORD_W-1:0] s1_forward_word_q;
+  logic [TABLE_WORD_W-1:0] s1_word;
+
+  // PORT SHARING
+  // Lookups and queued writes share the table's port. When both want it,
+  // the write goes unless the port wrote in the cycle before, so each side
+  // waits at most one cycle.
+  logic                    port_wrote_q;
+  logic                    lookup_want;
+  logic                    write_want;
+
+  assign lookup_want = lookup_grant_valid;
+  assign write_want  = (write_count_q != '0);
+  assign table_wr_en = write_want && (!lookup_want || !port_wrote_q);
+  assign table_rd_en = lookup_want && !table_wr_en;
+  assign table_addr  = table_wr_en ? write_addr_q[0] : lookup_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_wrote_q <= 1'b0;
+    end else begin
+      port_wrote_q <= table_wr_en;
+    end
+  end
 
   sm_rr_arb #(
       .N(NUM_LOOKUPS)
@@ -410,24 +506,35 @@ module sm_dma_prp
       .clk        (clk),
       .rst_n      (rst_n),
       .request    (lookup_valid & {NUM_LOOKUPS{live_q}}),
-      .advance    (lookup_grant_valid),
+      .advance    (table_rd_en),
       .grant      (lookup_grant),
       .grant_index(lookup_grant_index),
       .grant_valid(lookup_grant_valid)
   );
 
-  assign lookup_ready     = lookup_grant;
+  assign lookup_ready     = lookup_grant & {NUM_LOOKUPS{table_rd_en}};
   assign lookup_pick_tag  = lookup_tag[lookup_grant_index];
   assign lookup_pick_page = lookup_page[lookup_grant_index];
-  assign table_rd_en      = lookup_grant_valid;
-  assign table_rd_addr    = {lookup_pick_tag, 6'(lookup_pick_page - 1'b1)};
+  assign lookup_index     = 6'(lookup_pick_page - 1'b1);
+  assign lookup_word      = {lookup_pick_tag, lookup_index[5:1]};
+
+  // A word still in the write queue is forwarded, the newest first.
+  always_comb begin
+    forward_word = write_word_q[0];
+    for (int i = 0; i < WRITE_DEPTH; i++) begin
+      forward_hit[i] = (32'(write_count_q) > i) && (write_addr_q[i] == lookup_word);
+      if (forward_hit[i]) begin
+        forward_word = write_word_q[i];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q       <= 1'b0;
       lookup_rsp_valid <= '0;
     end else begin
-      s1_valid_q       <= lookup_grant_valid;
+      s1_valid_q       <= table_rd_en;
       lookup_rsp_valid <= '0;
       if (s1_valid_q) begin
         lookup_rsp_valid[s1_requester_q] <= 1'b1;
@@ -436,17 +543,26 @@ module sm_dma_prp
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_grant_valid) begin
-      s1_requester_q <= lookup_grant_index;
-      s1_first_q     <= (lookup_pick_page == '0);
+    if (table_rd_en) begin
+      s1_requester_q    <= lookup_grant_index;
+      s1_first_q        <= (lookup_pick_page == '0);
+      s1_lane_q         <= lookup_index[0];
+      s1_forward_q      <= (forward_hit != '0);
+      s1_forward_word_q <= forward_word;
     end
+  end
+
+  assign s1_word = s1_forward_q ? s1_forward_word_q : table_rd_word;
+
+  always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      lookup_rsp_base <= s1_first_q ? page0_rd_data : table_rd_data;
+      lookup_rsp_base <= s1_first_q ? page0_rd_data
+                       : s1_lane_q ? s1_word[PAGE_BASE_W+:PAGE_BASE_W] : s1_word[PAGE_BASE_W-1:0];
     end
   end
 
   // IDLE
   assign idle = (set_state_q == SET_IDLE) && (walk_valid_q == '0) && !rd_valid_q && !par_active_q
-             && !s1_valid_q && (lookup_rsp_valid == '0);
+             && !s1_valid_q && (lookup_rsp_valid == '0) && (write_count_q == '0);
 
 endmodule

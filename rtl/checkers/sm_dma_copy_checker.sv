@@ -18,7 +18,9 @@ module sm_dma_copy_checker
     input logic                             unit_ready,
     input logic          [NUM_DECODERS-1:0] cw_ready,
     input logic                             unit_in_ready,
-    input logic                             stream_end
+    input logic                             stream_end,
+    input logic                             row_rd_en,
+    input logic                             row_wr_en
 );
 
   sm_hs_checker #(
@@ -101,6 +103,13 @@ module sm_dma_copy_checker
     @(posedge clk) disable iff (!rst_n) stream_end |-> unit_in_ready;
   endproperty
 
+  // The rows are on one-port RAM.
+  property rows_one_access;
+    @(posedge clk) disable iff (!rst_n) !(row_rd_en && row_wr_en);
+  endproperty
+
+  assert property (rows_one_access)
+  else $error("copy writer: row read and write in one cycle");
   assert property (codeword_beats_in_order)
   else $error("copy writer: codeword beat out of order");
   assert property (last_ends_codeword)
@@ -131,5 +140,7 @@ bind sm_dma_copy sm_dma_copy_checker u_dma_copy_checker (
     .unit_ready   (unit_ready),
     .cw_ready     (cw_ready),
     .unit_in_ready(unit_in_ready),
-    .stream_end   (stream_end)
+    .stream_end   (stream_end),
+    .row_rd_en    (row_rd_en),
+    .row_wr_en    (row_wr_en)
 );
