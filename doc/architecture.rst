@@ -232,7 +232,10 @@ copy rows       one read and one      no sharing: at most one      none         
 ==============  ====================  ===========================  ============================  ==================
 
 Lookups come at most once per host burst of 16 beats for each requester,
-so the one-cycle loss does not show in the host rates. A list walk writes
+so the one-cycle loss does not show in the host rates: write data behind a
+PRP list still moves at 15.52 bytes a cycle with prompt host reads and
+14.15 with 560 cycles of read latency (``make test-top_host_rates``). A list
+walk writes
 one word every other cycle, against at least one free cycle in two from the
 port rule, so the parser keeps its rate of one page a cycle. The bound
 checkers assert the port rule, both one-cycle bounds and the queue's room,
