@@ -338,7 +338,17 @@ Vendor registers
 ~~~~~~~~~~~~~~~~
 
 The vendor registers can be written at any time. A new value takes effect
-from the next operation that uses it.
+from the next operation that uses it. The channel takes POLL_DELAY_READ,
+POLL_DELAY_PROG, POLL_DELAY_ERASE, POLL_INTERVAL, the TIMEOUT register of
+the operation's kind and the RETRY_OFFSET of a retry read when the
+operation starts on its die, one cycle after the die's sequencer accepts
+it and before its first NAND cycle. An operation keeps these values to its
+end, through every status poll and the Set Features before and after a
+retry read. A write that lands while an operation runs applies from the
+next operation accepted after the write, on every die. Each retry of a read
+is an operation of its own, so a retry takes the RETRY_OFFSET value current
+at its own start. The poll and Set Features that follow ``rst_n`` belong to
+the first operation given to the die (see `NAND cycles`_).
 
 =============  =================  ==========  =========================================
 Offset         Name               Reset       Meaning
@@ -398,13 +408,17 @@ Disable
   they were, with the reset-pending mark cleared. Record writes and padding
   programs are never cancelled. CSTS.RDY then falls once every unit has
   drained, every record write has ended and the dies are idle, and every I/O
-  queue is deleted. The chunk table, wear indexes and offline state survive.
+  queue is deleted. No record write goes to a die that has timed out (see
+  `Offline record`_), so a die that stays busy holds RDY up only for the
+  limit of the operation that timed it out. The chunk table, wear indexes
+  and offline state survive.
 
 Normal shutdown
   CC.SHN = 01 stops fetch and lets every fetched command finish. Every open
   chunk is then padded (see `Shutdown padding`_), and CSTS.SHST reads 10
   once the padding and any record writes have ended and the dies are idle.
-  SHST reads 01 until then. RDY stays 1 and the queues stay until CC.EN is
+  SHST reads 01 until then. As for a disable, no record write waits on a die
+  that has timed out. RDY stays 1 and the queues stay until CC.EN is
   cleared, after which SHST reads 00 again.
 
 Abrupt shutdown
@@ -1191,7 +1205,7 @@ Reservation pointer after a drop
 Busy timeout
   A die that stays busy after any operation (page read, program, erase or
   the Set Features of a retry) for longer than the TIMEOUT register of the
-  operation's kind (TIMEOUT_READ for a Set Features) goes offline until ``rst_n``. The operation that timed out
+  operation's kind (TIMEOUT_READ for a Set Features) goes offline. The operation that timed out
   ends as follows:
 
   - a read reports Unrecovered Read Error on every entry whose data had not
@@ -1222,7 +1236,10 @@ Busy timeout
 
   The unsafe sectors of the chunks taken offline stay readable from the
   buffer until each chunk's reset releases its window. Closed chunks and free
-  chunks without reservations keep their state in the chunk information log.
+  chunks without reservations keep their state in the chunk information log
+  until ``rst_n``. The die is then retired for good: its timeout is kept in
+  the offline records of the other dies, and after every later ``rst_n``
+  each of its chunks reads offline (see `Offline record`_).
   Other dies are not affected. An entry checked while the timeout is being
   handled (within a few hundred cycles of the die's last status poll) may end
   either as a queued operation or as an entry checked after the timeout.
@@ -1247,7 +1264,7 @@ Cause  Name             Chunks that get an entry
                         busy timeout on, outside the rebuild, as listed below
 4      rebuild          every chunk that the rebuild after ``rst_n`` leaves
                         offline, except the two record chunks and
-                        chunks with a factory marker
+                        chunks with a factory marker found by a probe
 =====  ===============  ========================================================
 
 A busy timeout makes cause 3 entries for the following chunks of its die:
@@ -1268,8 +1285,12 @@ take a few thousand cycles. A chunk that has a reset pending at the timeout
 gets its entry when its erase fails or is dropped.
 
 The rebuild makes cause 4 entries for the chunks whose bit is set in their
-die's offline record and, when a die times out during the rebuild, for each
-of its chunks whose probes had not finished. A word line that does not
+die's offline record, for every chunk of a retired die apart from its two
+record chunks (factory bad blocks included, because they are not probed),
+and, when a die times out during the rebuild, for each of its chunks whose
+probes had not finished. A chunk that a busy timeout took offline before
+``rst_n`` therefore reads offline after it with a cause 4 entry, whether or
+not its die answers again. A word line that does not
 decode leaves its chunk closed or open, so it makes no entry. Every rebuild
 entry is made before CSTS.RDY rises. When a die times out during the
 rebuild, the chunks of it that the rebuild had already found open get cause
@@ -1483,8 +1504,9 @@ Chunk table rebuild
 -------------------
 
 At the first enable after ``rst_n`` every chunk of every die is probed. On
-each die the two record chunks are probed first, and the
-record they hold is read before any other chunk of the die is started.
+each die the two record chunks are probed first. The other chunks of any
+die are started only once the records of every die have been read, because
+the record of one die can retire another.
 
 1. Page 0 of the chunk's block is read, then the marker word and the
    programmed mark. A set marker makes the chunk offline. Otherwise an erased
@@ -1501,7 +1523,9 @@ record they hold is read before any other chunk of the die is started.
    chunk is closed when it does not decode and open otherwise.
 
 A chunk whose bit is set in its die's record is made offline at once, without
-probes, with WP = 0. A word line that does not decode counts as programmed, so its
+probes, with WP = 0. Every chunk of a retired die other than its two record
+chunks is made offline at once, without probes, with WP = 768. A word line
+that does not decode counts as programmed, so its
 sectors read back flagged and no data behind it is hidden, and the chunk can
 still be reset. A die that times out during the rebuild goes offline (see
 `Failures`_), its remaining probes end at once, and every chunk of it whose
@@ -1525,10 +1549,27 @@ a die is a bitmap of 1,024 bits, one for each chunk number, whatever
 CHUNKS_PER_PU is. Bits past the last chunk are zero. A chunk's bit is set when the chunk goes offline from any other
 state by a program failure, an erase failure or a busy timeout of its die.
 Factory bad blocks are not recorded, because their marker already makes them
-offline. Record ops are the only ops still sent to a die after its busy
-timeout. A die that answers again takes the record of its own timeout, and
-one that stays busy times out the record op as well, so its chunks come back
-after ``rst_n`` from their probes alone.
+offline.
+
+A die that has timed out can't keep its own record, so every record also
+carries a mask of the retired dies, and no record op is sent to a retired
+die. A die is retired from its busy timeout on, at any time including the
+rebuild, and from the rebuild on when its bit is set in the mask of any
+valid record copy of any die. The rebuild ORs the masks of all valid copies
+that it reads. A retired die stays retired through every later ``rst_n``,
+because each record write carries the whole mask. The controller has no
+command that returns a retired die to service.
+
+After ``rst_n`` the host sees a retired die as follows:
+
+- every chunk of it apart from the two record chunks reads offline with
+  WP = 768 in the chunk information log, and gets a cause 4 entry in the
+  chunk notification log;
+- writes to it fail with Offline Chunk and resets with Invalid Reset;
+- reads below WP are still sent to the die. A die that answers returns what
+  it holds, with erased sectors and codewords that do not decode failing
+  with Unrecovered Read Error. A die that stays busy times out the read
+  and goes offline, as in `Failures`_.
 
 Every record write programs the next erased word line of the die's current
 record block with the whole bitmap. Each of the three pages of the word line
@@ -1543,7 +1584,10 @@ Columns of each page       Content
 0 to 1,093                 codeword 0 of sector 0. Data bytes 0 to 127:
                            the bitmap, chunk ``c`` in bit ``c % 8`` of
                            byte ``c / 8``. 128 to 131: 0x52, 0x45, 0x43,
-                           0x44. 132: the generation. Zero elsewhere.
+                           0x44. 132: the generation. 136 to 151: the
+                           retired die mask, parallel unit ``p`` in bit
+                           ``p % 8`` of byte ``136 + p / 8``. Zero
+                           elsewhere.
 1,094 to 17,503            not latched, erased (0xFF)
 17,504 and 17,505          programmed mark, 0x00 0x00
 17,506 and 17,507          padding mark, 0xFF 0xFF (not set)
@@ -1571,7 +1615,12 @@ survives a reset that cuts the erase or the program short.
 
 Record writes run one at a time on the whole device, each one after the
 event that set its bit. Bits set while a write is waiting or running go
-into the next write of their die. The following rules apply.
+into the next write of their die. A die that times out gives every other
+die that still takes record writes one record write, which carries the new
+mask. The writer visits the dies with writes pending in turn, so a write
+that a program or erase failure on a live die needs waits for at most one
+write of every other live die, and never for a write to a retired die. The
+following rules apply.
 
 - The completion of a command whose program or erase failed does not wait
   for the record. A ``rst_n`` after that completion but before the record's
@@ -1585,6 +1634,14 @@ into the next write of their die. The following rules apply.
   between that erase and the program then loses the whole record of the die.
 - A die with no usable record block, or whose record op timed out or was
   dropped, takes no more record writes until the next ``rst_n``.
+- A retired die takes no record op. A record op that had already left the
+  writer when its die timed out ends at the die without a NAND cycle, or, if
+  it is the op that timed the die out, at the die's busy limit.
+- A ``rst_n`` before the record writes that carry a new mask have ended can
+  lose the die's retirement, and its chunks then come back from their probes
+  alone. A disable or a normal shutdown that starts after the timeout ends
+  only after those writes. With no other die taking record writes, the
+  retirement is not kept.
 - Record writes use op table entries and the encoder like host programs.
   The controller keeps 64 of the 1,024 op table entries for record and
   padding ops, so admission holds at most 960 op credits.
