@@ -94,6 +94,10 @@ module sm_chan_die
   logic          [PLANES-1:0] status_planes;
   logic          [BUSY_W-1:0] timeout_limit;
   logic          [BUSY_W-1:0] timeout_limit_q;  // taken at the op's start
+  logic          [POLL_W-1:0] array_delay_q;  // taken at the op's start
+  logic          [POLL_W-1:0] prog_delay_q;  // taken at the op's start
+  logic          [POLL_W-1:0] interval_q;  // taken at the op's start
+  logic          [       7:0] retry_offset_q;  // taken at the op's start
   logic                       limit_hit_q;  // busy timer past the limit, a cycle late
   logic                       poll_due_q;  // poll timer at zero, a cycle late
   logic                       done_seen_q;  // a sequence ended last cycle
@@ -161,7 +165,7 @@ module sm_chan_die
     req.plane   = plane_q;
     req.multi   = pair_q.valid && !plane_q;
     req.second  = second_q;
-    req.feature = (state_q == ST_SETF) ? vendor.retry_offset[3'(op_q.retry-1'b1)] : 8'h00;
+    req.feature = (state_q == ST_SETF) ? retry_offset_q : 8'h00;
     case (state_q)
       ST_SETF, ST_RESTORE: begin
         req.valid = !granted_q;
@@ -320,13 +324,13 @@ module sm_chan_die
           ST_SETF: begin
             state_q      <= ST_WAIT;
             wait_q       <= WAIT_SETF;
-            poll_timer_q <= vendor.poll_interval;
+            poll_timer_q <= interval_q;
             busy_timer_q <= '0;
           end
           ST_RESTORE: begin
             state_q      <= ST_WAIT;
             wait_q       <= WAIT_RESTORE;
-            poll_timer_q <= vendor.poll_interval;
+            poll_timer_q <= interval_q;
             busy_timer_q <= '0;
           end
           ST_ARRAY: begin
@@ -336,7 +340,7 @@ module sm_chan_die
               plane_q      <= 1'b0;
               state_q      <= ST_WAIT;
               wait_q       <= WAIT_ARRAY;
-              poll_timer_q <= array_delay;
+              poll_timer_q <= array_delay_q;
               busy_timer_q <= '0;
             end
           end
@@ -348,7 +352,7 @@ module sm_chan_die
               state_q      <= ST_WAIT;
               state_q      <= ST_WAIT;
               wait_q       <= WAIT_PROG;
-              poll_timer_q <= vendor.poll_delay_prog;
+              poll_timer_q <= prog_delay_q;
               busy_timer_q <= '0;
             end else begin
               plane_q <= 1'b0;
@@ -373,7 +377,7 @@ module sm_chan_die
                 default:   state_q <= ST_XFER;
               endcase
             end else begin
-              poll_timer_q <= vendor.poll_interval;
+              poll_timer_q <= interval_q;
             end
           end
           ST_XFER: begin
@@ -414,16 +418,25 @@ module sm_chan_die
 
   assign pair_started = pair_started_q;
 
-  // BUSY LIMIT
-  // The limit is held from the op's start, so a register write during a
-  // wait applies from the next op. The compare is registered to keep it off
-  // the poll result path. It lags the timer by a cycle, which only moves a
-  // timeout to the next poll.
+  // SETTINGS OF THE OP
+  // The busy limit, poll delays, poll interval and retry offset are held
+  // from the op's start, so a register write during an op applies from the
+  // next op. The limit compare is registered to keep it off the poll result
+  // path. It lags the timer by a cycle, which only moves a timeout to the
+  // next poll.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timeout_limit_q <= '1;
+      array_delay_q   <= '0;
+      prog_delay_q    <= '0;
+      interval_q      <= '0;
+      retry_offset_q  <= '0;
     end else if (state_q == ST_START) begin
       timeout_limit_q <= timeout_limit;
+      array_delay_q   <= array_delay;
+      prog_delay_q    <= vendor.poll_delay_prog;
+      interval_q      <= vendor.poll_interval;
+      retry_offset_q  <= vendor.retry_offset[3'(op_q.retry-1'b1)];
     end
   end
 
