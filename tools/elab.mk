@@ -1,10 +1,15 @@
 # DESIGN READ CHECK
-# ELAB_BLACKBOX names wrapper modules that are cells in the layout build,
-# such as the clock gate, and are read as black boxes.
+# Every shipped build is read, because some reads of a table can pass its
+# end only where a channel has one die. ELAB_BLACKBOX names wrapper modules
+# that are cells in the layout build, such as the clock gate, and are read
+# as black boxes.
 ELAB_TOP      ?= sm_top
-ELAB_LIST     ?= $(RTL_DIR)/build_default.f
+ELAB_BUILDS   ?= $(BUILDS)
 ELAB_BLACKBOX ?=
 
 .PHONY: elab
-elab:
-	tools/elab.sh $(BUILD)/elab $(ELAB_TOP) $(ELAB_LIST) $(ELAB_BLACKBOX)
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+.PHONY: $(addprefix elab-,$(ELAB_BUILDS))
+$(addprefix elab-,$(ELAB_BUILDS)): elab-%:
+	tools/elab.sh $(BUILD)/elab/$* $(ELAB_TOP) $(RTL_DIR)/build_$*.f $(ELAB_BLACKBOX)

@@ -65,8 +65,10 @@ EOF
 fi
 
 # Latches, loops and driver faults only warn in some readers, so any of
-# their codes in the log fails the check even when the run passed.
-fault_codes='LINT-[0-9]+|SV-22[67]|SV-23[23]|SV-249|WIR-00[1-4]'
+# their codes in the log fails the check even when the run passed. SV-276
+# (a read that can pass the end of a table) fails too, because simulation
+# and the netlist then disagree.
+fault_codes='LINT-[0-9]+|SV-22[67]|SV-23[23]|SV-249|SV-276|WIR-00[1-4]'
 if grep -E "^(ERROR|Warning): \[($fault_codes)\]" "$log"; then
   failed=1
 fi
