@@ -159,6 +159,7 @@ module sm_bch
   logic                             status_load;
   logic                             status_valid_q;
   sm_cw_status_t                    status_q;
+  sm_cw_status_t [  (1<<DEC_W)-1:0] status_slots;  // a power of two, so no index passes the end
 
   if (NUM_DECODERS > 1) begin : gen_status_arb
     sm_rr_arb #(
@@ -178,6 +179,11 @@ module sm_bch
     assign status_grant_valid = dec_status_valid[0];
   end
 
+  always_comb begin
+    status_slots                   = '0;
+    status_slots[NUM_DECODERS-1:0] = dec_status;
+  end
+
   assign status_load      = status_grant_valid && (!status_valid_q || recover_bch_ready);
   assign status_dec_ready = status_load ? status_grant : '0;
 
@@ -193,7 +199,7 @@ module sm_bch
 
   always_ff @(posedge clk) begin
     if (status_load) begin
-      status_q <= dec_status[status_grant_index];
+      status_q <= status_slots[status_grant_index];
     end
   end
 

@@ -214,6 +214,15 @@ module sm_chan
       .grant_valid(report_any)
   );
 
+  // The select reads a copy padded to a power of two, so that no index can
+  // pass the end of a one-die channel's reports.
+  sm_op_done_t [(1<<LUN_W)-1:0] report_slots;
+
+  always_comb begin
+    report_slots        = '0;
+    report_slots[D-1:0] = report;
+  end
+
   assign done_load    = report_any && (!done_valid_q || sched_chan_done_ready);
   assign report_ready = done_load ? report_grant : '0;
 
@@ -229,7 +238,7 @@ module sm_chan
 
   always_ff @(posedge clk) begin
     if (done_load) begin
-      done_q <= report[report_index];
+      done_q <= report_slots[report_index];
     end
   end
 

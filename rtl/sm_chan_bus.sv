@@ -104,6 +104,19 @@ module sm_chan_bus
   sm_die_req_t pick_req;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // DIE TABLES
+  // The selects read copies padded to a power of two, so that no index can
+  // pass the end of a one-die channel's tables.
+  sm_die_req_t [(1<<DIE_IDX_W)-1:0] req_slots;
+  sm_op_t [(1<<DIE_IDX_W)-1:0] op_slots;
+
+  always_comb begin
+    req_slots        = '0;
+    op_slots         = '0;
+    req_slots[D-1:0] = die_req;
+    op_slots[D-1:0]  = die_op;
+  end
+
   always_comb begin
     class_req = '0;
     for (int d = 0; d < D; d++) begin
@@ -157,7 +170,7 @@ module sm_chan_bus
   end
 
   assign pick_die = class_index[pick_class];
-  assign pick_req = die_req[pick_die];
+  assign pick_req = req_slots[pick_die];
   assign load     = pick_valid && ((phase_q == PH_IDLE) || ending);
 
   always_comb begin
@@ -207,8 +220,8 @@ module sm_chan_bus
     endcase
   endfunction
 
-  assign run_req   = die_req[die_q];
-  assign run_op    = die_op[die_q];
+  assign run_req   = req_slots[die_q];
+  assign run_op    = op_slots[die_q];
   assign first_cmd = (phase_q == PH_CMD1);
 
   always_comb begin

@@ -82,8 +82,26 @@ module sm_chan_pgbuf
     end
   end
 
-  assign claim_record = (die_op[claim_lun].dest == DEST_MEDIA)
-                     && (die_op[claim_lun].chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
+  // The selects read copies padded to a power of two, so that no index can
+  // pass the end of a one-die channel's tables.
+  sm_op_t      [(1<<LUN_W)-1:0] op_slots;
+  sm_op_pair_t [(1<<LUN_W)-1:0] pair_slots;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sm_op_t                       claim_op;  // its id, destination and chunk are read
+  /* verilator lint_on UNUSEDSIGNAL */
+  sm_op_pair_t                  claim_pair;
+
+  always_comb begin
+    op_slots          = '0;
+    pair_slots        = '0;
+    op_slots[D-1:0]   = die_op;
+    pair_slots[D-1:0] = die_pair;
+  end
+
+  assign claim_op = op_slots[claim_lun];
+  assign claim_pair = pair_slots[claim_lun];
+  assign claim_record = (claim_op.dest == DEST_MEDIA)
+                     && (claim_op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
 
   always_comb begin
     stream_grant = '0;
@@ -132,7 +150,7 @@ module sm_chan_pgbuf
     end else begin
       if (claim) begin
         owner_valid_q  <= 1'b1;
-        owner_pair_q   <= die_pair[claim_lun].valid;
+        owner_pair_q   <= claim_pair.valid;
         owner_record_q <= claim_record;
         owner_lun_q    <= claim_lun;
         req_count_q    <= '0;
@@ -148,9 +166,9 @@ module sm_chan_pgbuf
 
   always_ff @(posedge clk) begin
     if (claim) begin
-      owner_op_q      <= die_op[claim_lun].id;
-      owner_partner_q <= die_pair[claim_lun].id;
-      if (die_op[claim_lun].dest != DEST_MEDIA) begin
+      owner_op_q      <= claim_op.id;
+      owner_partner_q <= claim_pair.id;
+      if (claim_op.dest != DEST_MEDIA) begin
         owner_source_q <= ENC_SRC_BUFFER;
       end else if (claim_record) begin
         owner_source_q <= ENC_SRC_RECORD;
