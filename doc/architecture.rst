@@ -432,11 +432,12 @@ Die offline
 still busy past its limit, marks the die offline until ``rst_n``, and from
 then on ends every op it takes for that die at once, without a bus cycle.
 The die's queues therefore drain through the normal end path, and every
-queued op fails with its kind's status. Record writes and erases are the
-only exception. They still go to the die once a poll finds it ready, while
-padding programs end like any other op. The limit is taken from the TIMEOUT
-register of the op's kind when the op starts, so a value written during a
-wait applies from the next op.
+queued op fails with its kind's status. Record and padding ops are no
+exception, so a record op that left the writer before the timeout was known
+ends at once as well. Each die takes its busy limit, poll delays, poll
+interval and retry offset from the vendor registers when an op starts and
+holds them to the op's end, so a value written during an op applies from
+the next op.
 
 ``sm_recover`` queues the die for ``sm_chunk`` on its first timeout end, in
 the same cycle as it queues the chunk event of the op that timed out. The chunk table
@@ -502,6 +503,13 @@ keeps the order of the answers it interleaves with ``sm_wbuf``'s. Only one
 record program is ever on a die, so the staging register never changes
 under a transfer.
 
+A die that has timed out can't keep its own record, so each record also
+carries the retired die mask, one bit per unit. ``sm_chunk_record`` takes
+the offline flags of ``sm_chunk_offline`` as retirements. A new one marks
+every other unit that takes record writes pending, so the mask reaches the
+media through each of them, and the writer never picks a retired unit. The
+writer copies the mask into its staging register with the bitmap.
+
 A record page goes on the bus short. The program buffers of ``sm_chan``
 request only codeword 0 of each page of a record op, three codewords in
 all. The sequencer latches that codeword, sends 85h to column 17,504 and
@@ -521,9 +529,13 @@ At the rebuild the record chunks of each die are started first. Decoded
 data of their last word lines is taken from the decoder output as it passes
 to ``sm_dma`` (codewords of scan ops are dropped there), marked by the probe's
 tag and entry fields, and written into the die's half of the RAM. Once both
-record chunks have ended, the newest valid copy is chosen, and the other
-chunks of the die start. Each start first reads its bit, and a set bit ends
-the chunk offline without probes.
+record chunks have ended, the newest valid copy is chosen. The mask words
+that follow the header of every valid copy are ORed into the retired units.
+The other chunks of any die start only once every die's record has been
+read, so the mask is complete before the first of them. Each start first
+reads its bit, and a set bit ends the chunk offline without probes. A start
+on a retired unit ends the chunk offline without probes too, at WP 768,
+because its state on the media is unknown.
 
 At a normal shutdown ``sm_regs`` waits for the drain, then pulses the pad
 start. The pad walker (``sm_chunk_pad``) sends every chunk of the table

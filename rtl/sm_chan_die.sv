@@ -88,7 +88,6 @@ module sm_chan_die
 
   logic                       accept;
   logic                       retry_read;
-  logic                       record_op;  // offline record write or erase
   logic                       status_ready;
   logic                       status_fail;
   logic          [PLANES-1:0] status_planes;
@@ -153,10 +152,6 @@ module sm_chan_die
       first_state = ST_ARRAY;
     end
   end
-
-  // RECORD OPS
-  assign record_op = (op_q.dest == DEST_MEDIA)
-                  && (op_q.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
 
   // REQUEST TO THE SEQUENCER
   always_comb begin
@@ -295,9 +290,8 @@ module sm_chan_die
         // A die that stayed busy past its limit stays out of service until
         // rst_n. Every later op ends at once as timed out, without a bus
         // cycle, so the die's queue drains and a scan still gets an answer.
-        // Record ops still go to it, after a poll finds it ready, but padding
-        // programs never do.
-        if (offline_q && !record_op) begin
+        // Record and padding ops are no exception.
+        if (offline_q) begin
           state_q <= ST_FINISH;
         end else if (need_ready_q) begin
           state_q      <= ST_WAIT;

@@ -61,6 +61,7 @@ module sm_chunk
     output logic chunk_sched_media_end_ready,
     output logic [RECORD_BITS-1:0] chunk_bch_record_image,
     output logic [7:0] chunk_bch_record_generation,
+    output logic [RECORD_UNITS-1:0] chunk_bch_record_retired,
     output logic chunk_regs_media_idle,
 
     // CHUNK NOTIFICATION LOG
@@ -259,6 +260,7 @@ module sm_chunk
   logic                                        ev_eligible;
   logic                                        record_room;
   logic                                        scan_start_offline;
+  logic                                        scan_start_unknown;
   logic                                        pad_walk_valid;
   logic           [           CHUNK_IDX_W-1:0] pad_walk_chunk;
   logic                                        pad_walk_ready;
@@ -322,6 +324,7 @@ module sm_chunk
       s0_req.kind         = REQ_SCAN_START;
       s0_req.chunk        = scan_start_chunk;
       s0_req.scan_offline = scan_start_offline;
+      s0_req.scan_unknown = scan_start_unknown;
     end else if (pad_walk_valid) begin
       s0_req.kind  = REQ_PAD_WALK;
       s0_req.chunk = pad_walk_chunk;
@@ -602,6 +605,7 @@ module sm_chunk
   logic                 answer_valid;
   logic                 answer_offline;
   logic   [ NUM_PU-1:0] record_ready;
+  logic   [ NUM_PU-1:0] record_retired;
   logic                 probe_op_valid;
   sm_op_t               probe_op;
   logic                 probe_op_ready;
@@ -623,6 +627,8 @@ module sm_chunk
       .start_valid           (scan_start_valid),
       .start_chunk           (scan_start_chunk),
       .start_offline         (scan_start_offline),
+      .start_unknown         (scan_start_unknown),
+      .retired               (record_retired),
       .start_ready           (scan_start_ready),
       .record_ready          (record_ready),
       .lookup_valid          (lookup_valid),
@@ -680,6 +686,9 @@ module sm_chunk
       .end_ready       (record_end_ready),
       .image           (chunk_bch_record_image),
       .image_generation(chunk_bch_record_generation),
+      .image_retired   (chunk_bch_record_retired),
+      .die_offline     (die_offline_q),
+      .retired         (record_retired),
       .idle            (record_idle)
   );
 

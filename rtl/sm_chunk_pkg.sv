@@ -60,6 +60,7 @@ package sm_chunk_pkg;
     req_kind_e              kind;
     logic [CHUNK_IDX_W-1:0] chunk;
     logic                   scan_offline;  // scan start of a chunk set in the record
+    logic                   scan_unknown;  // scan start on a retired unit
     logic                   pad_failed;
     sm_check_req_t          check;
     sm_chunk_event_t        cev;

@@ -32,6 +32,9 @@ module sm_chunk_record
     output logic               answer_valid,
     output logic               answer_offline,
 
+    // UNITS TIMED OUT SINCE RST_N
+    input logic [NUM_PU-1:0] die_offline,
+
     // CHUNKS GONE OFFLINE
     input  logic               offline_valid,
     input  logic [   PU_W-1:0] offline_pu,
@@ -48,12 +51,16 @@ module sm_chunk_record
     /* verilator lint_on UNUSEDSIGNAL */
     output logic       end_ready,
 
-    output logic [RECORD_BITS-1:0] image,
-    output logic [            7:0] image_generation,
-    output logic                   idle
+    output logic [ RECORD_BITS-1:0] image,
+    output logic [             7:0] image_generation,
+    output logic [RECORD_UNITS-1:0] image_retired,
+    output logic [      NUM_PU-1:0] retired,
+    output logic                    idle
 );
 
   localparam int ROWS = RECORD_BITS / 64;  // 16 rows of 64 bits per copy
+  localparam int MASK_BEATS = RECORD_UNITS / 64;  // after the header beat
+  localparam int LAST_BEAT = ROWS + MASK_BEATS;
   localparam int RECORD_CHUNK_W = $clog2(RECORD_BITS);
   localparam int MAP_ROW_W = $clog2(ROWS);
   localparam int MAP_W = PU_W + 1 + MAP_ROW_W;  // {pu, half, row}
@@ -103,22 +110,26 @@ module sm_chunk_record
   logic [NUM_PU-1:0][   1:0]         usable_q;
   logic [NUM_PU-1:0]                 stopped_q;
   logic [NUM_PU-1:0]                 pending_q;
+  logic [NUM_PU-1:0]                 retired_q;  // timed out, now or in any record read back
 
   // rebuild findings per record block
   logic [NUM_PU-1:0][   1:0]         seen_q;
   logic [NUM_PU-1:0][   1:0]         decoded_q;
-  logic [NUM_PU-1:0][   1:0]         header_q;
+  logic [NUM_PU-1:0][   1:0]         copy_read_q;  // every captured beat of the copy is in
   logic [NUM_PU-1:0][   1:0]         valid_q;
   logic [NUM_PU-1:0][   1:0][   7:0] copy_gen_q;
   logic [NUM_PU-1:0][   1:0][WL_W:0] copy_wl_q;
   logic [NUM_PU-1:0][   1:0]         bad_q;
 
   // DECODED RECORD CAPTURE
-  // Rows 0 to 15 and the header of a record codeword queue per decoder,
-  // because no decoder waits for the RAM. The header follows its rows, so
-  // a copy counts as read only when every row is in the RAM.
+  // Rows 0 to 15, the header and the mask words of a record codeword queue
+  // per decoder, because no decoder waits for the RAM. The mask words come
+  // last, so a copy counts as read only when every row is in the RAM and
+  // its mask has been taken.
   typedef struct packed {
     logic                 header;
+    logic                 mask;
+    logic                 last;
     logic [PU_W-1:0]      pu;
     logic                 half;
     logic [MAP_ROW_W-1:0] row;
@@ -135,7 +146,7 @@ module sm_chunk_record
   logic [NUM_DECODERS-1:0] cap_pop;
   logic [NUM_DECODERS-1:0][CAPTURE_CNT_W-1:0] cap_count;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_DECODERS-1:0] cap_in_ready;  // 17 entries a codeword never fill it
+  logic [NUM_DECODERS-1:0] cap_in_ready;  // 19 entries a codeword never fill it
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar d = 0; d < NUM_DECODERS; d++) begin : g_capture
@@ -148,8 +159,10 @@ module sm_chunk_record
     end
 
     assign cap_push[d] = dec_valid[d] && (dec_meta[d].dest == DEST_SCAN) && dec_meta[d].entry[0]
-                      && (beat_q[d] <= 7'(ROWS));
+                      && (beat_q[d] <= 7'(LAST_BEAT));
     assign cap_in[d].header = (beat_q[d] == 7'(ROWS));
+    assign cap_in[d].mask = (beat_q[d] > 7'(ROWS));
+    assign cap_in[d].last = (beat_q[d] == 7'(LAST_BEAT));
     assign cap_in[d].pu = PU_W'(dec_meta[d].tag);
     assign cap_in[d].half = dec_meta[d].entry[1];
     assign cap_in[d].row = beat_q[d][MAP_ROW_W-1:0];
@@ -258,15 +271,16 @@ module sm_chunk_record
     W_WAIT
   } writer_state_e;
 
-  writer_state_e                   w_state_q;
-  logic          [       PU_W-1:0] w_pu_q;
-  logic          [   PU_PTR_W-1:0] w_ptr_q;
-  logic          [    MAP_ROW_W:0] stage_row_q;  // rows read so far
-  logic                            w_erase_q;
-  logic                            w_plane_q;
-  logic          [       WL_W-1:0] w_wl_q;
-  logic          [            7:0] w_gen_q;
-  logic          [RECORD_BITS-1:0] staging_q;
+  writer_state_e                    w_state_q;
+  logic          [        PU_W-1:0] w_pu_q;
+  logic          [    PU_PTR_W-1:0] w_ptr_q;
+  logic          [     MAP_ROW_W:0] stage_row_q;  // rows read so far
+  logic                             w_erase_q;
+  logic                             w_plane_q;
+  logic          [        WL_W-1:0] w_wl_q;
+  logic          [             7:0] w_gen_q;
+  logic          [ RECORD_BITS-1:0] staging_q;
+  logic          [RECORD_UNITS-1:0] staging_retired_q;
 
   // READ PORT
   // The bit set goes first, then staging, then scan lookups.
@@ -358,11 +372,29 @@ module sm_chunk_record
       map_wr_addr = {rmw_pu_q, half_q[rmw_pu_q], rmw_place[RECORD_CHUNK_W-1:6]};
       map_wr_data = rmw_row_q;
     end else if (cap_any) begin
-      map_wr_en   = !cap_sel.header;
+      map_wr_en   = !cap_sel.header && !cap_sel.mask;
       map_wr_addr = {cap_sel.pu, cap_sel.half, cap_sel.row};
       map_wr_data = cap_sel.data;
     end else if (clear_active_q) begin
       map_wr_en = 1'b1;
+    end
+  end
+
+  // MASK OF A VALID COPY
+  // Its header has already been taken, one entry ahead in the same queue.
+  logic [   NUM_PU-1:0] cap_retired;
+  logic [MAP_ROW_W-1:0] mask_beat;
+
+  assign mask_beat = cap_sel.row - 1'b1;
+
+  always_comb begin
+    cap_retired = '0;
+    if (cap_any && cap_sel.mask && valid_q[cap_sel.pu][cap_sel.half]) begin
+      for (int pu = 0; pu < NUM_PU; pu++) begin
+        if ((pu / 64) == int'(mask_beat)) begin
+          cap_retired[pu] = cap_sel.data[pu%64];
+        end
+      end
     end
   end
 
@@ -382,7 +414,7 @@ module sm_chunk_record
 
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      decide_done[p] = seen_q[decide_pu][p] && (!decoded_q[decide_pu][p] || header_q[decide_pu][p]);
+      decide_done[p] = seen_q[decide_pu][p] && (!decoded_q[decide_pu][p] || copy_read_q[decide_pu][p]);
     end
     decide_now     = (&decide_done) && !ready_q[decide_pu] && !clear_active_q;
     gen_difference = copy_gen_q[decide_pu][1] - copy_gen_q[decide_pu][0];
@@ -405,7 +437,7 @@ module sm_chunk_record
 
   assign w_pick_pu = PU_W'(w_ptr_q);
   assign w_pick      = (w_state_q == W_IDLE) && pending_q[w_pick_pu] && ready_q[w_pick_pu]
-                    && !stopped_q[w_pick_pu];
+                    && !stopped_q[w_pick_pu] && !retired_q[w_pick_pu];
   assign plan_switch = (next_wl_q[w_pu_q] == WL_FULL);
   assign plan_other = usable_q[w_pu_q][!plane_q[w_pu_q]];
   assign end_ready = (w_state_q == W_WAIT);
@@ -424,9 +456,10 @@ module sm_chunk_record
       usable_q       <= '0;
       stopped_q      <= '0;
       pending_q      <= '0;
+      retired_q      <= '0;
       seen_q         <= '0;
       decoded_q      <= '0;
-      header_q       <= '0;
+      copy_read_q    <= '0;
       valid_q        <= '0;
       copy_gen_q     <= '0;
       copy_wl_q      <= '0;
@@ -447,9 +480,10 @@ module sm_chunk_record
       ready_q        <= '0;
       stopped_q      <= '0;
       pending_q      <= '0;
+      retired_q      <= '0;
       seen_q         <= '0;
       decoded_q      <= '0;
-      header_q       <= '0;
+      copy_read_q    <= '0;
       valid_q        <= '0;
       clear_active_q <= 1'b0;
     end else begin
@@ -461,9 +495,11 @@ module sm_chunk_record
         bad_q[found_pu][found_plane]     <= found_bad;
       end
       if (cap_any && cap_sel.header) begin
-        header_q[cap_sel.pu][cap_sel.half]   <= 1'b1;
         valid_q[cap_sel.pu][cap_sel.half]    <= (cap_sel.data[31:0] == RECORD_MAGIC);
         copy_gen_q[cap_sel.pu][cap_sel.half] <= cap_sel.data[39:32];
+      end
+      if (cap_any && cap_sel.last) begin
+        copy_read_q[cap_sel.pu][cap_sel.half] <= 1'b1;
       end
 
       // choice of the record
@@ -521,7 +557,9 @@ module sm_chunk_record
         end
         W_PLAN: begin
           w_gen_q <= gen_q[w_pu_q] + 1'b1;
-          if (!plan_switch) begin
+          if (retired_q[w_pu_q]) begin
+            w_state_q <= W_IDLE;
+          end else if (!plan_switch) begin
             w_state_q <= W_ISSUE;
             w_erase_q <= 1'b0;
             w_plane_q <= plane_q[w_pu_q];
@@ -544,7 +582,7 @@ module sm_chunk_record
         end
         default: begin
           if (writer_end) begin
-            if (end_timeout) begin
+            if (end_timeout || retired_q[w_pu_q]) begin
               w_state_q         <= W_IDLE;
               stopped_q[w_pu_q] <= 1'b1;
             end else if (w_erase_q) begin
@@ -567,6 +605,16 @@ module sm_chunk_record
           end
         end
       endcase
+
+      // retirements
+      // A valid copy of any die names every unit retired when it was
+      // written. A new timeout gives every other unit that still takes
+      // record writes one, so the mask reaches the media. It comes after
+      // the writer, so a die picked in the same cycle is written again.
+      retired_q <= retired_q | die_offline | cap_retired;
+      if ((die_offline & ~retired_q) != '0) begin
+        pending_q <= ~(retired_q | die_offline);
+      end
     end
   end
 
@@ -574,6 +622,9 @@ module sm_chunk_record
   always_ff @(posedge clk) begin
     if (rd_client_q == RD_STAGE) begin
       staging_q[64*rd_row_q+:64] <= map_rd_data;
+    end
+    if (w_state_q == W_PLAN) begin
+      staging_retired_q <= RECORD_UNITS'(retired_q);
     end
   end
 
@@ -590,6 +641,8 @@ module sm_chunk_record
   assign op_valid         = (w_state_q == W_ISSUE);
   assign image            = staging_q;
   assign image_generation = w_gen_q;
+  assign image_retired    = staging_retired_q;
+  assign retired          = retired_q;
   assign record_ready     = ready_q;
 
   // IDLE
@@ -605,7 +658,7 @@ module sm_chunk_record
     end
   end
 
-  assign waiting = pending_q & ready_q & ~stopped_q;
+  assign waiting = pending_q & ready_q & ~stopped_q & ~retired_q;
   assign idle    = (w_state_q == W_IDLE) && (waiting == '0) && (rmw_state_q == RMW_IDLE)
                 && (off_count == '0) && captures_empty;
 

@@ -12,11 +12,13 @@ module sm_chunk_scan
 
     output logic                   start_valid,
     output logic [CHUNK_IDX_W-1:0] start_chunk,
-    output logic                   start_offline,  // set in the die's record
+    output logic                   start_offline,  // set in the die's record, or a retired unit
+    output logic                   start_unknown,  // on a retired unit
     input  logic                   start_ready,
 
     // RECORD
     input  logic [ NUM_PU-1:0] record_ready,
+    input  logic [ NUM_PU-1:0] retired,
     output logic               lookup_valid,
     output logic [   PU_W-1:0] lookup_pu,
     output logic [CHUNK_W-1:0] lookup_chunk,
@@ -88,7 +90,8 @@ module sm_chunk_scan
 
   // PER-DIE PROGRESS
   // Each die starts its two record chunks first and the others only once
-  // its record has been read back. Chunk c is start number (c + 2) % 1024.
+  // every die's record has been read back, because the record of one die
+  // can retire another. Chunk c is start number (c + 2) % 1024.
   typedef enum logic [1:0] {
     START_PICK,
     START_LOOKUP,
@@ -104,6 +107,8 @@ module sm_chunk_scan
   logic         [   PU_W-1:0]                 start_pu_q;
   logic         [   PU_W-1:0]                 pointer_q;
   logic                                       offline_q;
+  logic                                       unknown_q;
+  logic                                       records_read_q;
   logic                                       start_taken;
   logic                                       pointer_eligible;
   logic                                       pointer_record;
@@ -124,11 +129,19 @@ module sm_chunk_scan
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_read_q <= 1'b0;
+    end else begin
+      records_read_q <= &record_ready;
+    end
+  end
+
   assign pointer_record = (next_d[pointer_q] < NEXT_W'(2));
   assign pointer_eligible = active_q && (start_state_q == START_PICK)
                          && (next_d[pointer_q] != NEXT_W'(CHUNKS_PER_PU))
                          && (busy_d[pointer_q] != SLOT_CNT_W'(SCAN_SLOTS))
-                         && (pointer_record || record_ready[pointer_q]);
+                         && (pointer_record || records_read_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -138,6 +151,7 @@ module sm_chunk_scan
       start_pu_q    <= '0;
       pointer_q     <= '0;
       offline_q     <= 1'b0;
+      unknown_q     <= 1'b0;
     end else if (scan_start && !active_q && !done_q) begin
       next_q        <= '0;
       busy_q        <= '0;
@@ -152,6 +166,7 @@ module sm_chunk_scan
           if (pointer_eligible) begin
             start_pu_q    <= pointer_q;
             offline_q     <= 1'b0;
+            unknown_q     <= 1'b0;
             start_state_q <= pointer_record ? START_OFFER : START_LOOKUP;
           end
         end
@@ -162,7 +177,8 @@ module sm_chunk_scan
         end
         START_ANSWER: begin
           if (answer_valid) begin
-            offline_q     <= answer_offline;
+            offline_q     <= answer_offline || retired[start_pu_q];
+            unknown_q     <= retired[start_pu_q];
             start_state_q <= START_OFFER;
           end
         end
@@ -179,9 +195,10 @@ module sm_chunk_scan
   assign start_valid   = (start_state_q == START_OFFER);
   assign start_chunk   = {pu_die(start_pu_q), start_number};
   assign start_offline = offline_q;
-  assign lookup_valid  = (start_state_q == START_LOOKUP);
-  assign lookup_pu     = start_pu_q;
-  assign lookup_chunk  = start_number;
+  assign start_unknown = unknown_q;
+  assign lookup_valid = (start_state_q == START_LOOKUP);
+  assign lookup_pu    = start_pu_q;
+  assign lookup_chunk = start_number;
 
   // PROBE QUEUE
   // Every chunk in flight owns at most one probe, so the queue never fills.

@@ -396,9 +396,15 @@ module sm_chunk_update
       REQ_SCAN_START: begin
         e_new   = '0;
         e_dirty = 1'b1;
+        // A chunk of a retired unit is unknown, so it is reported full and
+        // every read of it goes to the die.
         if (e_req.scan_offline) begin
           e_new.state = CHUNK_OFFLINE;
           e_final     = 1'b1;
+          if (e_req.scan_unknown) begin
+            e_new.wp = WP_FULL;
+            e_new.rp = WP_FULL[SECTOR_W-1:0];
+          end
         end else begin
           e_new.state  = CHUNK_FREE;
           e_new.wear   = 16'(scratch_start);

@@ -24,8 +24,9 @@ module sm_enc_source
     output logic                wbuf_data_ready,
 
     // RECORD IMAGE
-    input logic [RECORD_BITS-1:0] record_image,
-    input logic [            7:0] record_generation
+    input logic [ RECORD_BITS-1:0] record_image,
+    input logic [             7:0] record_generation,
+    input logic [RECORD_UNITS-1:0] record_retired
 );
 
   localparam int BEATS = CW_DATA_BYTES / 16;  // 64
@@ -87,7 +88,9 @@ module sm_enc_source
       if (beat_q < BEAT_W'(IMAGE_BEATS)) begin
         made_beat = record_image[128*beat_q[2:0]+:128];
       end else if (beat_q == BEAT_W'(IMAGE_BEATS)) begin
-        made_beat = {88'd0, record_generation, RECORD_MAGIC};
+        made_beat = {record_retired[63:0], 24'd0, record_generation, RECORD_MAGIC};
+      end else if (beat_q == BEAT_W'(IMAGE_BEATS + 1)) begin
+        made_beat = {64'd0, record_retired[127:64]};
       end
     end
   end

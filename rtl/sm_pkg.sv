@@ -58,6 +58,7 @@ package sm_pkg;
   localparam int PAD_MARK_COLUMN = MARK_COLUMN + 2;  // padding mark, 17,506
   localparam int RECORD_BLOCK = BLOCKS_PER_PLANE - 1;  // offline record, both planes
   localparam int RECORD_BITS = 1024;  // record bitmap, fixed by its page layout
+  localparam int RECORD_UNITS = 128;  // retired unit mask of a record, fixed by its page layout
 
   localparam int CHUNK_W = $clog2(CHUNKS_PER_PU);  // 10
   localparam int SECTOR_W = $clog2(SECTORS_PER_CHUNK);  // 10

@@ -348,6 +348,7 @@ module sm_top
   logic                                                         chunk_regs_media_idle;
   logic                [ RECORD_BITS-1:0]                       chunk_bch_record_image;
   logic                [             7:0]                       chunk_bch_record_generation;
+  logic                [RECORD_UNITS-1:0]                       chunk_bch_record_retired;
 
   // DMA AND WBUF
   logic                                                         dma_wbuf_wr_valid;
@@ -840,6 +841,7 @@ module sm_top
       .chunk_sched_media_end_ready(chunk_sched_media_end_ready),
       .chunk_bch_record_image     (chunk_bch_record_image),
       .chunk_bch_record_generation(chunk_bch_record_generation),
+      .chunk_bch_record_retired   (chunk_bch_record_retired),
       .chunk_regs_media_idle      (chunk_regs_media_idle),
       .chunk_log_note_seq         (chunk_log_note_seq),
       .log_chunk_note_rd_valid    (log_chunk_note_rd_valid),
@@ -1112,7 +1114,8 @@ module sm_top
         .wbuf_data_last   (wbuf_bch_data_last[e]),
         .wbuf_data_ready  (bch_wbuf_data_ready[e]),
         .record_image     (chunk_bch_record_image),
-        .record_generation(chunk_bch_record_generation)
+        .record_generation(chunk_bch_record_generation),
+        .record_retired   (chunk_bch_record_retired)
     );
   end
 

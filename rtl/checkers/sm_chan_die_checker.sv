@@ -66,20 +66,15 @@ module sm_chan_die_checker
   // OFFLINE STATE
   logic record_op;
   logic timed_out_q;  // some op of the die timed out
-  logic record_timed_out_q;  // a record op timed out
 
   assign record_op = (op.dest == DEST_MEDIA)
                   && (op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timed_out_q        <= 1'b0;
-      record_timed_out_q <= 1'b0;
+      timed_out_q <= 1'b0;
     end else if (finish && (finish_status == OPST_TIMEOUT)) begin
       timed_out_q <= 1'b1;
-      if (record_op) begin
-        record_timed_out_q <= 1'b1;
-      end
     end
   end
 
@@ -102,10 +97,8 @@ module sm_chan_die_checker
     );
 
   // AFTER A TIMEOUT
-  // Only record ops reach a die that timed out. A die whose record op timed
-  // out takes no more of them, so it gets no bus cycle until rst_n.
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   seq_grant && timed_out_q |-> record_op && !record_timed_out_q)
+  // No op of any kind reaches a die that timed out until rst_n.
+  assert property (@(posedge clk) disable iff (!rst_n) seq_grant |-> !timed_out_q)
   else $error("%m: bus sequence for an op of kind %0d after a busy timeout", op.kind);
 
   // COVER

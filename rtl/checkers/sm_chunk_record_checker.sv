@@ -16,7 +16,9 @@ module sm_chunk_record_checker
     input logic   [NUM_DECODERS-1:0] capture_push,
     input logic   [NUM_DECODERS-1:0] capture_in_ready,
     input logic                      waiting_end,
-    input logic   [ RECORD_BITS-1:0] image
+    input logic   [ RECORD_BITS-1:0] image,
+    input logic   [RECORD_UNITS-1:0] image_retired,
+    input logic                      op_retired         // the op's unit is retired
 );
 
   sm_hs_checker #(
@@ -45,8 +47,16 @@ module sm_chunk_record_checker
   else $error("record: op outside the record block");
 
   // The encoders read the image while the program is on its way.
-  assert property (@(posedge clk) disable iff (!rst_n) (op_valid || waiting_end) |=> $stable(image))
+  assert property (@(posedge clk) disable iff (!rst_n) (op_valid || waiting_end) |=> $stable(
+      image
+  ) && $stable(
+      image_retired
+  ))
   else $error("record: image changed under a record op");
+
+  // A unit retired before its op was planned never gets the op.
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(op_valid) |-> !$past(op_retired))
+  else $error("record: record op offered to a retired unit");
 
   assert property (@(posedge clk) disable iff (!rst_n) end_valid && end_ready |-> waiting_end)
   else $error("record: op end with no record op out");
@@ -68,5 +78,7 @@ bind sm_chunk_record sm_chunk_record_checker u_record_checker (
     .capture_push    (cap_push),
     .capture_in_ready(cap_in_ready),
     .waiting_end     (w_state_q == W_WAIT),
-    .image           (image)
+    .image           (image),
+    .image_retired   (image_retired),
+    .op_retired      (retired_q[w_pu_q])
 );
