@@ -736,3 +736,44 @@ apart from their writers.
        port until it is taken and holds the copy data back meanwhile.
      - ``wbuf::cancels_among_slot_copies``,
        ``top_copy_load::RandomCopyTraffic``
+   * - F6
+     - low
+     - POLL_INTERVAL, a POLL_DELAY register or a RETRY_OFFSET written while
+       a long program or retry read runs. The channel read the registers
+       at each poll and at the Set Features of the retry, so the op already
+       on the die took the new value, against the rule that a vendor
+       register applies from the next op.
+     - Each die latches the poll delays, the poll interval and the retry
+       offset with the busy limit when the op starts.
+     - none yet (the top-level test is written from the specification)
+   * - F7
+     - medium
+     - A die stays busy for good and times out with bits to record. Record
+       ops were still sent to it, so the one record writer waited the whole
+       program limit (29 ms at the reset value) for each, and the record
+       write of a program failure on another die, a disable and a normal
+       shutdown all waited behind it.
+     - No op of any kind reaches a die after its timeout, and the record
+       writer never picks a timed-out die.
+     - none yet (the top-level test is written from the specification),
+       the channel die and record checkers
+   * - F8
+     - medium
+     - A die times out, then answers again, and ``rst_n`` follows. The die
+       could not keep its own record, so the rebuild found the chunks that
+       the timeout took offline open or free, and the timeout was hidden
+       from the host.
+     - Every record carries a mask of the retired dies, and a timeout gives
+       each other die a record write. The rebuild ORs the masks of all
+       valid copies and brings every chunk of a retired die back offline
+       at WP 768 with a cause 4 entry.
+     - none yet (the top-level test is written from the specification)
+   * - F9
+     - low
+     - Builds with one die per channel (min, q3). Reads of the per-die
+       tables in the channel and of the per-decoder status in the decoder
+       merge used a one-bit index into one-entry tables, which synthesis
+       flagged because simulation and the netlist may then differ.
+     - The selects read copies padded to a power of two, and the design
+       read check now reads every shipped build and fails on that warning.
+     - ``make elab`` on the default, reduced, min, max and q3 builds
