@@ -777,3 +777,14 @@ apart from their writers.
      - The selects read copies padded to a power of two, and the design
        read check now reads every shipped build and fails on that warning.
      - ``make elab`` on the default, reduced, min, max and q3 builds
+   * - F10
+     - medium
+     - A busy timeout makes its notification entries over a walk of up to
+       about 2,000 cycles. An entry added after the host's Get Log Page of
+       0xD0 took its header, but before that read completed, raised its
+       event while the type was still masked. The event was merged and
+       dropped, so a host that reads the log at each event never learnt of
+       the entry unless a later one followed.
+     - A read of 0xD0 with RAE = 0 that ends behind the ring raises a new
+       vendor specific event as it ends.
+     - none yet (the top-level test is written from the specification)

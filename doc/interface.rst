@@ -611,7 +611,12 @@ and DW0 = type [2:0], info [15:8] and log page identifier [23:16]. When
 several types are pending, error goes first, then SMART / health, then
 vendor specific. The type is then masked until its log is read successfully
 with RAE = 0 (see `Get Log Page`_). An event merged while its type was masked
-is not reported after the read, because the log already holds it. Reading a
+is not reported after the read, because the log already holds it. The
+chunk notification log is the exception for entries added after the read
+took its header. When a read of 0xD0 with RAE = 0 ends the masking and the
+log holds an entry newer than that header, a vendor specific event is
+raised as the read ends, so a host that reads the log with RAE = 0 at each
+event it gets sees every entry. Reading a
 log with RAE = 0 while its type is pending and not yet masked leaves the event
 pending.
 

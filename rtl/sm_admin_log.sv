@@ -90,6 +90,8 @@ module sm_admin_log
   );
 
   // PAGE STREAM
+  logic note_behind;
+
   sm_admin_log_beats u_beats (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -111,7 +113,8 @@ module sm_admin_log
       .note_rd_idx      (log_chunk_note_rd_idx),
       .note_rd_ready    (chunk_log_note_rd_ready),
       .note_answer_valid(chunk_log_note_rd_valid),
-      .note_answer      (chunk_log_note_rd)
+      .note_answer      (chunk_log_note_rd),
+      .note_behind      (note_behind)
   );
 
   // NOTIFICATION EVENT
@@ -127,7 +130,7 @@ module sm_admin_log
     end else begin
       note_seq_q   <= chunk_log_note_seq;
       note_seen_q  <= note_seq_q;
-      note_event_q <= note_seq_q != note_seen_q;
+      note_event_q <= (note_seq_q != note_seen_q) || note_behind;
     end
   end
 

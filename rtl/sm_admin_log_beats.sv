@@ -29,7 +29,8 @@ module sm_admin_log_beats
     output logic           [NOTE_IDX_W-1:0] note_rd_idx,
     input  logic                            note_rd_ready,
     input  logic                            note_answer_valid,
-    input  sm_chunk_note_t                  note_answer
+    input  sm_chunk_note_t                  note_answer,
+    output logic                            note_behind         // a read ended behind the ring
 );
 
   // The lost count needs six cycles after the header is taken.
@@ -100,13 +101,17 @@ module sm_admin_log_beats
   logic [ 6:0] note_fill_q;  // slots written so far, at most 64
   logic [63:0] header_seq_q;
   logic [63:0] mark_q;
+  logic        behind_q;
 
+  // An entry added after a read took its header raises no event while the
+  // read keeps the type masked, so the end of such a read raises one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_q        <= '0;
       note_fill_q  <= '0;
       header_seq_q <= '0;
       mark_q       <= '0;
+      behind_q     <= 1'b0;
     end else begin
       seq_q       <= note_seq;
       note_fill_q <= (seq_q[63:NOTE_IDX_W] != '0) ? 7'(NOTE_DEPTH) : 7'(seq_q[NOTE_IDX_W-1:0]);
@@ -116,8 +121,11 @@ module sm_admin_log_beats
       if (read_done_valid && (read_done_lid == LID_CHUNK_NOTE)) begin
         mark_q <= header_seq_q;
       end
+      behind_q <= read_done_valid && (read_done_lid == LID_CHUNK_NOTE) && (seq_q != header_seq_q);
     end
   end
+
+  assign note_behind = behind_q;
 
   // Lost entries, max(0, header - mark - 64), in 16-bit slices. Each slice
   // takes the borrow that the slice below registered a cycle earlier, so the
