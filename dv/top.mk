@@ -16,6 +16,7 @@ TOP_DEFAULT_SUITES += top_admin_quick
 TOP_DEFAULT_SUITES += top_logs top_smart top_notes top_aer top_aer_smart top_abort
 TOP_DEFAULT_SUITES += top_irq top_irq_mask top_irq_time
 TOP_DEFAULT_SUITES += top_offline top_rates
+TOP_DEFAULT_SUITES += top_chan_limits
 
 # SUITES IN PARTS
 # A long suite hands some of its tests to a part, a suite of its own over the
@@ -86,7 +87,8 @@ top_abort_MODULES    := test_abort
 top_irq_MODULES      := test_irq test_irq_exact
 top_irq_mask_MODULES := test_irq_mask test_irq_burst
 top_irq_time_MODULES := test_irq_time
-top_offline_MODULES  := test_offline test_rebuild_open
+top_offline_MODULES  := test_offline test_rebuild_open test_note_events
+top_chan_limits_MODULES := test_chan_settings test_stuck_record
 top_rates_MODULES    := test_rates
 top_min_MODULES      := test_builds
 top_max_MODULES      := test_builds
