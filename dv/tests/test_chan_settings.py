@@ -50,9 +50,10 @@ class ChannelSettingTest(FailPathTest):
         build = env.build
         self.address = (2 % build.channels, build.dies - 1)
         env.preload([(*self.address, IMAGE_CHUNK, IMAGE_WORDLINES)])
-        vendor = env.functional_vendor()
-        vendor.update(vendor_update)
-        await env.start(pairs=2, vendor=vendor)
+        # The rebuild polls with the short delays, and the test's values are
+        # written once the controller is up.
+        await env.start(pairs=2)
+        await env.write_vendor(vendor_update)
         self.bus = BusLog(env, self.address[0])
         self.die = env.nand.die(*self.address)
 
@@ -117,6 +118,8 @@ class PollDelaysFromNextOp(ChannelSettingTest):
             await command.done.wait()
             self.expect(command, ST_SUCCESS, 0)
             confirm = await self.wait_byte(CONFIRM[kind], since, kind)
+            if kind == "program" and written >= confirm:
+                env.fail("test timing: POLL_DELAY_PROG written after the confirm of the program")
             if kind != "program" and written > confirm + old:
                 env.fail(f"test timing: POLL_DELAY of the {kind} written {written - confirm} cycles after the "
                          f"confirm, past the old delay")

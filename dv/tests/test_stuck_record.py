@@ -192,7 +192,6 @@ class TimedOutDieAnswersAfterReset(StuckDieRecordTest):
         await env.reset()
         logs.power_on()
         await env.bring_up(vendor, pairs=2)
-        env.model.power_on_scan()
         rebuilt = []
         for channel in range(build.channels):
             for lun in range(build.dies):
