@@ -4,7 +4,7 @@ import cocotb
 import pyuvm
 from cocotb.triggers import Event, First
 
-from tb.config import CHUNK_OFFLINE, REG_TIMEOUT_READ, ST_SUCCESS, ST_UNRECOVERED_READ
+from tb.config import CHUNK_OFFLINE, REG_TIMEOUT_PROG, REG_TIMEOUT_READ, ST_SUCCESS, ST_UNRECOVERED_READ
 from tb.logs import (CAUSE_TIMEOUT, EVENT_VENDOR, LID_NOTE, NOTE_DEPTH, NOTE_ENTRY_BYTES, NOTE_HEADER_BYTES,
                      PAGE_BYTES, LogAgent)
 from tb.ticker import cycle_now
@@ -83,7 +83,7 @@ class NotificationsAtEachEvent(RecordTest):
         agent = LogAgent(env)
         logs = agent.logs
         vendor = env.functional_vendor()
-        vendor[REG_TIMEOUT_READ] = TIMEOUT
+        vendor.update({REG_TIMEOUT_READ: TIMEOUT, REG_TIMEOUT_PROG: TIMEOUT})
         await env.start(pairs=2, vendor=vendor)
         reader = EventReader(env, agent)
 
@@ -122,8 +122,10 @@ class NotificationsAtEachEvent(RecordTest):
                      f"sequence numbers {missing} never came with an event (reads at (cycle, newest) {reads})")
 
         # THE LOG AS A WHOLE
+        # The die answers again before the disable, which would otherwise
+        # wait for a record op that a build may still send to it.
         await agent.check_log(LID_NOTE)
+        die.unstick(cycle_now())
         await env.host.disable()
         await env.bring_up(vendor, pairs=2, scan=False)
-        die.unstick(cycle_now())
         await env.finish(chan_busy=False, reusable=False)
