@@ -122,8 +122,7 @@ class NotificationsAtEachEvent(RecordTest):
                      f"sequence numbers {missing} never came with an event (reads at (cycle, newest) {reads})")
 
         # THE LOG AS A WHOLE
-        # The die answers again before the disable, which would otherwise
-        # wait for a record op that a build may still send to it.
+        # The die answers again, so no record op for it can hold the disable.
         await agent.check_log(LID_NOTE)
         die.unstick(cycle_now())
         await env.host.disable()

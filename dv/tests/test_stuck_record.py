@@ -123,6 +123,7 @@ class StuckDieHoldsNoRecordWrite(StuckDieRecordTest):
                          f"(TIMEOUT_PROG {PROGRAM_LIMIT})")
             await cycles(200)
         env.log.info("record write of the failing die %d cycles after its failure", cycle_now() - failed)
+        await env.check_chunks([env.index(*stuck, 10), env.index(*stuck, 12), env.index(*failing)])
 
         # DISABLE, THEN ENABLE AND A NORMAL SHUTDOWN
         disable = await env.host.disable(limit=BOUND)
@@ -152,7 +153,6 @@ class StuckDieHoldsNoRecordWrite(StuckDieRecordTest):
             self.problems.append(f"record writes of units {unmasked} after the timeout lack unit {stuck_unit} in "
                                  f"their retired die mask")
         self.report()
-        await env.check_chunks([env.index(*stuck, 10), env.index(*stuck, 12), env.index(*failing)])
         await env.finish(reusable=False)
 
 
