@@ -84,6 +84,10 @@ class Model(CopyModel):
         self.offline_units = set()
         self.recorded = {}           # unit: chunks taken offline at run time, for the offline record
         self.scan_lost = set()       # units that timed out in the last scan
+        self.retired = set()         # units timed out since rst_n or found in a record mask at the rebuild
+        self.scan_retired = set()    # units the last rebuild found in a record mask
+        self.retired_chunks = []     # chunks the last rebuild took offline for a retired die
+        self.mask_floor = set()      # units every later record mask must hold
         self.padding_expected = set()
 
     # CHUNKS
@@ -128,6 +132,7 @@ class Model(CopyModel):
         """
         self.stuck_units.discard(unit)
         self.offline_units.add(unit)
+        self.retired.add(unit)
         # Padding still queued for the die ends with Write Fault and no NAND
         # cycle, so its chunk goes offline although the shutdown closed it.
         padding = {index for index, _ in self.padding_expected if self.unit_of(index) == unit}
@@ -604,13 +609,24 @@ class Model(CopyModel):
         """Chunk table that the scan must rebuild from the media, per chunk.
 
         A unit in timed_out stays busy through the scan, so it is offline
-        with every chunk reported offline at WP 768.
+        with every chunk reported offline at WP 768. A unit in the mask of
+        any valid record copy of another die is retired, so every chunk of
+        it but the record chunks is offline at WP 768 without probes.
         """
         previous = self.chunks
         self.chunks = {}
         self.stuck_units.clear()
         self.offline_units = set(timed_out)
         self.scan_lost = set(timed_out)
+        self.scan_retired = set()
+        for channel in range(self.build.channels):
+            for lun in range(self.build.dies):
+                if channel * self.build.dies + lun not in self.scan_lost:
+                    self.scan_retired |= record.media_retired(self.nand.die(channel, lun))
+        self.scan_retired = {unit for unit in self.scan_retired if unit < self.build.units}
+        self.retired = self.scan_retired | self.scan_lost
+        self.mask_floor = set(self.retired)
+        self.retired_chunks = []
         indices = set(previous)
         for channel in range(self.build.channels):
             for lun in range(self.build.dies):
@@ -632,10 +648,15 @@ class Model(CopyModel):
                 self.recorded.setdefault(unit, set()).update(recorded[unit])
                 indices.update(unit * self.build.chunks + number for number in recorded[unit])
                 indices.update(unit * self.build.chunks + number for number in self.build.record_chunks)
+                if unit in self.scan_retired:
+                    indices.update(range(unit * self.build.chunks, (unit + 1) * self.build.chunks))
         for index in sorted(indices):
             old = previous.get(index)
             chunk = self.chunk(index)
             if self.unit_of(index) in self.scan_lost:
+                continue
+            if self.unit_of(index) in self.scan_retired and index % self.build.chunks not in self.build.record_chunks:
+                self._retire_chunk(chunk, old)
                 continue
             if index % self.build.chunks in recorded[self.unit_of(index)]:
                 # The record makes the chunk offline without probes.
@@ -653,6 +674,23 @@ class Model(CopyModel):
                         chunk.data[sector] = data
         return sorted(indices)
 
+    def _retire_chunk(self, chunk, old):
+        """Offline at WP 768 without probes. Reads still reach the die, which returns what it holds."""
+        self.retired_chunks.append(chunk.index)
+        die, block, plane = self.die_of(chunk.index)
+        if (block, plane) in die.bad_blocks:
+            held, unreadable = 0, set()
+        else:
+            _, held, unreadable = self.scan_chunk(chunk.index)
+        chunk.state = CHUNK_OFFLINE
+        chunk.wp = chunk.rp = chunk.nand_floor = SECTORS_PER_CHUNK
+        chunk.unreadable = unreadable | set(range(held, SECTORS_PER_CHUNK))
+        if old is not None:
+            for sector in range(held):
+                data = old.data.get(sector, old.pending.get(sector))
+                if data is not None:
+                    chunk.data[sector] = data
+
     def rebuild_timeout(self, unit, finished):
         """The unit timed out during the rebuild, once the probes of the chunk numbers in finished had ended.
 
@@ -663,6 +701,7 @@ class Model(CopyModel):
         chunks and those found open, as indices.
         """
         self.offline_units.add(unit)
+        self.retired.add(unit)
         unfinished, found_open = [], []
         for number in range(self.build.chunks):
             if number in self.build.record_chunks:

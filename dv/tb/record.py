@@ -6,6 +6,8 @@ PADDING_COLUMN = MARK_COLUMN + 2
 SIGNATURE = b"RECD"
 BITMAP_BYTES = 128
 GENERATION_BYTE = BITMAP_BYTES + len(SIGNATURE)
+MASK_BYTE = GENERATION_BYTE + 4
+MASK_BYTES = 16
 ZERO_CODEWORD = bch.encode_codeword(bytes(CODEWORD_DATA_BYTES))
 # A record page latches its first codeword and the two mark words only.
 RECORD_DATA_WORDS = CODEWORD_BYTES // 2 + 2
@@ -26,12 +28,15 @@ def newer(first, second):
     return 1 <= (first - second) % 256 <= 127
 
 
+def bit_set(data, first, count):
+    return frozenset(8 * index + bit for index in range(count) for bit in range(8) if data[first + index] >> bit & 1)
+
+
 def parse(data):
-    """Chunk numbers and generation held by a record codeword, or None."""
+    """Chunk numbers, generation and retired units held by a record codeword, or None."""
     if bytes(data[BITMAP_BYTES:GENERATION_BYTE]) != SIGNATURE:
         return None
-    bits = {8 * index + bit for index in range(BITMAP_BYTES) for bit in range(8) if data[index] >> bit & 1}
-    return frozenset(bits), data[GENERATION_BYTE]
+    return bit_set(data, 0, BITMAP_BYTES), data[GENERATION_BYTE], bit_set(data, MASK_BYTE, MASK_BYTES)
 
 
 def last_programmed(die, block, plane):
@@ -40,8 +45,8 @@ def last_programmed(die, block, plane):
     return (programmed.index(False) if False in programmed else WORDLINES_PER_BLOCK) - 1
 
 
-def media_record(die):
-    """The record that the rebuild must take from the two record blocks of a die."""
+def media_copies(die):
+    """Every valid record copy that the rebuild reads from the two record blocks of a die."""
     record_block = die.blocks - 1
     copies = []
     for plane in (0, 1):
@@ -60,11 +65,24 @@ def media_record(die):
                 if parsed is not None:
                     copies.append(parsed)
                 break
+    return copies
+
+
+def media_record(die):
+    """The record that the rebuild must take from the two record blocks of a die."""
     best = None
-    for bits, generation in copies:
+    for bits, generation, _ in media_copies(die):
         if best is None or newer(generation, best[1]):
             best = (bits, generation)
     return set() if best is None else set(best[0])
+
+
+def media_retired(die):
+    """Units retired by the masks of every valid copy of a die."""
+    units = set()
+    for _, _, mask in media_copies(die):
+        units |= mask
+    return units
 
 
 class MediaPrograms:
@@ -73,6 +91,7 @@ class MediaPrograms:
     def __init__(self, env):
         self.env = env
         self.records = []     # (unit, bits, generation, cycle, passed)
+        self.masks = []       # (unit, retired die mask, cycle)
         self.paddings = []    # (chunk index, word line, passed, cycle)
 
     def check(self, die, block, plane, wordline, datas, passed, cycle):
@@ -126,7 +145,8 @@ class MediaPrograms:
             if not bch.is_codeword(raw):
                 env.fail(f"{die.name}: record page {number} has parity that differs from the reference encoder")
             parsed = parse(raw[:CODEWORD_DATA_BYTES])
-            if parsed is None or any(raw[GENERATION_BYTE + 1:CODEWORD_DATA_BYTES]):
+            if parsed is None or any(raw[GENERATION_BYTE + 1:MASK_BYTE]) or any(
+                    raw[MASK_BYTE + MASK_BYTES:CODEWORD_DATA_BYTES]):
                 env.fail(f"{die.name}: record page {number} does not hold the record layout in its first codeword")
             copies.add(parsed)
             if any(byte != 0xFF for byte in content[CODEWORD_BYTES:MARK_COLUMN]):
@@ -139,7 +159,7 @@ class MediaPrograms:
                          f"{RECORD_DATA_WORDS} (its first codeword and the marks)")
         if len(copies) != 1:
             env.fail(f"{die.name}: the three pages of record word line {wordline} differ")
-        bits, generation = copies.pop()
+        bits, generation, mask = copies.pop()
         allowed = env.model.recorded.get(unit, set())
         if not bits <= allowed:
             env.fail(f"{die.name}: record holds chunks {sorted(bits - allowed)}, which never went offline at run "
@@ -150,7 +170,27 @@ class MediaPrograms:
         retry = previous and not previous[-1][4] and (bits, generation) == previous[-1][1:3]
         if previous and not retry and generation != (previous[-1][2] + 1) % 256:
             env.fail(f"{die.name}: record generation {generation} follows {previous[-1][2]}")
+        self._check_mask(die, unit, mask)
         self.records.append((unit, bits, generation, cycle, passed))
+        self.masks.append((unit, mask, cycle))
+
+    def _check_mask(self, die, unit, mask):
+        env = self.env
+        model = env.model
+        if unit in model.offline_units:
+            env.fail(f"{die.name}: record program reached the die after its busy timeout")
+        # A die whose op is stuck can time out while this write waits, so it may
+        # already be in the mask. The mask never loses a unit, because every
+        # write carries the whole mask of the device.
+        allowed = model.retired | model.stuck_units
+        floor = model.mask_floor
+        if not mask <= allowed:
+            env.fail(f"{die.name}: record mask holds units {sorted(mask - allowed)}, which never timed out")
+        if not floor <= mask:
+            env.fail(f"{die.name}: record mask lacks retired units {sorted(floor - mask)}")
+        if unit in mask:
+            env.fail(f"{die.name}: record mask holds the die that the record is written to")
+        model.mask_floor = floor | mask
 
     def last_record(self, unit):
         records = [record for record in self.records if record[0] == unit]

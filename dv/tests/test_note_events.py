@@ -10,7 +10,6 @@ from tb.logs import (CAUSE_TIMEOUT, EVENT_VENDOR, LID_NOTE, NOTE_DEPTH, NOTE_ENT
 from tb.ticker import cycle_now
 from test_fail_paths import cycles
 from test_record import RecordTest
-from test_stuck_record import RetiredMasks
 
 TIMEOUT = 20_000
 OPEN_CHUNKS = 30
@@ -86,7 +85,6 @@ class NotificationsAtEachEvent(RecordTest):
         vendor = env.functional_vendor()
         vendor.update({REG_TIMEOUT_READ: TIMEOUT, REG_TIMEOUT_PROG: TIMEOUT})
         await env.start(pairs=2, vendor=vendor)
-        RetiredMasks(env)
         reader = EventReader(env, agent)
 
         # A READ OF THE CLOSED CHUNK STAYS BUSY FOR GOOD

@@ -1,11 +1,9 @@
 import pyuvm
 
-from tb import bch
-from tb.config import (CHUNK_OFFLINE, CHUNK_STATE_NAMES, CODEWORD_BYTES, CODEWORD_DATA_BYTES, REG_CC, REG_CSTS,
-                       REG_TIMEOUT_ERASE, REG_TIMEOUT_PROG, SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, ST_SUCCESS,
-                       ST_WRITE_FAULT)
+from tb.config import (CHUNK_OFFLINE, CHUNK_STATE_NAMES, REG_CC, REG_CSTS, REG_TIMEOUT_ERASE, REG_TIMEOUT_PROG,
+                       SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, ST_SUCCESS, ST_WRITE_FAULT)
 from tb.logs import CAUSE_REBUILD, CAUSE_TIMEOUT, LID_NOTE, LogAgent
-from tb.record import GENERATION_BYTE, media_record
+from tb.record import media_record
 from tb.ticker import cycle_now
 from test_fail_paths import cycles
 from test_record import RecordTest
@@ -17,49 +15,6 @@ PROGRAM_LIMIT = 1_000_000     # limit of a record op sent to the stuck die
 # other die one record write of about 2,100 cycles, one at a time, and a
 # live die's write waits for at most one write of each of them.
 BOUND = 150_000
-MASK_BYTE = GENERATION_BYTE + 4
-MASK_BYTES = 16
-
-
-def mask_units(data):
-    return frozenset(8 * index + bit for index in range(MASK_BYTES) for bit in range(8)
-                     if data[MASK_BYTE + index] >> bit & 1)
-
-
-class RetiredMasks:
-    """Takes the retired die mask off every record page before the scoreboard checks the rest of it.
-
-    The scoreboard holds a record codeword to the bitmap, the signature and
-    the generation. The mask is kept here, and the page goes on to that
-    check with the mask cleared and its parity made again.
-    """
-
-    def __init__(self, env):
-        self.env = env
-        self.writes = []     # (unit, masks of the three pages, cycle)
-        programs = env.scoreboard.media_programs
-        check = programs._check_record
-
-        def strip_mask(die, plane, wordline, datas, passed, cycle):
-            pages = []
-            masks = set()
-            for content in datas:
-                raw = bytes(content[:CODEWORD_BYTES])
-                data = bytearray(raw[:CODEWORD_DATA_BYTES])
-                if bch.is_codeword(raw):
-                    masks.add(mask_units(data))
-                    if any(data[MASK_BYTE:MASK_BYTE + MASK_BYTES]):
-                        data[MASK_BYTE:MASK_BYTE + MASK_BYTES] = bytes(MASK_BYTES)
-                        content = bytearray(content)
-                        content[:CODEWORD_BYTES] = bch.encode_codeword(bytes(data))
-                pages.append(content)
-            self.writes.append((die.channel * env.build.dies + die.lun, masks, cycle))
-            check(die, plane, wordline, pages, passed, cycle)
-
-        programs._check_record = strip_mask
-
-    def units_after(self, cycle):
-        return {unit for unit, _, written in self.writes if written > cycle}
 
 
 class StuckDieRecordTest(RecordTest):
@@ -98,7 +53,6 @@ class StuckDieHoldsNoRecordWrite(StuckDieRecordTest):
         vendor = env.functional_vendor()
         vendor.update({REG_TIMEOUT_ERASE: ERASE_LIMIT, REG_TIMEOUT_PROG: PROGRAM_LIMIT})
         await env.start(pairs=2, vendor=vendor)
-        masks = RetiredMasks(env)
         stuck = (1 % build.channels, build.dies - 1)
         stuck_unit = stuck[0] * build.dies + stuck[1]
         failing = (5 % build.channels, 0, 20)
@@ -141,14 +95,14 @@ class StuckDieHoldsNoRecordWrite(StuckDieRecordTest):
         env.log.info("shutdown took %d cycles", cycle_now() - start)
 
         # NO RECORD OP FOR THE STUCK DIE, ONE WRITE WITH THE MASK FOR EVERY OTHER DIE
-        written = masks.units_after(timed_out)
+        masks = programs.masks
+        written = {unit for unit, _, cycle in masks if cycle > timed_out}
         if stuck_unit in written:
             self.problems.append(f"a record write reached die {stuck[0]}.{stuck[1]} after its timeout")
         missing = sorted(set(range(build.units)) - {stuck_unit} - written)
         if missing:
             self.problems.append(f"units {missing} took no record write after the timeout of unit {stuck_unit}")
-        unmasked = sorted({unit for unit, pages, cycle in masks.writes if cycle > timed_out
-                           and any(stuck_unit not in mask for mask in pages)})
+        unmasked = sorted({unit for unit, mask, cycle in masks if cycle > timed_out and stuck_unit not in mask})
         if unmasked:
             self.problems.append(f"record writes of units {unmasked} after the timeout lack unit {stuck_unit} in "
                                  f"their retired die mask")
@@ -166,7 +120,6 @@ class TimedOutDieAnswersAfterReset(StuckDieRecordTest):
         vendor = env.functional_vendor()
         vendor.update({REG_TIMEOUT_ERASE: ERASE_LIMIT, REG_TIMEOUT_PROG: ERASE_LIMIT})
         await env.start(pairs=2, vendor=vendor)
-        RetiredMasks(env)
         agent = LogAgent(env)
         logs = agent.logs
         stuck = (3 % build.channels, 1 % build.dies)
@@ -199,13 +152,10 @@ class TimedOutDieAnswersAfterReset(StuckDieRecordTest):
                 if other != unit:
                     rebuilt += [other * build.chunks + number
                                 for number in sorted(media_record(env.nand.die(channel, lun)))]
-        retired = [unit * build.chunks + number for number in range(build.chunks)
-                   if number not in build.record_chunks]
-        for index in retired:
-            chunk = env.model.chunk(index)
-            chunk.state = CHUNK_OFFLINE
-            chunk.wp = chunk.rp = chunk.nand_floor = SECTORS_PER_CHUNK
-        logs.notify(rebuilt + retired, CAUSE_REBUILD)
+        if unit not in env.model.scan_retired:
+            self.problems.append(f"no valid record copy after rst_n holds die {stuck[0]}.{stuck[1]} in its retired "
+                                 f"die mask")
+        logs.notify(rebuilt + env.model.retired_chunks, CAUSE_REBUILD)
 
         # THE CHUNKS OF THE TIMEOUT READ OFFLINE
         for index in taken:
