@@ -179,10 +179,12 @@ class MediaPrograms:
         model = env.model
         if unit in model.offline_units:
             env.fail(f"{die.name}: record program reached the die after its busy timeout")
-        # A die whose op is stuck can time out while this write waits, so it may
-        # already be in the mask. The mask never loses a unit, because every
-        # write carries the whole mask of the device.
-        allowed = model.retired | model.stuck_units
+        # A die whose op is stuck can time out before the model hears of it,
+        # during the rebuild too, so it may already be in the mask. The mask
+        # never loses a unit, because every write carries the whole mask.
+        held = {other.channel * env.build.dies + other.lun for other in env.nand.all_dies()
+                if other.stuck_kinds or any(trigger.fired for trigger in other.stuck_triggers)}
+        allowed = model.retired | model.stuck_units | held
         floor = model.mask_floor
         if not mask <= allowed:
             env.fail(f"{die.name}: record mask holds units {sorted(mask - allowed)}, which never timed out")
