@@ -6,7 +6,7 @@ from tb.config import (CHUNK_CLOSED, CHUNK_OFFLINE, CHUNK_STATE_NAMES, LID_CHUNK
                        REG_TIMEOUT_PROG, SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE, ST_INVALID_RESET, WORDLINES_PER_BLOCK,
                        ST_OFFLINE_CHUNK, ST_SUCCESS, ST_UNWRITTEN, ST_WRITE_FAULT, ST_WRITE_NEXT_UNIT, status_name)
 from tb.logs import LID_SMART, LogAgent
-from tb.record import last_programmed
+from tb.record import last_programmed, media_record
 from tb.ticker import cycle_now
 from test_fail_paths import FailPathTest, cycles
 
@@ -49,6 +49,53 @@ class RecordTest(FailPathTest):
             self.env.fail(f"unit {unit}: the last record written holds chunks {sorted(seen or ())}, expected "
                           f"{sorted(chunks)}")
 
+    def expect_no_record_op(self, unit, since):
+        """The unit timed out at cycle since: no record op reaches it, every other unit records the new mask."""
+        env = self.env
+        build = env.build
+        scoreboard = env.scoreboard
+        address = (unit // build.dies, unit % build.dies)
+        late = [f"program of plane {plane} word line {wordline}"
+                for channel, lun, block, plane, wordline, _, cycle in scoreboard.programs
+                if (channel, lun, block) == (*address, build.record_block) and cycle > since]
+        late += [f"erase of plane {plane}" for channel, lun, block, plane, _, cycle in scoreboard.erases
+                 if (channel, lun, block) == (*address, build.record_block) and cycle > since]
+        if late:
+            env.fail(f"die {address[0]}.{address[1]} timed out, yet record ops reached it later: {late}")
+        masks = scoreboard.media_programs.masks
+        marked = {other for other, mask, cycle in masks if cycle > since and unit in mask}
+        missing = sorted(set(range(build.units)) - {unit} - marked)
+        if missing:
+            env.fail(f"units {missing} took no record write with unit {unit} in its retired die mask after the "
+                     f"timeout")
+
+    async def expect_retired(self, unit):
+        """After rst_n the model and the log hold every chunk of the unit but its record chunks offline at WP 768."""
+        env = self.env
+        build = env.build
+        model = env.model
+        if unit not in model.scan_retired:
+            env.fail(f"no valid record copy after rst_n holds unit {unit} in its retired die mask")
+        indices = [unit * build.chunks + number for number in range(build.chunks)]
+        wrong = [index for index in indices if index % build.chunks not in build.record_chunks
+                 and (model.chunk(index).state, model.chunk(index).wp) != (CHUNK_OFFLINE, SECTORS_PER_CHUNK)]
+        if wrong:
+            env.fail(f"unit {unit}: the model rebuilds chunks {wrong[:8]} of the retired die other than offline "
+                     f"with WP {SECTORS_PER_CHUNK}")
+        await env.check_chunks(indices)
+
+    def rebuilt_chunks(self):
+        """Chunks that the rebuild takes offline with a cause 4 entry, from the media and the model."""
+        env = self.env
+        build = env.build
+        chunks = set(env.model.retired_chunks)
+        for die in env.nand.all_dies():
+            unit = die.channel * build.dies + die.lun
+            if unit not in env.model.retired:
+                chunks.update(unit * build.chunks + number for number in media_record(die)
+                              if number not in build.record_chunks)
+        return sorted(chunks)
+
 
 @pyuvm.test()
 class OfflineRecordAcrossReset(RecordTest):
@@ -88,15 +135,17 @@ class OfflineRecordAcrossReset(RecordTest):
             self.expect(command, ST_SUCCESS, 0)
         die = env.nand.die(*stuck[:2])
         env.model.die_stuck(units["stuck"])
-        # The die is ready again soon after the timeout, so it takes its record.
-        die.stick("program", match=lambda detail: detail == (stuck[2] // 2, stuck[2] % 2, 1),
-                  cycles=TIMEOUT + 1000)
+        # The die is ready again soon after the timeout, yet it is retired and
+        # takes no record op.
+        trigger = die.stick("program", match=lambda detail: detail == (stuck[2] // 2, stuck[2] % 2, 1),
+                            cycles=TIMEOUT + 1000)
         command = await env.write(env.lbas(*stuck, WL, WL), env.payload(WL))
         self.expect(command, ST_WRITE_FAULT, (1 << WL) - 1)
         env.model.die_timeout(units["stuck"])
         await self.wait_records()
         self.expect_record(units["failing"], {failing[2]})
         self.expect_record(units["erasing"], {erasing[2]})
+        self.expect_no_record_op(units["stuck"], trigger.fired_cycle)
 
         # RST_N, THE REBUILD READS THE RECORD
         die.unstick(cycle_now())
@@ -124,10 +173,13 @@ class OfflineRecordAcrossReset(RecordTest):
             self.expect(command, ST_SUCCESS, 0)
         await env.check_chunks([env.index(*target[:2], 15) for target in (failing, erasing)])
 
-        # THE CHUNKS OF THE DIE THAT TIMED OUT
-        self.expect_record(units["stuck"], {stuck[2], neighbour[2]})
+        # EVERY CHUNK OF THE DIE THAT TIMED OUT
+        if env.scoreboard.media_programs.last_record(units["stuck"]) is not None:
+            env.fail(f"unit {units['stuck']} took a record write, though it timed out before any of its chunks "
+                     f"went offline")
         for target in (stuck, neighbour):
-            await self.expect_state(env.index(*target), CHUNK_OFFLINE)
+            await self.expect_chunk(env.index(*target), CHUNK_OFFLINE, SECTORS_PER_CHUNK)
+        await self.expect_retired(units["stuck"])
         await env.finish()
 
 
