@@ -1,7 +1,7 @@
 import pyuvm
 
-from tb.config import (CHUNK_CLOSED, CHUNK_OFFLINE, CHUNK_OPEN, REG_TIMEOUT_READ, SECTORS_PER_WORDLINE, ST_SUCCESS,
-                       ST_UNRECOVERED_READ, ST_WRITE_FAULT)
+from tb.config import (CHUNK_OFFLINE, CHUNK_OPEN, REG_TIMEOUT_READ, SECTORS_PER_CHUNK, SECTORS_PER_WORDLINE,
+                       ST_SUCCESS, ST_UNRECOVERED_READ, ST_WRITE_FAULT)
 from tb.logs import CAUSE_ERASE, CAUSE_PROGRAM, CAUSE_REBUILD, CAUSE_TIMEOUT, LID_NOTE, LOG_LENGTH_MAX
 from tb.ticker import cycle_now
 from test_logs import LogTest
@@ -97,7 +97,7 @@ class RebuildNotifications(LogTest):
 
 @pyuvm.test()
 class RebuiltOpenChunksOfTimedOutDie(LogTest, RecordTest):
-    """Open chunks that the rebuild found, never written since, go offline with their die and stay offline."""
+    """Open chunks that the rebuild found, never written since, go offline with their die, which is then retired."""
 
     fresh = True
     watchdog_cycles = 2_500_000
@@ -126,8 +126,8 @@ class RebuiltOpenChunksOfTimedOutDie(LogTest, RecordTest):
         # A READ STAYS BUSY PAST ITS TIMEOUT, THEN THE DIE ANSWERS AGAIN
         die = env.nand.die(*die_address)
         env.model.die_stuck(unit)
-        die.stick("read", match=lambda detail: detail[:2] == (stuck_target // 2, stuck_target % 2),
-                  cycles=TIMEOUT + 1000)
+        trigger = die.stick("read", match=lambda detail: detail[:2] == (stuck_target // 2, stuck_target % 2),
+                            cycles=TIMEOUT + 1000)
         command = await env.read([build.lba(*die_address, stuck_target, 30)], sqid=1)
         self.expect(command, ST_UNRECOVERED_READ, 1)
         taken = env.model.die_timeout(unit)
@@ -137,25 +137,25 @@ class RebuiltOpenChunksOfTimedOutDie(LogTest, RecordTest):
         logs.die_went_offline()
         await self.wait_records()
 
-        # EVERY OPEN CHUNK OF THE DIE IS OFFLINE, IN THE LOG AND IN THE RECORD
+        # EVERY OPEN CHUNK OF THE DIE IS OFFLINE, NO RECORD OP REACHES THE DIE
         await self.check_pages()
         checked = taken + [env.index(*die_address, closed), env.index(*die_address, stuck_target),
                            env.index(*other, 20)]
         await env.check_chunks(checked)
-        self.expect_record(unit, env.model.recorded[unit])
+        self.expect_no_record_op(unit, trigger.fired_cycle)
+        if env.scoreboard.media_programs.last_record(unit) is not None:
+            env.fail(f"unit {unit} took a record write, though it timed out before any of its chunks went offline")
 
-        # RST_N, THE REBUILD BRINGS THEM BACK OFFLINE
-        recorded = sorted(unit * build.chunks + number for unit, numbers in env.model.recorded.items()
-                          for number in numbers if number not in build.record_chunks)
+        # RST_N, THE RETIRED DIE REBUILDS OFFLINE THOUGH IT ANSWERS AGAIN
         die.unstick(cycle_now())
         await env.reset()
         logs.power_on()
         await env.bring_up(pairs=2, vendor=vendor)
-        logs.notify(recorded, CAUSE_REBUILD)
-        for index in taken:
-            await self.expect_state(index, CHUNK_OFFLINE)
-        await self.expect_state(env.index(*die_address, closed), CHUNK_CLOSED)
+        logs.notify(self.rebuilt_chunks(), CAUSE_REBUILD)
+        for index in taken + [env.index(*die_address, closed)]:
+            await self.expect_chunk(index, CHUNK_OFFLINE, SECTORS_PER_CHUNK)
         await self.expect_state(env.index(*other, 20), CHUNK_OPEN)
+        await self.expect_retired(unit)
         await env.check_chunks(checked)
         await self.check_pages()
         await env.finish(reusable=False)
