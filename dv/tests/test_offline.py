@@ -67,12 +67,8 @@ class OfflineTest(RecordTest):
                 env.scoreboard.seen_wp.pop(unit * env.build.chunks + number, None)
 
     def rebuild_notes(self):
-        """Cause 4 entries for every chunk that a record on the media brings back."""
-        env = self.env
-        chunks = []
-        for die in env.nand.all_dies():
-            unit = die.channel * env.build.dies + die.lun
-            chunks += [unit * env.build.chunks + number for number in sorted(media_record(die))]
+        """Cause 4 entries for every chunk that a record on the media brings back or that a retired die holds."""
+        chunks = self.rebuilt_chunks()
         self.agent.logs.notify(chunks, CAUSE_REBUILD)
         return chunks
 
@@ -206,7 +202,7 @@ class RecordEraseFails(OfflineTest):
 
 @pyuvm.test()
 class PairProgramTimeout(OfflineTest):
-    """A two-plane program stays busy past its timeout: both chunks go offline, in the log and in the record."""
+    """A two-plane program stays busy past its timeout: both chunks go offline and the die is retired."""
 
     async def body(self):
         env = self.env
@@ -253,21 +249,24 @@ class PairProgramTimeout(OfflineTest):
         logs.notify([env.index(*address, number) for number in [blocker] + pair], CAUSE_TIMEOUT)
         logs.die_went_offline()
         await self.wait_records()
-        self.expect_record(unit, {blocker, *pair})
+        self.expect_no_record_op(unit, trigger.fired_cycle)
+        self.expect_record_ops(address, [], [])
         await env.check_chunks([env.index(*address, number) for number in [blocker] + pair])
         await agent.check_log(LID_NOTE)
         await agent.check_log(LID_SMART, 0, 16)
 
-        # RST_N, BOTH CHUNKS STAY OFFLINE
+        # RST_N, EVERY CHUNK OF THE RETIRED DIE IS OFFLINE AT WP 768
         die.unstick(cycle_now())
         await self.reset_and_rebuild(vendor)
         recorded = self.rebuild_notes()
-        expected = sorted(env.index(*address, number) for number in [blocker] + pair)
-        if sorted(recorded) != expected:
-            env.fail(f"the media record brings back chunks {sorted(recorded)}, expected {expected}")
-        for number in pair:
-            await self.expect_chunk(env.index(*address, number), CHUNK_OFFLINE, 0)
-        await env.check_chunks(expected)
+        expected = sorted(unit * build.chunks + number for number in range(build.chunks)
+                          if number not in build.record_chunks)
+        if sorted(index for index in recorded if env.model.unit_of(index) == unit) != expected:
+            env.fail(f"the rebuild notes {len(recorded)} chunks, expected every chunk of unit {unit} but its "
+                     f"record chunks")
+        for number in [blocker] + pair:
+            await self.expect_chunk(env.index(*address, number), CHUNK_OFFLINE, SECTORS_PER_CHUNK)
+        await self.expect_retired(unit)
         await agent.check_log(LID_NOTE)
         await env.finish(reusable=False)
 
