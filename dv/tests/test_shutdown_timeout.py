@@ -1,7 +1,7 @@
 import pyuvm
 
-from tb.config import (CHUNK_CLOSED, CHUNK_OFFLINE, REG_CC, REG_CSTS, REG_TIMEOUT_PROG, SECTORS_PER_WORDLINE,
-                       ST_SUCCESS)
+from tb.config import (CHUNK_CLOSED, CHUNK_OFFLINE, REG_CC, REG_CSTS, REG_TIMEOUT_PROG, SECTORS_PER_CHUNK,
+                       SECTORS_PER_WORDLINE, ST_SUCCESS)
 from tb.ticker import cycle_now
 from test_fail_paths import cycles
 from test_record import RecordTest
@@ -16,10 +16,10 @@ SHUTDOWN_LIMIT = 1_500_000
 class ShutdownPaddingOnTimedOutDie(RecordTest):
     """A die times out on a padding program while padding of its other chunks is queued.
 
-    The die answers again soon after the timeout, so it still takes its
-    record writes. No other program, erase or read may reach it after the
-    stuck program, the queued padding ends with its chunks offline, and the
-    shutdown still completes.
+    The die answers again soon after the timeout, yet it is retired. No
+    program, erase or read, record ops included, may reach it after the stuck
+    program, the queued padding ends with its chunks offline, the shutdown
+    still completes, and after rst_n every chunk of the die is offline.
     """
 
     fresh = True
@@ -72,21 +72,20 @@ class ShutdownPaddingOnTimedOutDie(RecordTest):
                      f"{sorted(env.model.padding_expected)}")
         await self.wait_records()
 
-        # ONLY RECORD WRITES AFTER THE STUCK PROGRAM
-        record = build.record_block
+        # NOTHING REACHES THE DIE AFTER THE STUCK PROGRAM, RECORD OPS INCLUDED
         scoreboard = env.scoreboard
         late = [f"program of block {block} plane {plane} word line {wordline}"
                 for chan, die_lun, block, plane, wordline, _, cycle in scoreboard.programs
-                if (chan, die_lun) == (channel, lun) and cycle > trigger.fired_cycle and block != record]
+                if (chan, die_lun) == (channel, lun) and cycle > trigger.fired_cycle]
         late += [f"erase of block {block} plane {plane}"
                  for chan, die_lun, block, plane, _, cycle in scoreboard.erases
-                 if (chan, die_lun) == (channel, lun) and cycle > trigger.fired_cycle and block != record]
+                 if (chan, die_lun) == (channel, lun) and cycle > trigger.fired_cycle]
         late += [f"read of block {block} plane {plane} page {page}"
                  for (chan, die_lun, block, plane, page), seen in scoreboard.page_reads.items()
-                 if (chan, die_lun) == (channel, lun) and block != record
-                 and any(cycle > trigger.fired_cycle for cycle in seen)]
+                 if (chan, die_lun) == (channel, lun) and any(cycle > trigger.fired_cycle for cycle in seen)]
         if late:
             env.fail(f"{die.name} timed out at its padding program, yet these reached it later: {late}")
+        self.expect_no_record_op(unit, trigger.fired_cycle)
 
         # CHUNK TABLE AND RECORD
         # Fetch stays stopped after the shutdown, so the log is read after a
@@ -96,6 +95,15 @@ class ShutdownPaddingOnTimedOutDie(RecordTest):
         for target in [stuck] + queued:
             await self.expect_chunk(env.index(*target), CHUNK_OFFLINE, written[target] * WL)
         await self.expect_chunk(env.index(*other), CHUNK_CLOSED, written[other] * WL)
-        self.expect_record(unit, env.model.recorded.get(unit, set()))
+        if scoreboard.media_programs.last_record(unit) is not None:
+            env.fail(f"unit {unit} took a record write, though it timed out before any of its chunks went offline")
         await env.check_chunks([env.index(*target) for target in written])
+
+        # RST_N, THE RETIRED DIE REBUILDS OFFLINE THOUGH IT ANSWERS AGAIN
+        await env.reset()
+        await env.bring_up(vendor, pairs=2)
+        for target in [stuck] + queued:
+            await self.expect_chunk(env.index(*target), CHUNK_OFFLINE, SECTORS_PER_CHUNK)
+        await self.expect_retired(unit)
+        await env.check_chunks([env.index(*other)])
         await env.finish(reusable=False)
