@@ -107,17 +107,20 @@ endef
 # setting, and every suite with the same ones runs it, since cocotb takes
 # the test modules from the environment at run time.
 
-# Model size and compile time
-# Modules stay classes of their own (-fno-inline), which made the C++ of
-# sm_tb a third smaller. Small files are compiled in groups, because the
-# headers alone cost each file about 2 CPU seconds, and the code that runs
-# only at start-up is compiled without optimization. The model's fast path
-# and Verilator's runtime take -O2 instead of -Os, which cut the CPU time of
-# top_bringup by 3 to 7 % in two runs for about 10 % more build time, since most of a
-# suite's time is spent in the model. The RTL assigns no X, so --x-assign
-# fast below changes nothing but speed.
+# Model speed and compile time
+# Modules are inlined, because the reduced sm_tb model then runs a third
+# faster for about 300 more CPU seconds of build, which one CI run repays
+# many times over. With make test-top_kills_more TEST_FILTER=HostBackpressure
+# the run took 79 user CPU seconds against 120 with -fno-inline, and the
+# build 546 against 243, with the same 6,066 counted points. Small files are
+# compiled in groups, because the headers alone cost each file about 2 CPU
+# seconds, and the code that runs only at start-up is compiled without
+# optimization. The model's fast path and Verilator's runtime take -O2
+# instead of -Os, which cut the CPU time of top_bringup by 3 to 7 % in two
+# runs for about 10 % more build time. The RTL assigns no X, so
+# --x-assign fast below changes nothing but speed.
 VERILATOR_GROUPS    ?= 24
-VERILATOR_SIM_FLAGS ?= -O2 -fno-inline --output-groups $(VERILATOR_GROUPS) -MAKEFLAGS OPT_SLOW=-O0 \
+VERILATOR_SIM_FLAGS ?= -O2 --output-groups $(VERILATOR_GROUPS) -MAKEFLAGS OPT_SLOW=-O0 \
                        -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
 
 # A top level may name a configuration file (<top>_VERILATOR_CONFIG) that
