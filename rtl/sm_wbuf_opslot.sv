@@ -28,7 +28,10 @@ module sm_wbuf_opslot
   localparam int LANE_W = 2;
   localparam int LINE_W = OPSLOT_LANES * SLOT_W;
 
-  typedef logic [SLOT_W-1:0] lane_words_t[OPSLOT_LANES];
+  localparam int LANE_SLOTS = 1 << LANE_W;
+  localparam int SECTOR_SLOTS = 16;
+
+  typedef logic [SLOT_W-1:0] lane_words_t[LANE_SLOTS];
 
   // ADDRESS SPLIT
   // Sector s of an op sits in word s / 3 of the op, in lane s mod 3.
@@ -89,6 +92,21 @@ module sm_wbuf_opslot
   logic                      write_now;
   logic [        LINE_W-1:0] write_line;
 
+  // The selects read copies padded to a power of two, so that no index can
+  // pass the end of the gather or of a word's lanes.
+  logic [        SLOT_W-1:0] gather_pad                                      [  SECTOR_SLOTS];
+  logic [  SECTOR_SLOTS-1:0] held_pad;
+
+  for (genvar sector = 0; sector < SECTOR_SLOTS; sector++) begin : g_gather_pad
+    if (sector < SECTORS_PER_WL) begin : g_sector
+      assign gather_pad[sector] = gather_q[sector];
+    end else begin : g_spare
+      assign gather_pad[sector] = '0;
+    end
+  end
+
+  assign held_pad      = SECTOR_SLOTS'(gather_held_q);
+
   assign record_op     = record_addr[OPSLOT_ADDR_W-1:4];
   assign record_sector = record_addr[3:0];
   assign record_held   = (gather_op_q == record_op) ? gather_held_q : '0;
@@ -99,7 +117,7 @@ module sm_wbuf_opslot
 
   for (genvar lane = 0; lane < OPSLOT_LANES; lane++) begin : g_write_lanes
     assign write_line[lane*SLOT_W+:SLOT_W] = (record_lane == LANE_W'(lane)) ? record_slot
-                                                                            : gather_q[word_first+4'(lane)];
+                                                                            : gather_pad[word_first+4'(lane)];
   end
 
   // A written word leaves the gather, since the RAM now holds it.
@@ -169,6 +187,11 @@ module sm_wbuf_opslot
     assign ram_lanes[lane] = port_rdata[lane*SLOT_W+:SLOT_W];
   end
 
+  for (genvar lane = OPSLOT_LANES; lane < LANE_SLOTS; lane++) begin : g_spare_lanes
+    assign ahead_lanes[lane] = '0;
+    assign ram_lanes[lane]   = '0;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ahead_valid_q <= 1'b0;
@@ -204,15 +227,15 @@ module sm_wbuf_opslot
   logic [SLOT_W-1:0] enc_direct_slot_q;
   logic [LANE_W-1:0] enc_lane_q;
 
-  assign seq_gather_hit = (gather_op_q == seq_addr[OPSLOT_ADDR_W-1:4]) && gather_held_q[seq_addr[3:0]];
-  assign enc_gather_hit = (gather_op_q == enc_addr[OPSLOT_ADDR_W-1:4]) && gather_held_q[enc_addr[3:0]];
+  assign seq_gather_hit = (gather_op_q == seq_addr[OPSLOT_ADDR_W-1:4]) && held_pad[seq_addr[3:0]];
+  assign enc_gather_hit = (gather_op_q == enc_addr[OPSLOT_ADDR_W-1:4]) && held_pad[enc_addr[3:0]];
 
   always_ff @(posedge clk) begin
     if (seq_take) begin
       seq_direct_q <= seq_gather_hit || seq_hit;
       seq_lane_q   <= seq_lane;
       if (seq_gather_hit) begin
-        seq_direct_slot_q <= gather_q[seq_addr[3:0]];
+        seq_direct_slot_q <= gather_pad[seq_addr[3:0]];
       end else begin
         seq_direct_slot_q <= ahead_lanes[seq_lane];
       end
@@ -220,7 +243,7 @@ module sm_wbuf_opslot
     if (enc_take) begin
       enc_direct_q      <= enc_gather_hit;
       enc_lane_q        <= enc_lane;
-      enc_direct_slot_q <= gather_q[enc_addr[3:0]];
+      enc_direct_slot_q <= gather_pad[enc_addr[3:0]];
     end
   end
 
