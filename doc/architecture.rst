@@ -627,7 +627,10 @@ the next op.
 the same cycle as it queues the chunk event of the op that timed out. The chunk table
 (``sm_chunk_offline``) keeps one offline flag per unit. It takes the message
 at once, so the flag is set before any chunk event of that die reaches the
-row update, and queues the unit for a walk.
+row update, and queues the unit for a walk. Record and padding ops end at
+``sm_chunk`` without passing ``sm_recover``, so the end of such an op with
+timeout status sets the flag too, in the cycle it is taken. The flag is then
+set before the pad end of that op reaches the row update.
 
 The walk sends every row of the unit (1,024 in the default build) through
 the table pipeline in order, one request every other cycle at most, so
@@ -692,7 +695,10 @@ carries the retired die mask, one bit per unit. ``sm_chunk_record`` takes
 the offline flags of ``sm_chunk_offline`` as retirements. A new one marks
 every other unit that takes record writes pending, so the mask reaches the
 media through each of them, and the writer never picks a retired unit. The
-writer copies the mask into its staging register with the bitmap.
+writer copies the mask into its staging register with the bitmap. The
+record unit reports busy from the cycle the new flag arrives until those
+units are marked, so a disable or shutdown that is running, padding
+included, can't end before their writes.
 
 A record page goes on the bus short. The program buffers of ``sm_chan``
 request only codeword 0 of each page of a record op, three codewords in

@@ -795,6 +795,19 @@ apart from their writers.
        event through a busy timeout's walk, but it passed before the fix
        too, because its reads did not meet that window. No test has shown
        the miss.
+   * - F11
+     - medium
+     - A die times out on a padding program during a normal shutdown. The
+       ends of record and padding ops bypass ``sm_recover``, which alone set
+       the die's offline flag in the chunk table, so the die was never
+       retired. No other die took a record write carrying it in the mask,
+       SHST still read 10, and after ``rst_n`` its padded chunk came back
+       closed at WP 12.
+     - A record or padding op that ends with timeout status sets the
+       offline flag of its die as the end is taken, ahead of its pad end.
+       The record unit reports busy until the new retirement has marked the
+       other units pending, so SHST reads 10 only after their writes.
+     - ``top_record::ShutdownPaddingOnTimedOutDie`` (failed before the fix)
 
 LBA list store
 --------------

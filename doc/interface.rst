@@ -1644,9 +1644,9 @@ following rules apply.
   it is the op that timed the die out, at the die's busy limit.
 - A ``rst_n`` before the record writes that carry a new mask have ended can
   lose the die's retirement, and its chunks then come back from their probes
-  alone. A disable or a normal shutdown that starts after the timeout ends
-  only after those writes. With no other die taking record writes, the
-  retirement is not kept.
+  alone. A disable or a shutdown ends only after those writes, whether the
+  timeout came before it started or while it runs, as on a padding program.
+  With no other die taking record writes, the retirement is not kept.
 - Record writes use op table entries and the encoder like host programs.
   The controller keeps 64 of the 1,024 op table entries for record and
   padding ops, so admission holds at most 960 op credits.
@@ -1673,8 +1673,11 @@ Padding programs use op table entries and the encoder like host programs,
 and pass through the same die queues. A padding program that fails takes its
 chunk offline, as a host program failure does, and its bit is recorded. The
 remaining padding word lines of that chunk are not programmed, and its window
-keeps the unsafe sectors readable. SHST reads 10 only after every padding
-program and every record write has ended.
+keeps the unsafe sectors readable. A padding program that times out retires
+its die as any busy timeout does (see `Offline record`_). The die's other
+padding programs then end without a NAND cycle, and every other die that
+takes record writes gets one with the new mask. SHST reads 10 only after
+every padding program and every record write has ended.
 
 A chunk closed by padding reads back closed after ``rst_n`` with the same WP,
 because the rebuild excludes padding word lines from WP. Reads below WP are

@@ -168,20 +168,26 @@ module sm_chunk
   logic                   walk_valid;
   logic [CHUNK_IDX_W-1:0] walk_chunk;
   logic                   walk_issue;
+  logic                   media_timeout;
+
+  assign media_timeout = sched_chunk_media_end_valid && chunk_sched_media_end_ready
+                      && (sched_chunk_media_end.status == OPST_TIMEOUT);
 
   sm_chunk_offline u_offline (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .live         (live_q),
-      .rows_valid   (chunk_regs_scan_done),
-      .offline_valid(recover_chunk_offline_valid),
-      .offline_die  (recover_chunk_offline_die),
-      .offline_ready(chunk_recover_offline_ready),
-      .die_offline  (die_offline_q),
-      .any_offline  (chunk_log_die_offline),
-      .walk_valid   (walk_valid),
-      .walk_chunk   (walk_chunk),
-      .walk_issue   (walk_issue)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .live               (live_q),
+      .rows_valid         (chunk_regs_scan_done),
+      .offline_valid      (recover_chunk_offline_valid),
+      .offline_die        (recover_chunk_offline_die),
+      .offline_ready      (chunk_recover_offline_ready),
+      .media_timeout_valid(media_timeout),
+      .media_timeout_die  (sched_chunk_media_end.op.die),
+      .die_offline        (die_offline_q),
+      .any_offline        (chunk_log_die_offline),
+      .walk_valid         (walk_valid),
+      .walk_chunk         (walk_chunk),
+      .walk_issue         (walk_issue)
   );
 
 

@@ -12,6 +12,10 @@ module sm_chunk_offline
     input  logic [DIE_W-1:0] offline_die,
     output logic             offline_ready,
 
+    // record and padding ops end here, past sm_recover
+    input logic             media_timeout_valid,
+    input logic [DIE_W-1:0] media_timeout_die,
+
     output logic [NUM_PU-1:0] die_offline,
     output logic              any_offline,  // a die has gone offline since rst_n
 
@@ -28,8 +32,12 @@ module sm_chunk_offline
   // the flag. The walk then sends every row of the unit through the pipeline
   // once, behind every request that was checked against the flag clear, so
   // open chunks rebuilt without a window are taken offline too.
+  // A record or padding op that times out never reaches sm_recover, so its
+  // end sets the flag here, ahead of the padding end it queues.
   logic               offline_take;
   logic [   PU_W-1:0] offline_pu;
+  logic [ NUM_PU-1:0] offline_set;
+  logic [ NUM_PU-1:0] walk_taken;
   logic [ NUM_PU-1:0] die_offline_q;
   logic               any_offline_q;
   logic [ NUM_PU-1:0] walk_pending_q;
@@ -46,6 +54,16 @@ module sm_chunk_offline
   assign offline_take  = offline_valid && live;
   assign offline_pu    = die_pu(offline_die);
 
+  always_comb begin
+    offline_set = '0;
+    if (offline_take) begin
+      offline_set[offline_pu] = 1'b1;
+    end
+    if (media_timeout_valid && live) begin
+      offline_set[die_pu(media_timeout_die)] = 1'b1;
+    end
+  end
+
   // lowest unit waiting for its walk
   always_comb begin
     pending_pu = '0;
@@ -61,22 +79,24 @@ module sm_chunk_offline
   assign pending_valid = (walk_pending_q != '0);
   assign pending_pop   = pending_valid && !walk_active_q && rows_valid;
 
+  always_comb begin
+    walk_taken = '0;
+    if (pending_pop) begin
+      walk_taken[pending_pu] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       die_offline_q  <= '0;
       any_offline_q  <= 1'b0;
       walk_pending_q <= '0;
     end else begin
-      if (pending_pop) begin
-        walk_pending_q[pending_pu] <= 1'b0;
-      end
       // A die is walked once until rst_n, whatever reports of it follow.
-      if (offline_take) begin
-        die_offline_q[offline_pu] <= 1'b1;
-        any_offline_q             <= 1'b1;
-        if (!die_offline_q[offline_pu]) begin
-          walk_pending_q[offline_pu] <= 1'b1;
-        end
+      walk_pending_q <= (walk_pending_q & ~walk_taken) | (offline_set & ~die_offline_q);
+      die_offline_q  <= die_offline_q | offline_set;
+      if (offline_set != '0) begin
+        any_offline_q <= 1'b1;
       end
     end
   end

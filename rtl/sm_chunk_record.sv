@@ -658,8 +658,10 @@ module sm_chunk_record
     end
   end
 
+  // A retirement not yet taken counts as busy, because the writes it gives
+  // the other units are only marked pending in the next cycle.
   assign waiting = pending_q & ready_q & ~stopped_q & ~retired_q;
   assign idle    = (w_state_q == W_IDLE) && (waiting == '0) && (rmw_state_q == RMW_IDLE)
-                && (off_count == '0) && captures_empty;
+                && (off_count == '0) && captures_empty && ((die_offline & ~retired_q) == '0);
 
 endmodule

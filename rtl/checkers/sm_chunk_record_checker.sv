@@ -1,7 +1,9 @@
 // Checks of the offline record: its queues, its op handshake and the staged image.
 module sm_chunk_record_checker
   import sm_pkg::*;
-(
+#(
+    parameter int NUM_PU = 32
+) (
     input logic                      clk,
     input logic                      rst_n,
     input logic                      op_valid,
@@ -18,7 +20,12 @@ module sm_chunk_record_checker
     input logic                      waiting_end,
     input logic   [ RECORD_BITS-1:0] image,
     input logic   [RECORD_UNITS-1:0] image_retired,
-    input logic                      op_retired         // the op's unit is retired
+    input logic                      op_retired,        // the op's unit is retired
+    input logic                      scan_start,
+    input logic   [      NUM_PU-1:0] new_retired,       // offline flags not yet retired
+    input logic   [      NUM_PU-1:0] pending,
+    input logic   [      NUM_PU-1:0] retired,
+    input logic                      idle
 );
 
   sm_hs_checker #(
@@ -61,9 +68,20 @@ module sm_chunk_record_checker
   assert property (@(posedge clk) disable iff (!rst_n) end_valid && end_ready |-> waiting_end)
   else $error("record: op end with no record op out");
 
+  // A new retirement gives every unit still taking records a write, and the
+  // unit is busy until it has.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (new_retired != '0) && !scan_start |=> ((pending | retired) == '1))
+  else $error("record: a unit not retired missed the write of a new retirement");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (new_retired != '0) |-> !idle)
+  else $error("record: idle with a retirement not yet marked");
+
 endmodule
 
-bind sm_chunk_record sm_chunk_record_checker u_record_checker (
+bind sm_chunk_record sm_chunk_record_checker #(
+    .NUM_PU(NUM_PU)
+) u_record_checker (
     .clk             (clk),
     .rst_n           (rst_n),
     .op_valid        (op_valid),
@@ -80,5 +98,10 @@ bind sm_chunk_record sm_chunk_record_checker u_record_checker (
     .waiting_end     (w_state_q == W_WAIT),
     .image           (image),
     .image_retired   (image_retired),
-    .op_retired      (retired_q[w_pu_q])
+    .op_retired      (retired_q[w_pu_q]),
+    .scan_start      (scan_start),
+    .new_retired     (die_offline & ~retired_q),
+    .pending         (pending_q),
+    .retired         (retired_q),
+    .idle            (idle)
 );

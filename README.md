@@ -229,12 +229,6 @@ Missed targets, each after two attempts:
 
 Weaknesses found by review, probes or reasoning, and not yet fixed:
 
-- A die that times out on a padding program during a normal shutdown is
-  not kept retired. No other die takes a record write carrying it in the
-  retired die mask, neither before SHST reads 10 nor after a later disable
-  and enable, so after `rst_n` its chunks come back from their probes (a
-  padded chunk reads closed) instead of offline at WP 768. The failing
-  test is `top_record::ShutdownPaddingOnTimedOutDie`.
 - A die that stays busy for good holds the record writer for the whole
   program limit of its record op, because record writes run one at a time
   on the whole device. With TIMEOUT_PROG at its reset value (16,777,215
