@@ -780,6 +780,8 @@ apart from their writers.
        flagged because simulation and the netlist may then differ.
      - The selects read copies padded to a power of two, and the design
        read check now reads every shipped build and fails on that warning.
+       The same check then found such reads in the record gather and word
+       lanes of the buffer record store, which were written the same way.
      - ``make elab`` on the default, reduced, min, max and q3 builds
    * - F10
      - medium
