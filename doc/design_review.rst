@@ -694,9 +694,9 @@ apart from their writers.
        stays busy on the first padding program until its limit. The
        channel still sent the other padding programs to the die after its
        timeout.
-     - Only record writes and erases reach a die that has timed out.
-       Padding programs of such a die end as timed out with no bus cycle,
-       and their chunks go offline.
+     - Padding programs of a die that has timed out end as timed out with
+       no bus cycle, and their chunks go offline. (At the time only record
+       writes and erases still reached such a die; since F7 no op does.)
      - ``top_record::ShutdownPaddingOnTimedOutDie``, the channel die
        checker
    * - F2
