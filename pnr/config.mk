@@ -32,6 +32,22 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.50
 
+# sm_bch_dec spent 72 minutes of global placement in the timing-driven
+# passes, which resize the whole netlist at each step, and still left setup
+# at -1,769 ps for the placement repair. The placer runs without them for
+# this unit and leaves timing to the repairs after it.
+ifeq ($(DESIGN_NAME),sm_bch_dec)
+export GPL_TIMING_DRIVEN = 0
+endif
+
+# The sum trees of sm_bch_dec's Chien search asked for 95% of the routing
+# tracks of a 30% core, and global routing did not close. Its core and
+# placement are spread out to give them room.
+ifeq ($(DESIGN_NAME),sm_bch_dec)
+export CORE_UTILIZATION = 15
+export PLACE_DENSITY    = 0.30
+endif
+
 # MACROS
 # The RAM wrappers tile large arrays from the platform's register files and
 # one-port RAMs.
