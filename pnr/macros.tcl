@@ -49,14 +49,18 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -command {apply {{a b} {string compare [$a getName] [$b getName]}}} $macros]
 
+# A new column starts a channel's width right of the widest macro of the
+# last one, so that a narrow macro at the break does not cover the pins of
+# a wide one.
 set x [$core xMin]
 set y [$core yMin]
+set column_right $x
 foreach inst $macros {
   set master [$inst getMaster]
   set width [$master getWidth]
   set height [$master getHeight]
   if { $y + $height > [$core yMax] } {
-    set x [expr {$x + $width + round($channel * $dbu)}]
+    set x [expr {$column_right + round($channel * $dbu)}]
     set y [$core yMin]
   }
   set snapped_x [expr {($x + $site_width - 1) / $site_width * $site_width}]
@@ -67,4 +71,5 @@ foreach inst $macros {
   place_macro -macro_name [$inst getName] -orientation MY \
     -location [list [expr {double($snapped_x) / $dbu}] [expr {double($snapped_y) / $dbu}]]
   set y [expr {[[$inst getBBox] yMax] + $halo}]
+  set column_right [expr {max($column_right, $x + $width)}]
 }
