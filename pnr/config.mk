@@ -28,6 +28,16 @@ export CORE_UTILIZATION ?= 30
 ifeq ($(DESIGN_NAME),sm_vector)
 export CORE_UTILIZATION = 40
 endif
+
+# sm_dma at 30% had a clock tree of up to 566 ps as well. Its worst path
+# at WC ran from an input port through some 40 hold buffers and missed by
+# 10.7 ps after routing, so it takes the closer core too. The repairs keep
+# 20 ps of setup in hand, because the last one left +16.6 ps on estimated
+# wires before it added more hold buffers, and that was lost by routing.
+ifeq ($(DESIGN_NAME),sm_dma)
+export CORE_UTILIZATION   = 40
+export SETUP_SLACK_MARGIN = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.50
