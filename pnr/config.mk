@@ -17,6 +17,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN = 30
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold.tcl
 
+# Once its macro columns kept their full channels, sm_wbuf missed hold at
+# BC by 15.7 ps after routing, on an input path with a long wire into the
+# encoder data FIFO, so its repairs keep a wider margin.
+ifeq ($(DESIGN_NAME),sm_wbuf)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # FLOORPLAN
 # The units have a thousand or more ports each, so the core is kept
 # sparse enough that every pin finds a track on the edge.
