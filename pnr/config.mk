@@ -17,6 +17,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export HOLD_SLACK_MARGIN = 30
 export POST_CTS_TCL      = $(dir $(DESIGN_CONFIG))hold.tcl
 
+# Once its macro columns kept their full channels, sm_wbuf missed hold at
+# BC by 15.7 ps after routing, on an input path with a long wire into the
+# encoder data FIFO, so its repairs keep a wider margin.
+ifeq ($(DESIGN_NAME),sm_wbuf)
+export HOLD_SLACK_MARGIN = 40
+endif
+
 # FLOORPLAN
 # The units have a thousand or more ports each, so the core is kept
 # sparse enough that every pin finds a track on the edge.
@@ -27,6 +34,16 @@ export CORE_UTILIZATION ?= 30
 # than the setup slack of the port budget, so its core is packed closer.
 ifeq ($(DESIGN_NAME),sm_vector)
 export CORE_UTILIZATION = 40
+endif
+
+# sm_dma at 30% had a clock tree of up to 566 ps as well. Its worst path
+# at WC ran from an input port through some 40 hold buffers and missed by
+# 10.7 ps after routing, so it takes the closer core too. The repairs keep
+# 20 ps of setup in hand, because the last one left +16.6 ps on estimated
+# wires before it added more hold buffers, and that was lost by routing.
+ifeq ($(DESIGN_NAME),sm_dma)
+export CORE_UTILIZATION   = 40
+export SETUP_SLACK_MARGIN = 20
 endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
