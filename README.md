@@ -104,17 +104,30 @@ suites that test it are given in parentheses.
   chunk dropped and reported by the cause of the lowest failed word line,
   and the chunk drained (with an acknowledged mark free) before it takes new
   writes (`top_fail`, `top_fail_drops`, `top_kills`).
-- Busy timeouts of reads, programs, erases, two-plane pairs and the retry's
-  read-offset restore: the die goes offline with every open chunk, the
-  rebuilt ones included, each with a notification entry and a record bit,
-  its queued work fails at once, and buffered sectors stay readable. A die
-  that stays busy times out its record op as well and then gets no more
-  bus cycles, and padding programs of a shutdown never reach a die that
-  has timed out. A busy limit written during an op applies from the next
-  op. A die that times out during the rebuild gets its entries too
-  (`top_fail`, `top_fail_die`, `top_notes`, `top_offline`, `top_record`).
+- Busy timeouts of reads, programs, erases, two-plane pairs, padding and
+  record ops and the retry's read-offset restore: the die goes offline with
+  every open chunk, the rebuilt ones included, each with a notification
+  entry, its queued work fails at once, and buffered sectors stay readable.
+  The die is retired. No op of any kind reaches it again, and every other
+  die records it in a retired die mask, so every chunk of it comes back
+  offline after `rst_n` whether or not it answers again, and a stuck die
+  never holds up another die's record write, a disable or a shutdown. A
+  die that times out during the rebuild gets its entries too. A host that
+  reads the notification log at each event gets every entry of the
+  timeout's walk (`top_fail`, `top_fail_die`, `top_notes`, `top_offline`,
+  `top_record`, `top_chan_limits`).
+- A busy limit, poll delay, poll interval or retry read offset written
+  during an op applies from the next op (`top_fail_die`,
+  `top_chan_limits`).
 - PRP lists across list pages and SLVERR or DECERR on lists and data
   (`top_host`).
+- Every array over 4,096 bits of the default, reduced, min and q3 builds
+  on the platform's RAM macros in the layout build. The LBA lists, the PRP
+  page table, the copy rows and the buffer's reservation records sit on
+  one-port RAMs with several entries to a word, each with its port rule in
+  `doc/architecture.rst`. The same suites pass on our models of the macros,
+  which follow the platform's views, in four states (`make test-macros`,
+  `make ram-tiles`, `make ram-arrays`).
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs (run with 64 chunks per parallel unit), a build of 3
   I/O queues, and a reduced build with 64 chunks per parallel unit
