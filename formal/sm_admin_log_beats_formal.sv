@@ -67,6 +67,7 @@ module sm_admin_log_beats_formal
   logic                   local_beat_valid;
   logic [ LOG_BEAT_W-1:0] local_beat_idx;
   logic [ NOTE_IDX_W-1:0] note_rd_idx;
+  logic                   note_behind;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sm_admin_log_beats u_dut (
@@ -90,7 +91,8 @@ module sm_admin_log_beats_formal
       .note_rd_idx      (note_rd_idx),
       .note_rd_ready    (note_rd_ready),
       .note_answer_valid(note_answer_valid),
-      .note_answer      (note_answer)
+      .note_answer      (note_answer),
+      .note_behind      (note_behind)
   );
 
   // SPECIFICATION HEADER
