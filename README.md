@@ -125,9 +125,9 @@ suites that test it are given in parentheses.
   on the platform's RAM macros in the layout build. The LBA lists, the PRP
   page table, the copy rows and the buffer's reservation records sit on
   one-port RAMs with several entries to a word, each with its port rule in
-  `doc/architecture.rst`. The same suites pass on our models of the macros,
-  which follow the platform's views, in four states (`make test-macros`,
-  `make ram-tiles`, `make ram-arrays`).
+  `doc/architecture.rst`. Four top-level suites pass on our models of the
+  macros, which follow the platform's views, in four states
+  (`make test-macros`, `make ram-tiles`, `make ram-arrays`).
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs (run with 64 chunks per parallel unit), a build of 3
   I/O queues, and a reduced build with 64 chunks per parallel unit
@@ -151,9 +151,9 @@ count of the chunk notification log past 16 and 32 bits.
 | Command | What it does |
 | --- | --- |
 | `make ci` | the test command that `.ci/run` calls: `lint`, `test`, `elab`, `coverage`, `mutants` and `formal` |
-| `make lint` | Verilator `-Wall` and slang on the default, reduced, min, max and q3 builds |
+| `make lint` | Verilator `-Wall` and slang on the default, reduced, min, max and q3 builds and on the layout builds of the min and reduced file lists |
 | `make test` | the sm_bch and sm_wbuf unit testbenches and the top-level suites, most of them on the reduced build (64 chunks per parallel unit, see `doc/interface.rst`); the reduced-build suites and sm_bch run under Verilator with counting, the others on the team's simulator (see `tools/README.rst`) |
-| `make elab` | synthesis reads the whole design and refuses latches, loops and bad drivers |
+| `make elab` | synthesis reads every shipped build and refuses latches, loops, bad drivers and reads that can pass the end of a table |
 | `make coverage` | line and branch coverage from the counted runs of `make test`, and the cover points of `doc/test_plan.rst` from every top-level suite |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each row a make target in make's job slots |
 | `make formal` | the proofs in `formal/` |
@@ -161,9 +161,11 @@ count of the chunk notification log past 16 and 32 bits.
 | `make synth`, `make synth-unit UNIT=sm_xxx`, `make synth-units` | synthesis at the slow corner (outside CI) |
 | `make format-check` | Verible formatting of every RTL file |
 | `make pnr`, `make pnr-unit UNIT=sm_xxx` | synthesis and layout of units at reduced size, with the results table and equivalence of each routed netlist (outside CI, see `pnr/README.rst`) |
-| `make ram-tiles` | the RAM wrappers tiled from the platform's macros against a shadow array (outside CI) |
+| `make ram-tiles` | the RAM wrappers tiled from the platform's macros against a shadow array, with the tiling each shape must get (outside CI) |
+| `make ram-arrays` | every array over 4,096 bits of a build (`RAM_ARRAYS_BUILD`, default build unless given) with the macros it tiles from, failing on one left as flops (outside CI) |
+| `make cpu-table` | the CPU and wall seconds of every job of the last run, from the records that each job writes beside its results |
 | `make gates` | the gate-level tests of the synthesized top (outside CI) |
-| `make test-macros` | four top-level suites on the layout builds, whose large arrays are tiled from our models of the platform's RAM macros (outside CI, see `pnr/README.rst`) |
+| `make test-macros` | four top-level suites on the layout builds, whose large arrays are tiled from our models of the platform's RAM macros, in four states from unknown registers (outside CI, see `pnr/README.rst`) |
 
 `.ci/run` installs the system and Python packages it uses and runs `make ci`.
 
@@ -190,68 +192,85 @@ count of the chunk notification log past 16 and 32 bits.
 | formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk and sm_queue (min build) and sm_sched (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all eight: routed, 0 DRC violations, worst setup +47.9 ps (sm_sched, WC) and hold +24.6 ps (sm_chunk, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_sched`, and so on, see `pnr/README.rst`) |
-| layout of sm_bch (reduced build), sm_vector, sm_wbuf and sm_dma | as above | missed: sm_bch not routed, setup +3.2 ps after clock tree synthesis on placement parasitics; sm_vector, sm_wbuf and sm_dma not laid out (see known issues) | `make pnr-unit UNIT=sm_bch` |
-| gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it, on the reduced build and again on the min build | `make gates`, `make gates GATES_BUILD=min` |
-| gate level, a write, a read and a completion on every channel | passes | no result: the test had run for over 115 minutes of wall time on the synthesized reduced top when the release was cut (an earlier run was ended by the machine running out of memory) | `make gates` |
+| arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays and min build 33, each on at most 16 macros; max build 204 with one left as flops (the record map of sm_chunk, see known issues) | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
+| top-level suites on the macro models, four states from unknown registers | pass | @@MACROS@@ | `make test-macros` |
+| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma and sm_bch_enc (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all twelve: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
+| layout of sm_bch_dec (reduced build) and of sm_bch | as above | missed after two attempts: sm_bch_dec routed with 0 DRC violations and proved equal to its RTL, hold met at both corners, setup at BC +537.0 ps, setup at WC -554.5 ps; the sm_bch shell was not laid out | `make pnr-unit UNIT=sm_bch_dec` |
+| gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it on the synthesized reduced and min tops of the last release; on the present gate build (min build with 64 chunks a unit) the run was ended by the out-of-memory killer at 3.6 GB, so it has no result | `make gates` |
+| gate level, a write, a read and a completion on every channel | passes | no result: on the gate build (min build with 64 chunks a unit, 490,134 cells) the netlist's Verilator elaboration was stopped after 34 minutes at over 5 GB for lack of memory; earlier runs on the reduced and min tops ran past two hours in the rebuild of the chunk table | `make gates` |
 | CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 44.7 minutes of wall time and 258 CPU minutes (15,390 s user and 115 s system) for a `.ci/run` in a fresh clone with an empty HOME on 8 cores, with no other load; 199 tests passed, 0 failed, mutants 1,358 s of runs | `make ci` |
 
 ## Known issues
 
-The items below are missed targets and weaknesses, each listed with its
-best figure. `dv/known_failures.txt`, which `make test` and `make coverage`
-read, lists no failing test.
+The items below are missed targets, work not yet done and weaknesses,
+each listed with its best figure. `dv/known_failures.txt`, which
+`make test` and `make coverage` read, lists no failing test.
 
 Missed targets, each after two attempts:
 
-- CI time: the whole `.ci/run` took 44.7 minutes of wall time and
-  258 CPU minutes on 8 cores, against 30 minutes and 200 CPU minutes. On
-  a machine of 2 cores it would need about 130 minutes, past CI's 120.
-  Every suite now runs once: the reduced-build suites and the BCH
-  testbench under Verilator with counting, which gives both the verdict
-  and the coverage, and `top_max` on 64 chunks a unit (it took 52 minutes
-  alone on 1,024). What remains is the CPU time of the reduced-build
-  suites (about 150 CPU minutes by runs of each suite alone, most of it in
-  the Python models of the
-  testbench) and the mutant runs (about 23). The next cuts are shorter die
-  timings in the functional suites and fewer clean runs for the mutant
-  rows.
-- Clock margin: the whole default top meets 575 MHz with 38 ps by the
+- Clock margin: the whole default top met 575 MHz with 38 ps by the
   layout estimate (`make synth`), short of the 70 ps by which runs of the
   same RTL differ. Synthesis spends spare time on area, so the decoder's
-  paths end near zero slack whatever the RTL does: a second Chien stage
-  bought no slack and was taken out again. With the setup uncertainty
-  raised from 50 to 120 ps the default top met with 43 ps beyond it, at
-  0.04% more area, so the margin belongs in the constraints.
-- Layout: eight units pass (see the results table), and four do not.
-  sm_bch (reduced build, 344,390 cells) spent over 65 minutes in global
-  placement on three cores and met setup by only 3.2 ps after clock tree
-  synthesis, on its Chien search, so its routing, DRC and equivalence are
-  not known. It was not run again. sm_vector, sm_wbuf and sm_dma are not
-  laid out, because each holds at least one 1R1W array larger than 16 of
-  the platform's largest register file: the copy rows (8,192 x 22) and PRP
-  table (8,192 x 52) of sm_dma, the two LBA lists of sm_vector (8,192 x 22
-  each on the reduced build) and the op slot ring of sm_wbuf's window
-  (12,288 x 13). They would need banked one-port macros with a conflict
-  rule, or a tiling of 24 to 64 register files each.
+  paths end near zero slack whatever the RTL does. With the setup
+  uncertainty raised from 50 to 120 ps the default top met with 43 ps
+  beyond it, at 0.04% more area, so the margin belongs in the constraints.
+  The Chien search has since gained a register stage for its position sums
+  (see below), and `make synth` has not been run on the whole top since.
+- Layout of the decoder: `sm_bch_dec` (reduced build, 294,229 cells after
+  routing) routes with 0 DRC violations, is proved equal to its RTL and
+  meets hold at both corners and setup at BC, but misses setup at WC by
+  554.5 ps (`make pnr-unit UNIT=sm_bch_dec`). At 30% core utilization it
+  met setup after the clock tree stage (+45.0 ps) but could not be routed
+  (69% of the die over capacity), and at 15% it routed with that miss.
+  Every failing path runs from a term bit of the Chien search (`term_q`) to
+  its registered position sums (`sum_s1_q`). Each term bit feeds 361 to
+  478 of the 896 sum bits, and on the worst path 1,200 ps go to the buffers
+  that carry it, so the fix is in the RTL: copies of `term_q` for groups of
+  positions, kept apart in synthesis. The whole `sm_bch` was not laid out
+  again, and the shell around the decoder and encoder units was not built.
 - Gate level: the test of a write, a read and a completion on every channel
-  has no result. On the synthesized reduced top it ran for over 115 minutes
-  without finishing, and on the min top (467,274 cells) it reached the
-  target's limit of two hours, both inside the rebuild of the chunk table
-  at enable (`make gates`, `make gates GATES_BUILD=min`).
+  has no result. It ran past two hours in the rebuild of the chunk table on
+  the synthesized reduced and min tops. The gate build is now the min build
+  with 64 chunks a unit (490,134 cells), run under Verilator with cell
+  models written from the Liberty files, but Verilator's elaboration of
+  that netlist took 34 minutes and over 5 GB before it was stopped for
+  lack of memory, and the four-state reset run on the same build was ended
+  by the machine's out-of-memory killer at 3.6 GB (`make gates`).
+
+Work not yet done:
+
+- The max build's record map of `sm_chunk` (`u_chunk.u_record.u_map`,
+  4,096 x 64) stays flops in the layout build. It would take 32 register
+  files, past the wrappers' limit of 16, and needs the one-port treatment
+  of the other large arrays (`make ram-arrays RAM_ARRAYS_BUILD=max` fails
+  on it). Every other shipped build has every array over 4,096 bits on
+  macros.
+- The shell of `sm_bch` around its decoder and encoder units has not been
+  laid out.
 
 Weaknesses found by review, probes or reasoning, and not yet fixed:
 
-- A die that stays busy for good holds the record writer for the whole
-  program limit of its record op, because record writes run one at a time
-  on the whole device. With TIMEOUT_PROG at its reset value (16,777,215
-  cycles, about 29 ms) every other die's record write waits that long for
-  each stuck die, and so do a disable and a shutdown, which wait for record
-  writes. The wait of a disable was not run.
-- The poll delays, the poll interval and the retry offsets are read by a
-  channel while an op runs, so a value written then can change that op.
-  The specification says a new value takes effect from the next operation,
-  as the busy limits now do.
+- A busy timeout retires its die for good. No command brings it back into
+  service, and its closed chunks also come back offline after `rst_n`. A
+  timeout costs one record write on every other die (31 in the default
+  build), and a disable or a shutdown that meets it waits for them.
+- A `rst_n` before the record writes of a timeout finish can lose the
+  retirement, and a retirement is not kept when no other die still takes
+  record writes. A die that is stuck during the rebuild delays the start
+  of every die's ordinary chunks until its record probes time out.
+- A record op that times out now retires its die as a padding program
+  does, but no test makes a record op time out.
+- A notification entry added after a Get Log Page of the notification log
+  took its header, but before that read completed, could raise its event
+  while the type was masked, and the event was lost. The RTL now raises a
+  new event when such a read ends behind the log. `top_offline::
+  NotificationsAtEachEvent` reads the log at every event through a busy
+  timeout's walk and gets every entry with a lost count of zero, but it
+  passed before the fix too, so no test has shown the miss.
+- The retry read offset is latched with each retry op. A write between the
+  sequencer's accept of a retry op and its first NAND cycle cannot be aimed
+  at from the register port, so `top_chan_limits::RetryOffsetsFromNextOp`
+  passed before the fix as well.
 - An aborted command completes only when the commands ahead of it leave
   admission. In `top_cover::AbortAndDeletionWhileListsLoad` that took
   about 76,000 cycles, and behind a die stuck at the reset value of
@@ -274,14 +293,13 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   DRAM write arbiter's hold on the copy stream, so a cancel between copy
   beats cuts a copy's 16-beat DRAM burst short. This costs write
   efficiency, not data, and no test measures it.
-- The fill beat path of sm_dma from `cur_id_q` misses 575 MHz by 27 ps
-  with ideal clocks and meets by the layout estimate. A layout of sm_dma
-  may need it cut.
-- The entries of a busy timeout come from a walk of the die's rows at no
-  more than one row every other cycle (about 2,000 cycles on the default
-  build), so a host that reads the notification log at once can miss the
-  last of them. The asynchronous event follows the first, because it is
-  raised when the log's newest sequence number moves.
+- After routing, `sm_dma` meets setup at WC by 9.9 ps. Its worst paths
+  run from the read request ports (`queue_dma_rd`, `vector_dma_rd`) into
+  the request stage of `sm_dma_rd` and carry about 1,250 ps of hold
+  buffers, which every input needs against the clock tree. Registering
+  those inputs would give margin. `sm_wbuf` passes with 16.0 ps of WC setup
+  only since its hold margin was raised to 40 ps, after a change of the
+  macro column rule moved its register files and BC hold missed by 15.7 ps.
 - Each die keeps four failure marks and overwrites one in turn when a fifth
   is needed. The proofs show that a mark is obeyed at the head of the die
   queue, but that a needed mark is never overwritten rests on rules outside
@@ -289,10 +307,6 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   most four windows per unit, a drain end only when none of the chunk's ops
   is queued) and is argued, not proved.
 - Counter behaviour past 2^64 - 1 is not specified. The RTL wraps to zero.
-- Synthesis still warns that a read can pass the end of a one-entry array
-  in the builds with one die per channel (min, q3) in `sm_bch`, `sm_chan`,
-  `sm_chan_bus` and `sm_chan_pgbuf`. The design never produces those index
-  codes.
 - Tests: bitmap rows above 63 of the offline record are read back by
   `top_offline::RecordBlockFills` alone. The shutdown test of a die that
   times out during padding stalls its first padding word line only and
@@ -304,10 +318,10 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   status. Verilator counts no function arm that ends in `return` (about 46
   points, reported missed), and package functions get points only in the
   unit testbenches, which never call them.
-- The RAM macro models hold their read data until the next read, which the
-  platform's behavioural views of the one-port RAMs do not. The suites of
-  `make test-macros` also passed on copies of the models whose read data
-  turn random after every cycle without a read, which shows no reliance on
-  the hold but proves none. `make lint` does not lint the layout builds,
-  `make ram-tiles` does not check which tiling each shape gets, and the
-  macro suites run in two states, so an unknown read would not show.
+- The one-port RAM models return the old word on a write cycle, as the
+  platform's views say, rather than unknown data. Two flaws of the views
+  are not copied: they OR a written word into the old one, and the
+  register-file views have one-port pins unlike their LEF.
+- The suite time limits are wall-clock times. On a machine loaded several
+  times over, `top_perf` and `top_rates` reached theirs after only 280 to
+  310 CPU seconds.
