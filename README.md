@@ -174,7 +174,7 @@ count of the chunk notification log past 16 and 32 bits.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | decoder throughput, per decoder | 7 bytes a cycle | 7.42 bytes a cycle | `make test-bch` |
-| decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.84 bytes a cycle | `make test-top_rates` |
+| decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.79 bytes a cycle | `make test-top_rates` |
 | 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
 | doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 45 cycles | `make test-top_perf` |
@@ -184,21 +184,22 @@ count of the chunk notification log past 16 and 32 bits.
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
-| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 0.0% (unit 2.3, another channel); the other dies of the failing die's channel ran 0.4% to 4.6% faster than without the failure | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 38 ps to spare by the layout estimate, latest path in the Chien search of sm_bch (807,766 cells); min build met with 12 ps | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | every unit met: sm_regs 17 ps, sm_queue 0, sm_admin 171, sm_admin_log 38, sm_dma 9, sm_vector 2, sm_chunk 56, sm_wbuf 12, sm_sched 2, sm_media_route 326, sm_chan 2, sm_bch 9, sm_enc_source 182, sm_recover 2 (a met unit shows only a few ps, since synthesis trades spare time for area) | `make synth-units` |
-| line and branch coverage, per unit | 90% of each | every unit met: 97.8% of lines and 96.1% of branches overall; lowest sm_admin 94.8% and 90.9%, sm_chunk 93.8% and 91.2%, sm_wbuf 98.7% and 95.0%; every top-level suite of the reduced build and the sm_bch testbench counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
-| cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from every top-level suite | `make coverage` |
+| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
+| clock, whole top, slow corner | 575 MHz | default build met with 38 ps to spare by the layout estimate, latest path in the Chien search of sm_bch (807,766 cells); min build met with 12 ps; both before this release's one-port arrays and the registered Chien sums, and not run since | `make synth`, `make synth SYNTH_BUILD=min` |
+| clock, each unit alone, slow corner | 575 MHz | every unit met before this release's one-port arrays: sm_regs 17 ps, sm_queue 0, sm_admin 171, sm_admin_log 38, sm_dma 9, sm_vector 2, sm_chunk 56, sm_wbuf 12, sm_sched 2, sm_media_route 326, sm_chan 2, sm_bch 9, sm_enc_source 182, sm_recover 2 (a met unit shows only a few ps, since synthesis trades spare time for area); not run since, the layouts above give the routed figures | `make synth-units` |
+| line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.6% and 91.9%, sm_wbuf 96.7% and 93.3%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
+| cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites | `make coverage` |
 | formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays and min build 33, each on at most 16 macros; max build 204 with one left as flops (the record map of sm_chunk, see known issues) | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
-| top-level suites on the macro models, four states from unknown registers | pass | @@MACROS@@ | `make test-macros` |
+| top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma and sm_bch_enc (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all twelve: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
 | layout of sm_bch_dec (reduced build) and of sm_bch | as above | missed after two attempts: sm_bch_dec routed with 0 DRC violations and proved equal to its RTL, hold met at both corners, setup at BC +537.0 ps, setup at WC -554.5 ps; the sm_bch shell was not laid out | `make pnr-unit UNIT=sm_bch_dec` |
 | gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it on the synthesized reduced and min tops of the last release; on the present gate build (min build with 64 chunks a unit) the run was ended by the out-of-memory killer at 3.6 GB, so it has no result | `make gates` |
 | gate level, a write, a read and a completion on every channel | passes | no result: on the gate build (min build with 64 chunks a unit, 490,134 cells) the netlist's Verilator elaboration was stopped after 34 minutes at over 5 GB for lack of memory; earlier runs on the reduced and min tops ran past two hours in the rebuild of the chunk table | `make gates` |
-| CI time, `.ci/run` | 30 minutes on 8 cores, under 200 CPU minutes | missed: 44.7 minutes of wall time and 258 CPU minutes (15,390 s user and 115 s system) for a `.ci/run` in a fresh clone with an empty HOME on 8 cores, with no other load; 199 tests passed, 0 failed, mutants 1,358 s of runs | `make ci` |
+| CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 74.2 minutes of wall time and 144.8 CPU minutes (8,608 s user and 79 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, with other work on the remaining cores; 206 tests passed, 0 failed; on a commit before the last fixes of the design read check, one proof harness and one coverage exclusion, which failed there and pass on their own since | `make ci` |
+| CI time, `.ci/run` on more cores | none given | 24.6 minutes of wall time and 140.6 CPU minutes (8,360 s user and 78 s system) on six cores (`taskset -c 2-7`, so make ran six jobs), fresh clone, empty HOME, with the two-core run above on the other two cores for part of it; 207 tests passed, 0 failed, 31 mutant rows (28 killed, 2 proved, 1 waived), 21 of 21 proof tasks, coverage ok; no run on all eight cores was made | `make ci` |
 
 ## Known issues
 
@@ -322,6 +323,11 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   platform's views say, rather than unknown data. Two flaws of the views
   are not copied: they OR a written word into the old one, and the
   register-file views have one-port pins unlike their LEF.
+- `make ci` lists its jobs longest first, but make starts the Verilator
+  suites that come before the model's build is done only after all the
+  others, so on two cores `top_review`, `top_record`, `top_copy` and
+  `top_chan_limits` ran last. The order costs at most one long job of wall
+  time at the end and no CPU time.
 - The suite time limits are wall-clock times. On a machine loaded several
   times over, `top_perf` and `top_rates` reached theirs after only 280 to
   310 CPU seconds.
