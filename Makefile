@@ -14,13 +14,13 @@ TIMED = $(PYTHON) $(CURDIR)/dv/scripts/timed.py
 
 .PHONY: ci lint test model mutants format format-check clean cpu-table
 
-# The Verilator models start first, since the suites that run them wait for
-# them. Every other job follows longest first by the CPU seconds in
-# dv/ci_seconds.txt, because make starts prerequisites in the order they are
-# listed and a long job started last would hold up the end of the run. A job
-# that the file does not list starts before the listed ones. The run ends
-# with the count of passed and failed tests.
-ci: $$(addsuffix /Vtop,$$(VERILATOR_KEYS)) $$(call ci_order,$$(ci_jobs)) mutants coverage test formal elab lint
+# The Verilator models are built first, and every other job waits for them,
+# because make started the suites whose model was still building only after
+# all the rest, which put the longest suites at the end of a two-core run.
+# The jobs then start longest first by the CPU seconds in dv/ci_seconds.txt.
+# A job that the file does not list starts before the listed ones. The run
+# ends with the count of passed and failed tests.
+ci: $$(addsuffix /Vtop,$$(VERILATOR_KEYS)) .WAIT $$(call ci_order,$$(ci_jobs)) mutants coverage test formal elab lint
 	@$(PYTHON) dv/scripts/check_results.py $(SUITE_RESULTS) | tail -n 1
 
 # TOOL SETUP AND TEST FRAGMENTS
