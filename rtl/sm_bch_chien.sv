@@ -41,6 +41,8 @@ module sm_bch_chien
   localparam int MASK_COUNT_W = $clog2(MASK_SLOTS + 1);
   localparam int COUNT_W = $clog2(BCH_T + 1) + 1;  // a degree-40 locator has at most 40 roots
   localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(CW_BEATS - 1);
+  localparam int SUM_GROUPS = 8;  // term copies, one per group of positions
+  localparam int GROUP_POSITIONS = BEAT_BITS / SUM_GROUPS;
 
   typedef struct packed {
     sm_cw_meta_t            meta;
@@ -52,7 +54,8 @@ module sm_bch_chien
   // stage 0: locator terms stepped one beat a cycle
   logic active_q;
   logic [BEAT_W-1:0] beat_q;
-  logic [BCH_T-1:0][GF_M-1:0] term_q;  // term_q[j-1] = lambda_j * alpha^(-j e) for the beat's base e
+  (* keep *) logic [BCH_T-1:0][GF_M-1:0] term_q;  // term_q[j-1] = lambda_j * alpha^(-j e) for the beat's base e
+  (* keep *) logic [SUM_GROUPS-1:0][BCH_T-1:0][GF_M-1:0] term_group_q;
   logic [GF_M-1:0] lambda0_q;
   chien_context_t context_q;
   logic [MASK_SLOT_W-1:0] next_mask_slot_q;
@@ -135,22 +138,30 @@ module sm_bch_chien
   always_ff @(posedge clk) begin
     if (start) begin
       term_q              <= term_init;
+      term_group_q        <= {SUM_GROUPS{term_init}};
       lambda0_q           <= bm_chien_locator[0];
       context_q.meta      <= bm_chien_meta;
       context_q.slot      <= bm_chien_slot;
       context_q.mask_slot <= next_mask_slot_q;
       context_q.degree    <= bm_chien_degree;
     end else if (active_q) begin
-      term_q <= term_step;
+      term_q       <= term_step;
+      term_group_q <= {SUM_GROUPS{term_step}};
     end
   end
 
   // A position is a root when the terms of lambda_1 to lambda_40 sum to
-  // lambda_0.
+  // lambda_0. Each group of positions reads its own copy of the terms,
+  // because one term bit feeds up to 478 sum bits and its buffer tree alone
+  // took most of the cycle. The copies are kept apart in synthesis by the
+  // keep attribute, which stops it from joining equal registers.
   always_comb begin
-    for (int offset = 0; offset < BEAT_BITS; offset++) begin
-      for (int bit_index = 0; bit_index < GF_M; bit_index++) begin
-        position_sum[offset][bit_index] = ^(term_q & CHIEN_EVAL_MASK[offset][bit_index]);
+    for (int group = 0; group < SUM_GROUPS; group++) begin
+      for (int position = 0; position < GROUP_POSITIONS; position++) begin
+        for (int bit_index = 0; bit_index < GF_M; bit_index++) begin
+          position_sum[group*GROUP_POSITIONS+position][bit_index] =
+              ^(term_group_q[group] & CHIEN_EVAL_MASK[group*GROUP_POSITIONS+position][bit_index]);
+        end
       end
     end
   end
