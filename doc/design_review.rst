@@ -9,7 +9,8 @@ review of the rules for the failure paths, the offline record and shutdown
 padding, vector copy and multi-plane grouping added S7 to S22. S23 was
 found later by reasoning through a busy timeout after ``rst_n``. A review of
 the window release and mark free paths in the RTL added W1 and W2. A
-timing repair in the RTL was worked through the same way and added T1.
+timing repair in the RTL was worked through the same way and added T1,
+and the routed decoder's missed clock added T2.
 
 Where the covering column says *none yet* or *not yet covered*, no test exercises the case in the
 current build. Tests are named ``suite::test`` as ``make test`` runs them.
@@ -411,7 +412,8 @@ Timing repairs
 --------------
 
 ``sm_chan`` now sets up each bus sequence in its first command cycle instead
-of at the grant. The change showed no fault in the cases below.
+of at the grant, and the change showed no fault in the cases of T1. T2 is a
+timing fault of the decoder that showed only after routing.
 
 .. list-table::
    :header-rows: 1
@@ -438,6 +440,19 @@ of at the grant. The change showed no fault in the cases below.
      - ``top_io``, ``top_plane`` and ``top_fail_die`` (bus sequences
        against the die model), the sequence source assertion of the
        ``sm_chan`` checker
+   * - T2
+     - high
+     - The routed ``sm_bch_dec`` missed setup at WC by 554.5 ps. Each of
+       the 560 term bits of the Chien search fed 361 to 478 of the 896
+       position sum bits, and on the worst path the inverters and buffers
+       that carried a term bit across the die took 1,200 ps of the cycle.
+     - Eight copies of the term registers, one for each group of 8
+       positions, each loaded with the same next value and read only by its
+       group's sums, kept apart in synthesis by the ``keep`` attribute.
+       Pace and latency are unchanged.
+     - the ``sm_bch_dec`` row of the layout table (``make pnr-unit
+       UNIT=sm_bch_dec``: +140.0 ps setup at WC, sums +169.6 ps),
+       ``bch`` and ``top_media`` for the unchanged decoding
 
 Protocol models
 ---------------

@@ -194,8 +194,8 @@ count of the chunk notification log past 16 and 32 bits.
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays and min build 33, each on at most 16 macros; max build 204 with one left as flops (the record map of sm_chunk, see known issues) | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma and sm_bch_enc (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all twelve: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
-| layout of sm_bch_dec (reduced build) and of sm_bch | as above | missed after two attempts: sm_bch_dec routed with 0 DRC violations and proved equal to its RTL, hold met at both corners, setup at BC +537.0 ps, setup at WC -554.5 ps; the sm_bch shell was not laid out | `make pnr-unit UNIT=sm_bch_dec` |
+| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all thirteen: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
+| layout of sm_bch (reduced build) | as above | not laid out: the whole unit did not finish before the Chien search changes, and the shell around its decoder and encoder units has not been built | `make pnr-unit UNIT=sm_bch` |
 | gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it on the synthesized reduced and min tops of the last release; on the present gate build (min build with 64 chunks a unit) the run was ended by the out-of-memory killer at 3.6 GB, so it has no result | `make gates` |
 | gate level, a write, a read and a completion on every channel | passes | no result: on the gate build (min build with 64 chunks a unit, 490,134 cells) the netlist's Verilator elaboration was stopped after 34 minutes at over 5 GB for lack of memory; earlier runs on the reduced and min tops ran past two hours in the rebuild of the chunk table | `make gates` |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 74.2 minutes of wall time and 144.8 CPU minutes (8,608 s user and 79 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, with other work on the remaining cores; 206 tests passed, 0 failed; on a commit before the last fixes of the design read check, one proof harness and one coverage exclusion, which failed there and pass on their own since | `make ci` |
@@ -216,19 +216,8 @@ Missed targets, each after two attempts:
   uncertainty raised from 50 to 120 ps the default top met with 43 ps
   beyond it, at 0.04% more area, so the margin belongs in the constraints.
   The Chien search has since gained a register stage for its position sums
-  (see below), and `make synth` has not been run on the whole top since.
-- Layout of the decoder: `sm_bch_dec` (reduced build, 294,229 cells after
-  routing) routes with 0 DRC violations, is proved equal to its RTL and
-  meets hold at both corners and setup at BC, but misses setup at WC by
-  554.5 ps (`make pnr-unit UNIT=sm_bch_dec`). At 30% core utilization it
-  met setup after the clock tree stage (+45.0 ps) but could not be routed
-  (69% of the die over capacity), and at 15% it routed with that miss.
-  Every failing path runs from a term bit of the Chien search (`term_q`) to
-  its registered position sums (`sum_s1_q`). Each term bit feeds 361 to
-  478 of the 896 sum bits, and on the worst path 1,200 ps go to the buffers
-  that carry it, so the fix is in the RTL: copies of `term_q` for groups of
-  positions, kept apart in synthesis. The whole `sm_bch` was not laid out
-  again, and the shell around the decoder and encoder units was not built.
+  and copies of its term registers (`pnr/README.rst`), and `make synth`
+  has not been run on the whole top since.
 - Gate level: the test of a write, a read and a completion on every channel
   has no result. It ran past two hours in the rebuild of the chunk table on
   the synthesized reduced and min tops. The gate build is now the min build
