@@ -738,6 +738,90 @@ window, and a failed padding op comes back as one that takes the chunk
 offline and keeps the window. ``sm_regs`` reports SHST complete when the
 walk and every media op have ended and the units are idle again.
 
+Record map
+~~~~~~~~~~
+
+The bitmap RAM (``u_record.u_map``) sits behind the one-port wrapper in
+every build. As a 1R1W array of 64-bit rows the max build's 128 dies would
+need 32 register files, past the wrapper's limit of 16. A word holds four
+rows, so the 1,024 bits of one copy are four words at address {die, half,
+word}. The default and reduced builds tile the map (256 x 256) from one
+``fakeram7_256x256`` and the max build (1,024 x 256) from four. The min and
+q3 builds keep 4,096 bits in flops.
+
+The port has four requesters:
+
+- The bit set reads the word of its chunk in the cycle after it takes an
+  offline notice and writes it back two cycles later, so its two accesses
+  are never in adjacent cycles.
+- Decoded record rows are gathered four to a word at each decoder's
+  output, and the header and both mask words of a copy into one trailer
+  entry behind them. Each decoder queues five entries per record codeword,
+  in a queue of eight. A word is written whole, so no write mask is needed.
+- The record writer reads the four words of the die it has picked into
+  the staging register.
+- Each chunk start of the scan reads the word that holds its chunk's bit.
+
+The rule is a fixed priority. The bit set has the port in its read and
+write cycles. A queued word is written in any other cycle, a staging read
+takes a cycle in which no word waits, and a lookup takes a cycle that
+nobody else wants. A trailer needs no access and leaves its queue in any
+cycle.
+
+=================  ======================================  ======================================
+Requester          Peak demand                             Worst added latency
+=================  ======================================  ======================================
+bit set            one read and one write per offline      none (four cycles a notice)
+                   notice, at most two accesses in four
+                   cycles
+captured words     one write per four decoded rows, four   one cycle at the head of its queue
+                   per record codeword and decoder
+staging reads      four reads per record write (16 rows    one cycle a read, and in a rebuild at
+                   before)                                 most 8 x NUM_DECODERS + 1 cycles
+lookups            one read per chunk start, at most one   nine cycles
+                   in four cycles
+=================  ======================================  ======================================
+
+The port makes at most one access a cycle, a read or a write. No
+requester waits without bound:
+
+- The bit set never takes two cycles running, so a queued word waits at
+  most one cycle and no decoder ever waits.
+- A decoder's next record codeword starts at least 128 beats after its
+  last. The 5 x NUM_DECODERS entries of one burst leave in at most
+  9 x NUM_DECODERS cycles, so a queue never holds more than one codeword.
+- A staging read waits at most one cycle behind the bit set. During a
+  rebuild it can also wait behind the words still to come from each
+  decoder's current codeword, at most four each, which gives
+  8 x NUM_DECODERS + 1 cycles (17 in the default build, 33 in the max
+  build).
+- Lookups start only once every die's record has been read, so they never
+  meet a queued word. A lookup waits behind the bit set and the four
+  staging reads of one record write, at most nine cycles, because the
+  writer reads no more words until that record's program has ended.
+
+With one port no read meets a write in its own cycle, so every read
+returns the word as written before it. The bit set is the only requester
+that writes back what it has read. A queued word that is written to the
+same address in its data cycle is taken in place of the read data, so the
+write-back keeps it. A bit set that changes a word the writer has already
+staged marks the die pending again, and the record is written once more,
+as before.
+
+A die with no valid copy had half 0 cleared by 16 writes before its record
+counted as read. The decision now marks the four words of half 0 as zero
+in flops, a read of a marked word returns zero, and the bit set's
+write-back clears the mark. The die's record is therefore read at its
+decision, and staging takes four reads instead of 16, so the rebuild and
+the record writes are no slower than with the 1R1W array.
+
+The bound checker of ``sm_chunk_record`` asserts that the bit set never
+takes the port in two cycles running, the wait bounds of captured words,
+staging reads and lookups, that a lookup never meets a queued word and
+that no capture queue overflows. It keeps a shadow of every word written
+and of the zero marks, and checks each read answer and each write-back of
+the bit set against it.
+
 Interrupts and Abort
 --------------------
 

@@ -62,11 +62,15 @@ module sm_chunk_record
   localparam int MASK_BEATS = RECORD_UNITS / 64;  // after the header beat
   localparam int LAST_BEAT = ROWS + MASK_BEATS;
   localparam int RECORD_CHUNK_W = $clog2(RECORD_BITS);
-  localparam int MAP_ROW_W = $clog2(ROWS);
-  localparam int MAP_W = PU_W + 1 + MAP_ROW_W;  // {pu, half, row}
+  localparam int WORD_ROWS = 4;
+  localparam int WORD_BITS = 64 * WORD_ROWS;
+  localparam int WORD_BIT_W = $clog2(WORD_BITS);
+  localparam int WORDS = ROWS / WORD_ROWS;  // 4 words per copy
+  localparam int MAP_WORD_W = $clog2(WORDS);
+  localparam int MAP_W = PU_W + 1 + MAP_WORD_W;  // {pu, half, word}
   localparam int MAP_DEPTH = 1 << MAP_W;
   localparam int OFFLINE_DEPTH = 8;
-  localparam int CAPTURE_DEPTH = 32;
+  localparam int CAPTURE_DEPTH = 8;
   localparam int PU_PTR_W = (NUM_PU > 1) ? $clog2(NUM_PU) : 1;
   localparam int DEC_IDX_W = (NUM_DECODERS > 1) ? $clog2(NUM_DECODERS) : 1;
   localparam logic [31:0] RECORD_MAGIC = 32'h4443_4552;  // bytes 128 to 131
@@ -81,64 +85,65 @@ module sm_chunk_record
   endfunction
 
   // BITMAP RAM
-  logic             map_rd_en;
-  logic [MAP_W-1:0] map_rd_addr;
-  logic [     63:0] map_rd_data;
-  logic             map_wr_en;
-  logic [MAP_W-1:0] map_wr_addr;
-  logic [     63:0] map_wr_data;
+  logic                 map_en;
+  logic                 map_we;
+  logic [    MAP_W-1:0] map_addr;
+  logic [WORD_BITS-1:0] map_wr_data;
+  logic [WORD_BITS-1:0] map_rd_data;
 
-  sm_ram_1r1w #(
+  sm_ram_sp #(
       .DEPTH(MAP_DEPTH),
-      .WIDTH(64)
+      .WIDTH(WORD_BITS)
   ) u_map (
-      .clk    (clk),
-      .rd_en  (map_rd_en),
-      .rd_addr(map_rd_addr),
-      .rd_data(map_rd_data),
-      .wr_en  (map_wr_en),
-      .wr_addr(map_wr_addr),
-      .wr_data(map_wr_data)
+      .clk  (clk),
+      .en   (map_en),
+      .we   (map_we),
+      .addr (map_addr),
+      .wdata(map_wr_data),
+      .rdata(map_rd_data)
   );
 
   // PER-DIE STATE
-  logic [NUM_PU-1:0]                 ready_q;  // record read back, chunks may start
-  logic [NUM_PU-1:0]                 half_q;  // RAM half holding the bitmap
-  logic [NUM_PU-1:0]                 plane_q;  // current record block
-  logic [NUM_PU-1:0][WL_W:0]         next_wl_q;  // next erased word line, 64 when full
-  logic [NUM_PU-1:0][   7:0]         gen_q;
-  logic [NUM_PU-1:0][   1:0]         usable_q;
-  logic [NUM_PU-1:0]                 stopped_q;
-  logic [NUM_PU-1:0]                 pending_q;
-  logic [NUM_PU-1:0]                 retired_q;  // timed out, now or in any record read back
+  logic [NUM_PU-1:0]                    ready_q;  // record read back, chunks may start
+  logic [NUM_PU-1:0]                    half_q;  // RAM half holding the bitmap
+  logic [NUM_PU-1:0]                    plane_q;  // current record block
+  logic [NUM_PU-1:0][   WL_W:0]         next_wl_q;  // next erased word line, 64 when full
+  logic [NUM_PU-1:0][      7:0]         gen_q;
+  logic [NUM_PU-1:0][      1:0]         usable_q;
+  logic [NUM_PU-1:0]                    stopped_q;
+  logic [NUM_PU-1:0]                    pending_q;
+  logic [NUM_PU-1:0]                    retired_q;  // timed out, now or in any record read back
+  logic [NUM_PU-1:0][WORDS-1:0]         zero_q;  // word of the bitmap reads as zero
 
   // rebuild findings per record block
-  logic [NUM_PU-1:0][   1:0]         seen_q;
-  logic [NUM_PU-1:0][   1:0]         decoded_q;
-  logic [NUM_PU-1:0][   1:0]         copy_read_q;  // every captured beat of the copy is in
-  logic [NUM_PU-1:0][   1:0]         valid_q;
-  logic [NUM_PU-1:0][   1:0][   7:0] copy_gen_q;
-  logic [NUM_PU-1:0][   1:0][WL_W:0] copy_wl_q;
-  logic [NUM_PU-1:0][   1:0]         bad_q;
+  logic [NUM_PU-1:0][      1:0]         seen_q;
+  logic [NUM_PU-1:0][      1:0]         decoded_q;
+  logic [NUM_PU-1:0][      1:0]         copy_read_q;  // every captured beat of the copy is in
+  logic [NUM_PU-1:0][      1:0]         valid_q;
+  logic [NUM_PU-1:0][      1:0][   7:0] copy_gen_q;
+  logic [NUM_PU-1:0][      1:0][WL_W:0] copy_wl_q;
+  logic [NUM_PU-1:0][      1:0]         bad_q;
 
   // DECODED RECORD CAPTURE
-  // Rows 0 to 15, the header and the mask words of a record codeword queue
-  // per decoder, because no decoder waits for the RAM. The mask words come
-  // last, so a copy counts as read only when every row is in the RAM and
-  // its mask has been taken.
+  // Rows 0 to 15 of a record codeword are gathered four to a RAM word, and
+  // the header and the two mask words into one trailer entry, which comes
+  // last. The entries queue per decoder, because no decoder waits for the
+  // RAM. A copy counts as read only when every word is in the RAM and its
+  // trailer has been taken.
   typedef struct packed {
-    logic                 header;
-    logic                 mask;
-    logic                 last;
-    logic [PU_W-1:0]      pu;
-    logic                 half;
-    logic [MAP_ROW_W-1:0] row;
-    logic [63:0]          data;
+    logic                  trailer;
+    logic [PU_W-1:0]       pu;
+    logic                  half;
+    logic [MAP_WORD_W-1:0] word;
+    logic [WORD_BITS-1:0]  data;
   } capture_t;
 
-  localparam int CAPTURE_CNT_W = $clog2(CAPTURE_DEPTH + 3);
+  localparam int CAPTURE_CNT_W = $clog2(CAPTURE_DEPTH + 1);
 
   logic [NUM_DECODERS-1:0][6:0] beat_q;
+  logic [NUM_DECODERS-1:0][WORD_ROWS-2:0][63:0] gather_q;
+  logic [NUM_DECODERS-1:0] cap_beat;
+  logic [NUM_DECODERS-1:0][1:0] cap_place;
   logic [NUM_DECODERS-1:0] cap_push;
   capture_t [NUM_DECODERS-1:0] cap_in;
   logic [NUM_DECODERS-1:0] cap_valid;
@@ -146,7 +151,7 @@ module sm_chunk_record
   logic [NUM_DECODERS-1:0] cap_pop;
   logic [NUM_DECODERS-1:0][CAPTURE_CNT_W-1:0] cap_count;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [NUM_DECODERS-1:0] cap_in_ready;  // 19 entries a codeword never fill it
+  logic [NUM_DECODERS-1:0] cap_in_ready;  // 5 entries a codeword never fill it
   /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar d = 0; d < NUM_DECODERS; d++) begin : g_capture
@@ -158,17 +163,29 @@ module sm_chunk_record
       end
     end
 
-    assign cap_push[d] = dec_valid[d] && (dec_meta[d].dest == DEST_SCAN) && dec_meta[d].entry[0]
+    assign cap_beat[d] = dec_valid[d] && (dec_meta[d].dest == DEST_SCAN) && dec_meta[d].entry[0]
                       && (beat_q[d] <= 7'(LAST_BEAT));
-    assign cap_in[d].header = (beat_q[d] == 7'(ROWS));
-    assign cap_in[d].mask = (beat_q[d] > 7'(ROWS));
-    assign cap_in[d].last = (beat_q[d] == 7'(LAST_BEAT));
+    assign cap_place[d] = beat_q[d][1:0];
+
+    // gather
+    for (genvar place = 0; place < WORD_ROWS - 1; place++) begin : g_gather
+      always_ff @(posedge clk) begin
+        if (cap_beat[d] && (cap_place[d] == 2'(place))) begin
+          gather_q[d][place] <= dec_data[d];
+        end
+      end
+
+      assign cap_in[d].data[64*place+:64] = (cap_place[d] == 2'(place)) ? dec_data[d] : gather_q[d][place];
+    end
+
+    assign cap_in[d].data[WORD_BITS-1-:64] = (cap_place[d] == 2'(WORD_ROWS - 1)) ? dec_data[d] : '0;
+    assign cap_push[d] = cap_beat[d] && ((cap_place[d] == 2'(WORD_ROWS - 1)) || (beat_q[d] == 7'(LAST_BEAT)));
+    assign cap_in[d].trailer = (beat_q[d] >= 7'(ROWS));
     assign cap_in[d].pu = PU_W'(dec_meta[d].tag);
     assign cap_in[d].half = dec_meta[d].entry[1];
-    assign cap_in[d].row = beat_q[d][MAP_ROW_W-1:0];
-    assign cap_in[d].data = dec_data[d];
+    assign cap_in[d].word = beat_q[d][MAP_WORD_W+1:2];
 
-    sm_fifo_ram #(
+    sm_fifo #(
         .WIDTH($bits(capture_t)),
         .DEPTH(CAPTURE_DEPTH)
     ) u_capture (
@@ -223,11 +240,14 @@ module sm_chunk_record
     RMW_WRITE
   } rmw_state_e;
 
-  rmw_state_e               rmw_state_q;
-  logic       [   PU_W-1:0] rmw_pu_q;
-  logic       [CHUNK_W-1:0] rmw_chunk_q;
-  logic       [       63:0] rmw_row_q;
-  logic                     rmw_changed_q;
+  rmw_state_e                 rmw_state_q;
+  logic       [     PU_W-1:0] rmw_pu_q;
+  logic       [  CHUNK_W-1:0] rmw_chunk_q;
+  logic       [WORD_BITS-1:0] rmw_row_q;
+  logic                       rmw_changed_q;
+  logic       [    MAP_W-1:0] rmw_addr;
+  logic       [WORD_BITS-1:0] rmw_base;
+  logic       [WORD_BITS-1:0] map_word;  // read data, zero words applied
 
   assign off_pop = (rmw_state_q == RMW_IDLE) && off_valid;
 
@@ -237,6 +257,11 @@ module sm_chunk_record
 
   assign rmw_place    = RECORD_CHUNK_W'(rmw_chunk_q);
   assign lookup_place = RECORD_CHUNK_W'(lookup_chunk);
+  assign rmw_addr     = {rmw_pu_q, half_q[rmw_pu_q], rmw_place[RECORD_CHUNK_W-1:WORD_BIT_W]};
+
+  // A capture written between the read and the write of the bit set is
+  // taken in place of the word read, so the write-back keeps it.
+  assign rmw_base     = (map_en && map_we && (map_addr == rmw_addr)) ? map_wr_data : map_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,8 +282,8 @@ module sm_chunk_record
       rmw_chunk_q <= off_chunk;
     end
     if (rmw_state_q == RMW_DATA) begin
-      rmw_row_q     <= map_rd_data | (64'd1 << rmw_place[5:0]);
-      rmw_changed_q <= !map_rd_data[rmw_place[5:0]];
+      rmw_row_q     <= rmw_base | (WORD_BITS'(1) << rmw_place[WORD_BIT_W-1:0]);
+      rmw_changed_q <= !rmw_base[rmw_place[WORD_BIT_W-1:0]];
     end
   end
 
@@ -274,7 +299,7 @@ module sm_chunk_record
   writer_state_e                    w_state_q;
   logic          [        PU_W-1:0] w_pu_q;
   logic          [    PU_PTR_W-1:0] w_ptr_q;
-  logic          [     MAP_ROW_W:0] stage_row_q;  // rows read so far
+  logic          [    MAP_WORD_W:0] stage_word_q;  // words read so far
   logic                             w_erase_q;
   logic                             w_plane_q;
   logic          [        WL_W-1:0] w_wl_q;
@@ -282,8 +307,28 @@ module sm_chunk_record
   logic          [ RECORD_BITS-1:0] staging_q;
   logic          [RECORD_UNITS-1:0] staging_retired_q;
 
-  // READ PORT
-  // The bit set goes first, then staging, then scan lookups.
+  // CAPTURE PICK
+  logic                             cap_any;
+  logic          [   DEC_IDX_W-1:0] cap_pick;
+  capture_t                         cap_sel;
+
+  always_comb begin
+    cap_any  = 1'b0;
+    cap_pick = '0;
+    for (int d = NUM_DECODERS - 1; d >= 0; d--) begin
+      if (cap_valid[d]) begin
+        cap_any  = 1'b1;
+        cap_pick = DEC_IDX_W'(d);
+      end
+    end
+    cap_sel = cap_head[cap_pick];
+  end
+
+  // PORT RULE
+  // The bit set has the port in its read and write cycles, which are never
+  // adjacent. Captured words go in every other cycle, then the staging
+  // reads of the writer, then the scan lookups. A trailer entry needs no
+  // access and leaves its queue in any cycle.
   typedef enum logic [1:0] {
     RD_NONE,
     RD_RMW,
@@ -291,24 +336,39 @@ module sm_chunk_record
     RD_LOOKUP
   } rd_client_e;
 
-  rd_client_e                 rd_client_q;
-  logic       [MAP_ROW_W-1:0] rd_row_q;
-  logic       [          5:0] rd_bit_q;
-  logic                       stage_read;
+  rd_client_e                  rd_client_q;
+  logic       [MAP_WORD_W-1:0] rd_word_q;
+  logic       [WORD_BIT_W-1:0] rd_bit_q;
+  logic                        rd_zero_q;
+  logic                        rmw_access;
+  logic                        cap_word;
+  logic                        cap_write;
+  logic                        stage_want;
+  logic                        stage_read;
 
-  assign stage_read   = (w_state_q == W_STAGE) && (stage_row_q != (MAP_ROW_W + 1)'(ROWS))
-                     && (rmw_state_q != RMW_READ);
-  assign lookup_ready = lookup_valid && (rmw_state_q != RMW_READ) && !stage_read;
+  assign rmw_access   = (rmw_state_q == RMW_READ) || (rmw_state_q == RMW_WRITE);
+  assign cap_word     = cap_any && !cap_sel.trailer;
+  assign cap_write    = cap_word && !rmw_access;
+  assign stage_want   = (w_state_q == W_STAGE) && (stage_word_q != (MAP_WORD_W + 1)'(WORDS));
+  assign stage_read   = stage_want && !rmw_access && !cap_word;
+  assign lookup_ready = lookup_valid && !rmw_access && !cap_word && !stage_want;
 
   always_comb begin
-    map_rd_en   = 1'b1;
-    map_rd_addr = {lookup_pu, half_q[lookup_pu], lookup_place[RECORD_CHUNK_W-1:6]};
-    if (rmw_state_q == RMW_READ) begin
-      map_rd_addr = {rmw_pu_q, half_q[rmw_pu_q], rmw_place[RECORD_CHUNK_W-1:6]};
-    end else if (stage_read) begin
-      map_rd_addr = {w_pu_q, half_q[w_pu_q], stage_row_q[MAP_ROW_W-1:0]};
+    map_en      = 1'b1;
+    map_we      = 1'b0;
+    map_addr    = {lookup_pu, half_q[lookup_pu], lookup_place[RECORD_CHUNK_W-1:WORD_BIT_W]};
+    map_wr_data = cap_sel.data;
+    if (rmw_access) begin
+      map_we      = (rmw_state_q == RMW_WRITE);
+      map_addr    = rmw_addr;
+      map_wr_data = rmw_row_q;
+    end else if (cap_word) begin
+      map_we   = 1'b1;
+      map_addr = {cap_sel.pu, cap_sel.half, cap_sel.word};
+    end else if (stage_want) begin
+      map_addr = {w_pu_q, half_q[w_pu_q], stage_word_q[MAP_WORD_W-1:0]};
     end else if (!lookup_valid) begin
-      map_rd_en = 1'b0;
+      map_en = 1'b0;
     end
   end
 
@@ -326,74 +386,38 @@ module sm_chunk_record
     end
   end
 
+  // Every read is of the die's current half, whose words may be marked zero.
   always_ff @(posedge clk) begin
-    rd_row_q <= stage_row_q[MAP_ROW_W-1:0];
-    rd_bit_q <= lookup_place[5:0];
+    rd_word_q <= stage_word_q[MAP_WORD_W-1:0];
+    rd_bit_q  <= lookup_place[WORD_BIT_W-1:0];
+    if (map_en && !map_we) begin
+      rd_zero_q <= zero_q[map_addr[MAP_W-1-:PU_W]][map_addr[MAP_WORD_W-1:0]];
+    end
   end
 
+  assign map_word       = rd_zero_q ? '0 : map_rd_data;
   assign answer_valid   = (rd_client_q == RD_LOOKUP);
-  assign answer_offline = map_rd_data[rd_bit_q];
+  assign answer_offline = map_word[rd_bit_q];
 
-  // WRITE PORT
-  // The bit set goes first, then captured rows, then the clear of a die
-  // whose media held no valid record.
-  logic                     clear_active_q;
-  logic     [     PU_W-1:0] clear_pu_q;
-  logic     [  MAP_ROW_W:0] clear_row_q;
-  logic                     cap_any;
-  logic     [DEC_IDX_W-1:0] cap_pick;
-  capture_t                 cap_sel;
+  // TRAILER OF A COPY
+  logic              cap_trailer;
+  logic              cap_copy_valid;
+  logic [NUM_PU-1:0] cap_retired;
+
+  assign cap_trailer    = cap_any && cap_sel.trailer;
+  assign cap_copy_valid = (cap_sel.data[31:0] == RECORD_MAGIC);
 
   always_comb begin
-    cap_any  = 1'b0;
-    cap_pick = '0;
-    for (int d = NUM_DECODERS - 1; d >= 0; d--) begin
-      if (cap_valid[d]) begin
-        cap_any  = 1'b1;
-        cap_pick = DEC_IDX_W'(d);
-      end
-    end
-    cap_sel = cap_head[cap_pick];
-  end
-
-  always_comb begin
-    cap_pop = '0;
-    if (cap_any && (rmw_state_q != RMW_WRITE)) begin
-      cap_pop[cap_pick] = 1'b1;
+    for (int d = 0; d < NUM_DECODERS; d++) begin
+      cap_pop[d] = (cap_trailer || cap_write) && (cap_pick == DEC_IDX_W'(d));
     end
   end
-
-  always_comb begin
-    map_wr_en   = 1'b0;
-    map_wr_addr = {clear_pu_q, 1'b0, clear_row_q[MAP_ROW_W-1:0]};
-    map_wr_data = '0;
-    if (rmw_state_q == RMW_WRITE) begin
-      map_wr_en   = 1'b1;
-      map_wr_addr = {rmw_pu_q, half_q[rmw_pu_q], rmw_place[RECORD_CHUNK_W-1:6]};
-      map_wr_data = rmw_row_q;
-    end else if (cap_any) begin
-      map_wr_en   = !cap_sel.header && !cap_sel.mask;
-      map_wr_addr = {cap_sel.pu, cap_sel.half, cap_sel.row};
-      map_wr_data = cap_sel.data;
-    end else if (clear_active_q) begin
-      map_wr_en = 1'b1;
-    end
-  end
-
-  // MASK OF A VALID COPY
-  // Its header has already been taken, one entry ahead in the same queue.
-  logic [   NUM_PU-1:0] cap_retired;
-  logic [MAP_ROW_W-1:0] mask_beat;
-
-  assign mask_beat = cap_sel.row - 1'b1;
 
   always_comb begin
     cap_retired = '0;
-    if (cap_any && cap_sel.mask && valid_q[cap_sel.pu][cap_sel.half]) begin
+    if (cap_trailer && cap_copy_valid) begin
       for (int pu = 0; pu < NUM_PU; pu++) begin
-        if ((pu / 64) == int'(mask_beat)) begin
-          cap_retired[pu] = cap_sel.data[pu%64];
-        end
+        cap_retired[pu] = cap_sel.data[64+pu];
       end
     end
   end
@@ -401,7 +425,7 @@ module sm_chunk_record
   // REBUILD DECISION
   // Once both record blocks of a die have ended their probes and any
   // decoded copy is in the RAM, the newest valid copy becomes the bitmap.
-  // A die with none gets half 0 cleared first.
+  // A die with none reads half 0 as zero until each word is next written.
   logic [PU_PTR_W-1:0] decide_ptr_q;
   logic [    PU_W-1:0] decide_pu;
   logic [         1:0] decide_done;
@@ -416,7 +440,7 @@ module sm_chunk_record
     for (int p = 0; p < 2; p++) begin
       decide_done[p] = seen_q[decide_pu][p] && (!decoded_q[decide_pu][p] || copy_read_q[decide_pu][p]);
     end
-    decide_now     = (&decide_done) && !ready_q[decide_pu] && !clear_active_q;
+    decide_now     = (&decide_done) && !ready_q[decide_pu];
     gen_difference = copy_gen_q[decide_pu][1] - copy_gen_q[decide_pu][0];
     any_valid      = |valid_q[decide_pu];
     if (&valid_q[decide_pu]) begin
@@ -448,44 +472,42 @@ module sm_chunk_record
   // STATE UPDATES
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_q        <= '0;
-      half_q         <= '0;
-      plane_q        <= '0;
-      next_wl_q      <= '0;
-      gen_q          <= '0;
-      usable_q       <= '0;
-      stopped_q      <= '0;
-      pending_q      <= '0;
-      retired_q      <= '0;
-      seen_q         <= '0;
-      decoded_q      <= '0;
-      copy_read_q    <= '0;
-      valid_q        <= '0;
-      copy_gen_q     <= '0;
-      copy_wl_q      <= '0;
-      bad_q          <= '0;
-      decide_ptr_q   <= '0;
-      clear_active_q <= 1'b0;
-      clear_pu_q     <= '0;
-      clear_row_q    <= '0;
-      w_state_q      <= W_IDLE;
-      w_pu_q         <= '0;
-      w_ptr_q        <= '0;
-      stage_row_q    <= '0;
-      w_erase_q      <= 1'b0;
-      w_plane_q      <= 1'b0;
-      w_wl_q         <= '0;
-      w_gen_q        <= '0;
+      ready_q      <= '0;
+      half_q       <= '0;
+      plane_q      <= '0;
+      next_wl_q    <= '0;
+      gen_q        <= '0;
+      usable_q     <= '0;
+      stopped_q    <= '0;
+      pending_q    <= '0;
+      retired_q    <= '0;
+      zero_q       <= '0;
+      seen_q       <= '0;
+      decoded_q    <= '0;
+      copy_read_q  <= '0;
+      valid_q      <= '0;
+      copy_gen_q   <= '0;
+      copy_wl_q    <= '0;
+      bad_q        <= '0;
+      decide_ptr_q <= '0;
+      w_state_q    <= W_IDLE;
+      w_pu_q       <= '0;
+      w_ptr_q      <= '0;
+      stage_word_q <= '0;
+      w_erase_q    <= 1'b0;
+      w_plane_q    <= 1'b0;
+      w_wl_q       <= '0;
+      w_gen_q      <= '0;
     end else if (scan_start) begin
-      ready_q        <= '0;
-      stopped_q      <= '0;
-      pending_q      <= '0;
-      retired_q      <= '0;
-      seen_q         <= '0;
-      decoded_q      <= '0;
-      copy_read_q    <= '0;
-      valid_q        <= '0;
-      clear_active_q <= 1'b0;
+      ready_q     <= '0;
+      stopped_q   <= '0;
+      pending_q   <= '0;
+      retired_q   <= '0;
+      zero_q      <= '0;
+      seen_q      <= '0;
+      decoded_q   <= '0;
+      copy_read_q <= '0;
+      valid_q     <= '0;
     end else begin
       // findings of the probes
       if (found_valid) begin
@@ -494,22 +516,20 @@ module sm_chunk_record
         copy_wl_q[found_pu][found_plane] <= found_wl;
         bad_q[found_pu][found_plane]     <= found_bad;
       end
-      if (cap_any && cap_sel.header) begin
-        valid_q[cap_sel.pu][cap_sel.half]    <= (cap_sel.data[31:0] == RECORD_MAGIC);
-        copy_gen_q[cap_sel.pu][cap_sel.half] <= cap_sel.data[39:32];
-      end
-      if (cap_any && cap_sel.last) begin
+      if (cap_trailer) begin
+        valid_q[cap_sel.pu][cap_sel.half]     <= cap_copy_valid;
+        copy_gen_q[cap_sel.pu][cap_sel.half]  <= cap_sel.data[39:32];
         copy_read_q[cap_sel.pu][cap_sel.half] <= 1'b1;
       end
 
       // choice of the record
-      if (!decide_now && !clear_active_q) begin
+      if (!decide_now) begin
         decide_ptr_q <= (decide_ptr_q == PU_PTR_W'(NUM_PU - 1)) ? '0 : decide_ptr_q + 1'b1;
       end
       if (decide_now) begin
         usable_q[decide_pu] <= ~bad_q[decide_pu];
+        ready_q[decide_pu]  <= 1'b1;
         if (any_valid) begin
-          ready_q[decide_pu]   <= 1'b1;
           half_q[decide_pu]    <= pick_plane;
           plane_q[decide_pu]   <= pick_plane;
           next_wl_q[decide_pu] <= copy_wl_q[decide_pu][pick_plane];
@@ -519,22 +539,16 @@ module sm_chunk_record
           plane_q[decide_pu]   <= bad_q[decide_pu][0];
           next_wl_q[decide_pu] <= copy_wl_q[decide_pu][bad_q[decide_pu][0]];
           gen_q[decide_pu]     <= '0;
-          clear_active_q       <= 1'b1;
-          clear_pu_q           <= decide_pu;
-          clear_row_q          <= '0;
-        end
-      end
-      if (clear_active_q && (rmw_state_q != RMW_WRITE) && !cap_any) begin
-        clear_row_q <= clear_row_q + 1'b1;
-        if (clear_row_q == (MAP_ROW_W + 1)'(ROWS - 1)) begin
-          clear_active_q      <= 1'b0;
-          ready_q[clear_pu_q] <= 1'b1;
+          zero_q[decide_pu]    <= '1;
         end
       end
 
       // bit set ends
-      if ((rmw_state_q == RMW_WRITE) && rmw_changed_q) begin
-        pending_q[rmw_pu_q] <= 1'b1;
+      if (rmw_state_q == RMW_WRITE) begin
+        zero_q[rmw_pu_q][rmw_place[RECORD_CHUNK_W-1:WORD_BIT_W]] <= 1'b0;
+        if (rmw_changed_q) begin
+          pending_q[rmw_pu_q] <= 1'b1;
+        end
       end
 
       // record writer
@@ -545,13 +559,13 @@ module sm_chunk_record
             w_state_q            <= W_STAGE;
             w_pu_q               <= w_pick_pu;
             pending_q[w_pick_pu] <= 1'b0;
-            stage_row_q          <= '0;
+            stage_word_q         <= '0;
           end
         end
         W_STAGE: begin
           if (stage_read) begin
-            stage_row_q <= stage_row_q + 1'b1;
-          end else if ((stage_row_q == (MAP_ROW_W + 1)'(ROWS)) && (rd_client_q != RD_STAGE)) begin
+            stage_word_q <= stage_word_q + 1'b1;
+          end else if ((stage_word_q == (MAP_WORD_W + 1)'(WORDS)) && (rd_client_q != RD_STAGE)) begin
             w_state_q <= W_PLAN;
           end
         end
@@ -621,7 +635,7 @@ module sm_chunk_record
   // STAGING
   always_ff @(posedge clk) begin
     if (rd_client_q == RD_STAGE) begin
-      staging_q[64*rd_row_q+:64] <= map_rd_data;
+      staging_q[WORD_BITS*rd_word_q+:WORD_BITS] <= map_word;
     end
     if (w_state_q == W_PLAN) begin
       staging_retired_q <= RECORD_UNITS'(retired_q);
