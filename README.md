@@ -192,7 +192,7 @@ count of the chunk notification log past 16 and 32 bits.
 | formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
-| arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays and min build 33, each on at most 16 macros; max build 204 with one left as flops (the record map of sm_chunk, see known issues) | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
+| arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma and sm_bch_enc (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all twelve: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
 | layout of sm_bch_dec (reduced build) and of sm_bch | as above | missed after two attempts: sm_bch_dec routed with 0 DRC violations and proved equal to its RTL, hold met at both corners, setup at BC +537.0 ps, setup at WC -554.5 ps; the sm_bch shell was not laid out | `make pnr-unit UNIT=sm_bch_dec` |
@@ -240,12 +240,6 @@ Missed targets, each after two attempts:
 
 Work not yet done:
 
-- The max build's record map of `sm_chunk` (`u_chunk.u_record.u_map`,
-  4,096 x 64) stays flops in the layout build. It would take 32 register
-  files, past the wrappers' limit of 16, and needs the one-port treatment
-  of the other large arrays (`make ram-arrays RAM_ARRAYS_BUILD=max` fails
-  on it). Every other shipped build has every array over 4,096 bits on
-  macros.
 - The shell of `sm_bch` around its decoder and encoder units has not been
   laid out.
 
