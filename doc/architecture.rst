@@ -812,8 +812,8 @@ A die with no valid copy had half 0 cleared by 16 writes before its record
 counted as read. The decision now marks the four words of half 0 as zero
 in flops, a read of a marked word returns zero, and the bit set's
 write-back clears the mark. The die's record is therefore read at its
-decision, and staging takes four reads instead of 16, so the rebuild and
-the record writes are no slower than with the 1R1W array.
+decision, and a record write stages its bitmap in four reads instead of
+16.
 
 The bound checker of ``sm_chunk_record`` asserts that the bit set never
 takes the port in two cycles running, the wait bounds of captured words,
