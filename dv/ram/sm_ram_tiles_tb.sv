@@ -15,14 +15,14 @@ module sm_ram_tiles_tb;
   localparam int TILES[SIZES] = '{3, 16, 4, 2, 1, 2, 2, 1, 1, 12, 0, 16};
   localparam int PACKS[SIZES] = '{1, 1, 1, 1, 1, 1, 4, 8, 8, 4, 1, 1};
 
-  localparam int SP_SIZES = 13;
+  localparam int SP_SIZES = 15;
   localparam int SP_DEPTHS[SP_SIZES] = '{1024, 4096, 300, 256, 1024, 1024, 2048, 4096, 1024, 3072, 512,
-                                         16384, 8192};
-  localparam int SP_WIDTHS[SP_SIZES] = '{45, 39, 64, 40, 64, 208, 208, 88, 128, 52, 384, 128, 64};
+                                         16384, 8192, 256, 1024};
+  localparam int SP_WIDTHS[SP_SIZES] = '{45, 39, 64, 40, 64, 208, 208, 88, 128, 52, 384, 128, 64, 256, 256};
   localparam int SP_TILE_DEPTHS[SP_SIZES] = '{256, 2048, 256, 256, 256, 256, 2048, 2048, 256, 2048, 256,
-                                              0, 2048};
-  localparam int SP_TILE_WIDTHS[SP_SIZES] = '{64, 39, 64, 64, 64, 256, 39, 39, 128, 39, 256, 0, 39};
-  localparam int SP_TILES[SP_SIZES] = '{4, 2, 2, 1, 4, 4, 6, 6, 4, 4, 4, 0, 8};
+                                              0, 2048, 256, 256};
+  localparam int SP_TILE_WIDTHS[SP_SIZES] = '{64, 39, 64, 64, 64, 256, 39, 39, 128, 39, 256, 0, 39, 256, 256};
+  localparam int SP_TILES[SP_SIZES] = '{4, 2, 2, 1, 4, 4, 6, 6, 4, 4, 4, 0, 8, 1, 4};
 
   logic clk = 1'b0;
   int   errors = 0;
