@@ -22,17 +22,34 @@ PNR_BUILD_sm_chan      := min
 PNR_BUILD_sm_vector    := min
 PNR_BUILD_sm_wbuf      := min
 
-.PHONY: pnr pnr-unit pnr-check pnr-table
+# ABSTRACTS
+# A unit's abstract (LEF, WC and BC timing models and GDS) is written from
+# a stage of its layout, by default the finished layout of pnr-unit.
+ABSTRACT_DIR    ?= $(PNR_DIR)/abstract
+ABSTRACT_FROM   ?= $(PNR_DIR)/$(UNIT)
+ABSTRACT_SOURCE ?= 6_final
+
+.PHONY: pnr pnr-unit pnr-check pnr-table pnr-abstract
+
+# SHELLS
+# sm_bch is laid out as a shell around its decoders and encoder, which are
+# placed as hard macros from the abstracts of their own layouts.
+PNR_SHELL_UNITS_sm_bch := sm_bch_dec sm_bch_enc
+pnr_shell = PNR_SHELL_UNITS="$(PNR_SHELL_UNITS_$(1))" PNR_ABSTRACT_DIR=$(ABSTRACT_DIR)
 
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr-unit: set UNIT"; exit 1; }
-	PNR_CORES=$(PNR_CORES) tools/pnr.sh $(PNR_DIR)/$(UNIT) $(UNIT) \
+	$(call pnr_shell,$(UNIT)) PNR_CORES=$(PNR_CORES) tools/pnr.sh $(PNR_DIR)/$(UNIT) $(UNIT) \
 	  pnr/layout_$(call pnr_build,$(UNIT)).f $(PNR_CONFIG)
+
+pnr-abstract:
+	@test -n "$(UNIT)" || { echo "pnr-abstract: set UNIT"; exit 1; }
+	tools/pnr_abstract.sh $(ABSTRACT_DIR)/$(UNIT) $(UNIT) $(ABSTRACT_FROM) $(ABSTRACT_SOURCE) $(PNR_CONFIG)
 
 # Report and equivalence again on a finished layout
 pnr-check:
 	@test -n "$(UNIT)" || { echo "pnr-check: set UNIT"; exit 1; }
-	PNR_CHECK_ONLY=1 tools/pnr.sh $(PNR_DIR)/$(UNIT) $(UNIT) \
+	$(call pnr_shell,$(UNIT)) PNR_CHECK_ONLY=1 tools/pnr.sh $(PNR_DIR)/$(UNIT) $(UNIT) \
 	  pnr/layout_$(call pnr_build,$(UNIT)).f $(PNR_CONFIG)
 
 pnr:

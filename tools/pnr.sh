@@ -21,9 +21,35 @@ for cell in $macro_cells; do
   macro_libs+=" $platform/lib/NLDM/$cell.lib"
   macro_boxes+=(--blackbox "$cell")
 done
+
+# UNITS AS MACROS
+# A shell takes the units of PNR_SHELL_UNITS as hard macros, from the
+# abstracts in PNR_ABSTRACT_DIR: their WC timing models stand for them in
+# synthesis and equivalence, and the flow reads their LEF, both models and
+# their GDS through pnr/config.mk. Their sources stay in the synthesis
+# read, where the library cell of each name takes the place of the
+# module's text (SV-003/cell-text).
+shell_units=${PNR_SHELL_UNITS:-}
+if [[ -n $shell_units ]]; then
+  [[ -n ${PNR_ABSTRACT_DIR:-} ]] || { echo "pnr: PNR_ABSTRACT_DIR is not set" >&2; exit 1; }
+  PNR_ABSTRACT_DIR=$(cd "$PNR_ABSTRACT_DIR" && pwd)
+  export PNR_ABSTRACT_DIR
+  for unit in $shell_units; do
+    for file in "$unit.lef" "${unit}_WC.lib" "${unit}_BC.lib" source.txt; do
+      [[ -s $PNR_ABSTRACT_DIR/$unit/$file ]] ||
+        { echo "pnr: no $file in $PNR_ABSTRACT_DIR/$unit (make pnr-abstract UNIT=$unit)" >&2; exit 1; }
+    done
+    macro_libs+=" $PNR_ABSTRACT_DIR/$unit/${unit}_WC.lib"
+    macro_boxes+=(--blackbox "$unit")
+  done
+fi
+
 mkdir -p "$out_dir"
 out_dir=$(cd "$out_dir" && pwd)
 rm -f "$out_dir/results.txt"
+for unit in $shell_units; do
+  sed "s/^/abstract $unit /" "$PNR_ABSTRACT_DIR/$unit/source.txt"
+done >"$out_dir/abstracts.txt"
 
 # SYNTHESIS
 # The wrappers of the layout build instantiate the macros themselves, so
@@ -47,13 +73,20 @@ status=0
   cd "$out_dir"
   make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" DESIGN_NAME="$top" \
     SYNTH_NETLIST_FILES="$out_dir/synth/netlist.v" OPENROAD_EXE="$laypnr" \
-    NUM_CORES="$cores" WORK_HOME="$out_dir"
+    NUM_CORES="$cores" WORK_HOME="$out_dir" ${PNR_FLOW_TARGET:-}
 ) >"$out_dir/flow.log" 2>&1 || status=$?
 if [[ $status -ne 0 ]]; then
   tail -n 30 "$out_dir/flow.log"
   echo "pnr: the flow exited with status $status ($out_dir/flow.log)" >&2
   exit 1
 fi
+fi
+
+# A run that stops at an earlier stage of the flow, for an early abstract,
+# has no routed database to report on.
+if [[ -n ${PNR_FLOW_TARGET:-} ]]; then
+  echo "pnr: stopped after flow target $PNR_FLOW_TARGET, no report or equivalence"
+  exit 0
 fi
 
 # REPORT
