@@ -80,3 +80,42 @@ export MACRO_PLACE_HALO = 2 2
 export PDN_TCL = $(dir $(DESIGN_CONFIG))pdn.tcl
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macros.tcl
 export GDS_ALLOW_EMPTY  = fake.*
+
+# SHELL OF sm_bch
+# The decoders and the encoder are hard macros, read from the abstracts of
+# their own layouts (LEF, a timing model for each corner and GDS). The die
+# holds the two decoders side by side with the encoder between them on the
+# lower edge, and the channel above and beside the encoder takes the
+# shell's own logic.
+ifeq ($(DESIGN_NAME),sm_bch)
+SHELL_UNITS   = sm_bch_dec sm_bch_enc
+SHELL_CHANNEL = 30
+SHELL_EDGE    = 8.64
+unit_view     = $(PNR_ABSTRACT_DIR)/$(1)/$(1)$(2)
+
+export ADDITIONAL_LEFS += $(foreach unit,$(SHELL_UNITS),$(call unit_view,$(unit),.lef))
+export WC_LIB_FILES    += $(foreach unit,$(SHELL_UNITS),$(call unit_view,$(unit),_WC.lib))
+export BC_LIB_FILES    += $(foreach unit,$(SHELL_UNITS),$(call unit_view,$(unit),_BC.lib))
+export ADDITIONAL_GDS   = $(wildcard $(foreach unit,$(SHELL_UNITS),$(call unit_view,$(unit),.gds)))
+
+# A unit whose abstract comes from a stage before its layout was finished
+# has no GDS, and its cell stays empty in the shell's GDS.
+SHELL_NO_GDS = $(foreach unit,$(SHELL_UNITS),$(if $(wildcard $(call unit_view,$(unit),.gds)),,$(unit)))
+export GDS_ALLOW_EMPTY = $(subst $() ,|,$(strip fake.* $(SHELL_NO_GDS)))
+
+# The die is the two decoders, the encoder and two channels wide, with an
+# edge of two strap pitches above and below the decoders for the supply
+# ring and the pins. The core keeps the margin of the units.
+SHELL_DIE := $(shell awk -v channel=$(SHELL_CHANNEL) -v edge=$(SHELL_EDGE) \
+  'FNR == 1 { unit++ } /^  SIZE/ { width[unit] = $$2; height[unit] = $$4 } \
+   END { w = 2 * width[1] + width[2] + 2 * channel + 8; \
+         h = (height[1] > height[2] ? height[1] : height[2]) + 2 * edge; \
+         printf "%.3f %.3f", int(w / 0.432 + 1) * 0.432, int(h / 0.27 + 1) * 0.27 }' \
+  $(call unit_view,sm_bch_dec,.lef) $(call unit_view,sm_bch_enc,.lef))
+undefine CORE_UTILIZATION
+export DIE_AREA  = 0 0 $(SHELL_DIE)
+export CORE_AREA = 2.052 2.16 $(shell echo $(SHELL_DIE) | awk '{ printf "%.3f %.3f", $$1 - 2, $$2 - 2 }')
+
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))shell_macros.tcl
+export POST_PDN_TCL        = $(dir $(DESIGN_CONFIG))unit_supply.tcl
+endif

@@ -16,11 +16,29 @@ add_pdn_connect -grid core -layers {M5 M6}
 
 # MACRO GRID
 # The RAM macros have their supply pins on M4, so vertical M5 straps cross
-# each macro and drop vias onto those pins.
+# each macro and drop vias onto those pins. The abstracts of laid-out units
+# have theirs on M6 and are joined from the side (unit_supply.tcl).
+proc supply_on_m4 { master } {
+  foreach mterm [$master getMTerms] {
+    if { [lsearch {POWER GROUND} [$mterm getSigType]] < 0 } {
+      continue
+    }
+    foreach mpin [$mterm getMPins] {
+      foreach box [$mpin getGeometry] {
+        if { [[$box getTechLayer] getName] eq "M4" } {
+          return 1
+        }
+      }
+    }
+  }
+  return 0
+}
+
 set masters {}
 foreach inst [[ord::get_db_block] getInsts] {
-  if { [[$inst getMaster] isBlock] } {
-    lappend masters [[$inst getMaster] getName]
+  set master [$inst getMaster]
+  if { [$master isBlock] && [supply_on_m4 $master] } {
+    lappend masters [$master getName]
   }
 }
 set masters [lsort -unique $masters]
