@@ -237,6 +237,17 @@ Missed targets, each after two attempts:
   that netlist took 34 minutes and over 5 GB before it was stopped for
   lack of memory, and the four-state reset run on the same build was ended
   by the machine's out-of-memory killer at 3.6 GB (`make gates`).
+- Layout of the `sm_bch` shell (reduced build), with the decoders and the
+  encoder as hard macros from the abstracts of their routed layouts: it
+  routes with 0 DRC violations, is proved equal to its RTL with the three
+  macros compared at their pins, and meets hold at both corners and setup
+  at BC, but misses setup at WC by 307.6 ps on 208 endpoints
+  (`make pnr-unit UNIT=sm_bch`). Every failing path passes a unit's port,
+  and most of them a port of the shell as well. The port budget gives each
+  side of a port 30% of the cycle, which leaves nothing for the shell's
+  clock tree to the macros (about 160 ps) and its gates and wires between
+  the two ports, so the fix is in the design or in the budget (see
+  `pnr/README.rst`).
 
 Work not yet done:
 
@@ -246,8 +257,8 @@ Work not yet done:
   of the other large arrays (`make ram-arrays RAM_ARRAYS_BUILD=max` fails
   on it). Every other shipped build has every array over 4,096 bits on
   macros.
-- The shell of `sm_bch` around its decoder and encoder units has not been
-  laid out.
+- The shell of `sm_bch` stays out of `make pnr`, because it misses setup
+  at WC and needs the abstracts of both units first.
 
 Weaknesses found by review, probes or reasoning, and not yet fixed:
 
