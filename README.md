@@ -260,6 +260,18 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   of every die's ordinary chunks until its record probes time out.
 - A record op that times out now retires its die as a padding program
   does, but no test makes a record op time out.
+- No top-level test reaches two cases of the record map's port rule: a
+  captured word written to the word that a bit set is updating (where the
+  write-back takes the captured word), and staging reads that wait behind
+  captured words. Only the shadow copy of the map in the bound checker
+  would catch a fault there, and its wait-bound assertions have not been
+  shown to fail on a planted fault.
+- A bit set of a die before its rebuild decision would use the half
+  chosen before that decision, and a captured record word that arrived
+  after the decision would still be written to the map. By reasoning
+  neither can happen, because no chunk of a die starts before its decision
+  and the decision waits for every word of a decoded copy, but no
+  assertion checks either.
 - A notification entry added after a Get Log Page of the notification log
   took its header, but before that read completed, could raise its event
   while the type was masked, and the event was lost. The RTL now raises a
