@@ -793,10 +793,11 @@ apart from their writers.
        the entry unless a later one followed.
      - A read of 0xD0 with RAE = 0 that ends behind the ring raises a new
        vendor specific event as it ends.
-     - ``top_offline::NotificationsAtEachEvent`` reads the log at every
-       event through a busy timeout's walk, but it passed before the fix
-       too, because its reads did not meet that window. No test has shown
-       the miss.
+     - ``top_offline::EventAfterReadBehindRing``, which holds the write
+       responses of the read's data while an erase failure adds an entry,
+       and failed before the fix with the waiting request never completed.
+       ``top_offline::NotificationsAtEachEvent`` passed before the fix too,
+       because its reads did not meet that window.
    * - F11
      - medium
      - A die times out on a padding program during a normal shutdown. The

@@ -95,6 +95,7 @@ class AxiSlaveModel:
         self.reorder = False
         self.errors = []
         self.delays = []
+        self.write_delays = []
         self.quiet = False
 
         # observers
@@ -153,6 +154,13 @@ class AxiSlaveModel:
 
     def clear_delays(self):
         self.delays.clear()
+
+    def add_write_delay(self, start, end, cycles):
+        """Answer writes that touch [start, end) `cycles` later than the others."""
+        self.write_delays.append((start, end, cycles))
+
+    def clear_write_delays(self):
+        self.write_delays.clear()
 
     def _error_at(self, address, is_write):
         for error in self.errors:
@@ -345,6 +353,10 @@ class AxiSlaveModel:
             self.write_bursts.popleft()
             burst.last_cycle = cycle
             burst.due = cycle + self.rng.randint(*self.write_latency)
+            for start, end, extra in self.write_delays:
+                if any(start <= address < end for address in burst.beat_addresses):
+                    burst.due += extra
+                    break
             self.b_bursts.append(burst)
 
     def _drive(self, cycle):

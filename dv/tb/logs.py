@@ -111,6 +111,7 @@ class LogModel:
         self.die_offline = False
         self.notes = []
         self.note_mark = 0
+        self.note_reads = []
         self.power_on_cycle = cycle_now()
         self.busy_cycles_bound = 0
         self.controller_disabled()
@@ -137,6 +138,9 @@ class LogModel:
 
     # HOST LISTENER
     def submitted(self, command):
+        if command.sqid == 0 and command.opcode == OPC_GET_LOG and command.dwords.get(10, 0) & 0xFF == LID_NOTE:
+            command.note_header = None
+            self.note_reads.append(command)
         if command.sqid == 0 and command.opcode == OPC_AER:
             command.aer_expect = None
             if len(self.outstanding) >= AER_LIMIT:
@@ -153,11 +157,14 @@ class LogModel:
         if command.sqid:
             self._io_stat(command)
             return
+        if command in self.note_reads:
+            self.note_reads.remove(command)
         if command.opcode == OPC_GET_LOG and completion.status == ST_SUCCESS:
             lid = command.dwords.get(10, 0) & 0xFF
             rae = command.dwords.get(10, 0) >> 15 & 1
             if lid in LOG_EVENT and not rae:
-                self.log_read(lid, self.note_newest())
+                header = getattr(command, "note_header", None)
+                self.log_read(lid, self.note_newest() if header is None else header)
         elif command.opcode == OPC_SET_FEATURES and completion.status == ST_SUCCESS:
             self._set_feature(command.dwords.get(10, 0), command.dwords.get(11, 0))
 
@@ -215,6 +222,14 @@ class LogModel:
     def note_newest(self):
         return len(self.notes)
 
+    def host_write(self, address, payload, strobes, cycle, burst):
+        # The header is taken as the data transfer starts, so the first
+        # data beat of a read stands for that moment.
+        for command in self.note_reads:
+            if command.note_header is None and command.data is not None and any(
+                    low <= address < high for low, high in command.data.ranges()):
+                command.note_header = self.note_newest()
+
     # EVENTS
     def event(self, kind, info):
         # An event of a masked type is already in its log, so it is dropped.
@@ -234,9 +249,14 @@ class LogModel:
             self.masked.add(kind)
 
     def log_read(self, lid, newest):
-        self.masked.discard(LOG_EVENT[lid])
+        kind = LOG_EVENT[lid]
+        ended = kind in self.masked
+        self.masked.discard(kind)
         if lid == LID_NOTE and newest is not None:
             self.note_mark = newest
+            # A read that ends the masking behind the ring raises a new event.
+            if ended and self.note_newest() > newest:
+                self.event(EVENT_VENDOR, INFO_NOTE)
         self.deliver()
 
     # FEATURES
@@ -504,6 +524,10 @@ class LogAgent:
         self.logs = logs
         if logs not in env.host.listeners:
             env.host.listeners.append(logs)
+        observers = env.host_axi.write_observers
+        observers[:] = [observer for observer in observers
+                        if getattr(observer, "__func__", None) is not LogModel.host_write]
+        observers.append(logs.host_write)
         self.aers = []
 
     # GET LOG PAGE

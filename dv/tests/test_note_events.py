@@ -4,16 +4,21 @@ import cocotb
 import pyuvm
 from cocotb.triggers import Event, First
 
-from tb.config import CHUNK_OFFLINE, REG_TIMEOUT_PROG, REG_TIMEOUT_READ, ST_SUCCESS, ST_UNRECOVERED_READ
-from tb.logs import (CAUSE_TIMEOUT, EVENT_VENDOR, LID_NOTE, NOTE_DEPTH, NOTE_ENTRY_BYTES, NOTE_HEADER_BYTES,
-                     PAGE_BYTES, LogAgent)
+from tb.config import (CHUNK_OFFLINE, HOST_PAGE, OPC_GET_LOG, REG_TIMEOUT_PROG, REG_TIMEOUT_READ, ST_SUCCESS,
+                       ST_UNRECOVERED_READ, status_name)
+from tb.logs import (CAUSE_TIMEOUT, EVENT_VENDOR, INFO_NOTE, LID_NOTE, NOTE_DEPTH, NOTE_ENTRY_BYTES,
+                     NOTE_HEADER_BYTES, PAGE_BYTES, LogAgent)
 from tb.ticker import cycle_now
+from test_aer import AerTest
 from test_fail_paths import cycles
 from test_record import RecordTest
 
 TIMEOUT = 20_000
 OPEN_CHUNKS = 30
 SETTLE = 30_000          # far past the walk of a die's rows
+HOLD = 20_000            # write responses of a held log read, far past an erase failure
+EVENT_LIMIT = 5_000      # an event reaches its waiting AER well within this
+STILL = 1_000            # no data beat for this long: the held read waits for its responses
 
 
 class EventReader:
@@ -128,3 +133,109 @@ class NotificationsAtEachEvent(RecordTest):
         await env.host.disable()
         await env.bring_up(vendor, pairs=2, scan=False)
         await env.finish(chan_busy=False, reusable=False)
+
+
+@pyuvm.test()
+class EventAfterReadBehindRing(AerTest):
+    """A read of the notification log that ends behind the ring raises a new vendor event as it ends.
+
+    The write responses of the read's data are held back, so an erase
+    failure adds its entry after the read took its header and before the
+    read ends, while the vendor type is masked. Once with the whole page
+    and once with a slice that leaves the header out.
+    """
+
+    fresh = True
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        agent, logs = self.attach()
+        await env.start(pairs=2)
+        targets = [(5 % build.channels, build.dies - 1, number) for number in (20, 23, 26)]
+
+        # THE FIRST ENTRY COMPLETES AN AER AND MASKS THE VENDOR TYPE
+        first = await agent.submit_aer()
+        await self.settle()
+        await self.erase_failure(targets[0])
+        await self.settle()
+        self.expect_event(first, EVENT_VENDOR, INFO_NOTE)
+
+        # AN ENTRY AFTER THE HEADER, BEFORE THE READ ENDS
+        for target, (offset, length) in zip(targets[1:], ((0, PAGE_BYTES[LID_NOTE]), (1024, 64))):
+            waiting = await agent.submit_aer()
+            await self.settle()
+            self.expect_open([waiting])
+            header = logs.note_newest()
+            expected = logs.note_page()[offset:offset + length]
+            read, beats = await self.held_read(offset, length)
+            await self.erase_failure(target)
+            if read.done.is_set():
+                env.fail(f"test setup: the held log read completed at cycle {read.complete_cycle}, before the "
+                         f"erase failure behind it")
+            if getattr(read, "note_header", None) != header:
+                env.fail(f"test setup: the model took header {read.note_header} for the held read, expected "
+                         f"{header}")
+            await read.done.wait()
+            env.host_axi.clear_write_delays()
+            env.host_axi.write_observers.remove(read.done_observer)
+            if len(beats) != length // 16:
+                env.fail(f"held Get Log Page 0xD0 at {offset} of {length} bytes wrote {len(beats)} data beats, "
+                         f"expected {length // 16}")
+            if read.completion.status != ST_SUCCESS:
+                env.fail(f"held Get Log Page 0xD0 at {offset} of {length} bytes failed with "
+                         f"{status_name(read.completion.status)}")
+            data = read.data.read(0, length)
+            if data != expected:
+                env.fail(f"held Get Log Page 0xD0 at {offset} of {length} bytes read {data[:48].hex()}..., "
+                         f"expected the page as it stood before the erase failure, {expected[:48].hex()}...")
+            ended = read.complete_cycle
+            while not waiting.done.is_set() and cycle_now() - ended < EVENT_LIMIT:
+                await cycles(50)
+            if not waiting.done.is_set():
+                env.fail(f"Get Log Page 0xD0 at {offset} of {length} bytes with RAE = 0 ended at cycle {ended} "
+                         f"with header {header} behind the ring's newest {logs.note_newest()}, and no vendor "
+                         f"event reached the waiting AER in {EVENT_LIMIT} cycles")
+            self.expect_event(waiting, EVENT_VENDOR, INFO_NOTE)
+            agent.check_aers()
+
+        # A READ THAT ENDS LEVEL WITH THE RING RAISES NOTHING
+        last = await agent.submit_aer()
+        await agent.check_log(LID_NOTE, rae=0)
+        await cycles(EVENT_LIMIT)
+        self.expect_open([last])
+        agent.check_aers()
+        await agent.check_log(LID_NOTE)
+        await self.drain_aers()
+        await env.finish()
+
+    async def held_read(self, offset, length):
+        """Get Log Page 0xD0 with RAE = 0 whose data writes are answered HOLD cycles late, once its data has started."""
+        env = self.env
+        host = env.host
+        page = -(-host.next_free // HOST_PAGE) * HOST_PAGE
+        env.host_axi.add_write_delay(page, page + HOST_PAGE, HOLD)
+        beats = []
+
+        def observe(address, payload, strobes, cycle, burst):
+            if page <= address < page + HOST_PAGE:
+                beats.append(cycle)
+
+        env.host_axi.write_observers.append(observe)
+        dwords = length // 4 - 1
+        read = await host.admin(OPC_GET_LOG, {10: LID_NOTE | (dwords & 0xFFFF) << 16, 11: dwords >> 16,
+                                              12: offset, 13: 0}, data_length=length, wait=False)
+        if read.data.prp1 != page:
+            env.fail(f"test setup: the log read's buffer is at 0x{read.data.prp1:x}, not the held page 0x{page:x}")
+        # The port keeps only so many writes in flight, so the last beats
+        # may wait for the held responses. The header is taken all the same.
+        start = cycle_now()
+        while len(beats) < length // 16 and (not beats or cycle_now() - beats[-1] < STILL):
+            if cycle_now() - start > HOLD // 2:
+                env.fail(f"held Get Log Page 0xD0 at {offset} of {length} bytes wrote no data beat in "
+                         f"{HOLD // 2} cycles")
+            await cycles(10)
+        env.log.info("held log read: %d of %d data beats at cycles %d to %d", len(beats), length // 16, beats[0],
+                     beats[-1])
+        read.done_observer = observe
+        return read, beats

@@ -261,13 +261,6 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   of every die's ordinary chunks until its record probes time out.
 - A record op that times out now retires its die as a padding program
   does, but no test makes a record op time out.
-- A notification entry added after a Get Log Page of the notification log
-  took its header, but before that read completed, could raise its event
-  while the type was masked, and the event was lost. The RTL now raises a
-  new event when such a read ends behind the log. `top_offline::
-  NotificationsAtEachEvent` reads the log at every event through a busy
-  timeout's walk and gets every entry with a lost count of zero, but it
-  passed before the fix too, so no test has shown the miss.
 - The retry read offset is latched with each retry op. A write between the
   sequencer's accept of a retry op and its first NAND cycle cannot be aimed
   at from the register port, so `top_chan_limits::RetryOffsetsFromNextOp`
