@@ -793,7 +793,7 @@ apart from their writers.
        the entry unless a later one followed.
      - A read of 0xD0 with RAE = 0 that ends behind the ring raises a new
        vendor specific event as it ends.
-     - ``top_offline::EventAfterReadBehindRing``, which holds the write
+     - ``top_offline_more::EventAfterReadBehindRing``, which holds the write
        responses of the read's data while an erase failure adds an entry,
        and failed before the fix with the waiting request never completed.
        ``top_offline::NotificationsAtEachEvent`` passed before the fix too,
