@@ -36,7 +36,7 @@ top_offline_more_TESTS    := RecordEraseFails PairProgramTimeout QueuedEraseTime
 top_abort_more_FROM       := top_abort
 top_abort_more_TESTS      := AbortsInReadTraffic
 top_record_more_FROM      := top_record
-top_record_more_TESTS     := ShutdownPaddingAcrossReset DisableDuringShutdownDrain
+top_record_more_TESTS     := ShutdownPaddingAcrossReset DisableDuringShutdownDrain RecordsUnderLoad
 
 TOP_DEFAULT_SUITES += $(TOP_PARTS)
 $(foreach part,$(TOP_PARTS),$(eval $(part)_MODULES = $$($($(part)_FROM)_MODULES)))
@@ -59,7 +59,7 @@ top_fail_drops_MODULES := test_fail_drops test_window_reuse
 top_fail_die_MODULES := test_fail_die test_busy_limit
 top_fail_load_MODULES := test_fail_load
 top_fail_reset_MODULES := test_fail_reset
-top_record_MODULES   := test_record test_shutdown_drain test_shutdown_timeout
+top_record_MODULES   := test_record test_shutdown_drain test_shutdown_timeout test_record_load
 top_record_faults_MODULES := test_record_faults
 top_plane_MODULES    := test_plane
 top_plane_fail_MODULES := test_plane_fail
