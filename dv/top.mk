@@ -32,7 +32,7 @@ top_plane_fail_more_FROM  := top_plane_fail
 top_plane_fail_more_TESTS := DisableDuringPairProgram RandomPairTraffic
 top_offline_more_FROM     := top_offline
 top_offline_more_TESTS    := RecordEraseFails PairProgramTimeout QueuedEraseTimeout RebuildTimeoutAfterOpenChunks \
-                             EventAfterReadBehindRing
+                             EventAfterReadBehindRing MarkOfReadBehindWrappedRing
 top_abort_more_FROM       := top_abort
 top_abort_more_TESTS      := AbortsInReadTraffic
 top_record_more_FROM      := top_record

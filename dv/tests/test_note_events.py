@@ -5,8 +5,8 @@ import pyuvm
 from cocotb.triggers import Event, First
 
 from tb.config import (CHUNK_OFFLINE, HOST_PAGE, OPC_GET_LOG, REG_TIMEOUT_PROG, REG_TIMEOUT_READ, ST_SUCCESS,
-                       ST_UNRECOVERED_READ, status_name)
-from tb.logs import (CAUSE_TIMEOUT, EVENT_VENDOR, INFO_NOTE, LID_NOTE, NOTE_DEPTH, NOTE_ENTRY_BYTES,
+                       ST_UNRECOVERED_READ, ST_WRITE_FAULT, status_name)
+from tb.logs import (CAUSE_ERASE, CAUSE_TIMEOUT, EVENT_VENDOR, INFO_NOTE, LID_NOTE, NOTE_DEPTH, NOTE_ENTRY_BYTES,
                      NOTE_HEADER_BYTES, PAGE_BYTES, LogAgent)
 from tb.ticker import cycle_now
 from test_aer import AerTest
@@ -19,6 +19,7 @@ SETTLE = 30_000          # far past the walk of a die's rows
 HOLD = 20_000            # write responses of a held log read, far past an erase failure
 EVENT_LIMIT = 5_000      # an event reaches its waiting AER well within this
 STILL = 1_000            # no data beat for this long: the held read waits for its responses
+WRAP_HOLD = 80_000       # far past 65 erase failures on three dies
 
 
 class EventReader:
@@ -209,12 +210,12 @@ class EventAfterReadBehindRing(AerTest):
         await self.drain_aers()
         await env.finish()
 
-    async def held_read(self, offset, length):
-        """Get Log Page 0xD0 with RAE = 0 whose data writes are answered HOLD cycles late, once its data has started."""
+    async def held_read(self, offset, length, hold=HOLD):
+        """Get Log Page 0xD0 with RAE = 0 whose data writes are answered `hold` cycles late, once its data has started."""
         env = self.env
         host = env.host
         page = -(-host.next_free // HOST_PAGE) * HOST_PAGE
-        env.host_axi.add_write_delay(page, page + HOST_PAGE, HOLD)
+        env.host_axi.add_write_delay(page, page + HOST_PAGE, hold)
         beats = []
 
         def observe(address, payload, strobes, cycle, burst):
@@ -231,11 +232,80 @@ class EventAfterReadBehindRing(AerTest):
         # may wait for the held responses. The header is taken all the same.
         start = cycle_now()
         while len(beats) < length // 16 and (not beats or cycle_now() - beats[-1] < STILL):
-            if cycle_now() - start > HOLD // 2:
+            if cycle_now() - start > hold // 2:
                 env.fail(f"held Get Log Page 0xD0 at {offset} of {length} bytes wrote no data beat in "
-                         f"{HOLD // 2} cycles")
+                         f"{hold // 2} cycles")
             await cycles(10)
         env.log.info("held log read: %d of %d data beats at cycles %d to %d", len(beats), length // 16, beats[0],
                      beats[-1])
         read.done_observer = observe
         return read, beats
+
+
+@pyuvm.test()
+class MarkOfReadBehindWrappedRing(EventAfterReadBehindRing):
+    """The mark of a read that ends behind the ring is its header, even when the ring wraps during the read.
+
+    While the read is held, 65 erase failures overwrite every slot, so the
+    next read counts one entry lost: newest 66, less 64, less the header 1.
+    """
+
+    async def body(self):
+        env = self.env
+        build = env.build
+        agent, logs = self.attach()
+        await env.start(pairs=2)
+        first = await agent.submit_aer()
+        await self.settle()
+        await self.erase_failure((5 % build.channels, build.dies - 1, 20))
+        await self.settle()
+        self.expect_event(first, EVENT_VENDOR, INFO_NOTE)
+
+        # THE RING WRAPS WHILE THE READ IS HELD
+        waiting = await agent.submit_aer()
+        await self.settle()
+        header = logs.note_newest()
+        expected = logs.note_page()
+        read, beats = await self.held_read(0, PAGE_BYTES[LID_NOTE], hold=WRAP_HOLD)
+        written = len(beats)
+        batches = [((7 % build.channels, (1 + step) % build.dies), [2 * number for number in range(size)])
+                   for step, size in enumerate((22, 22, 21))]
+        commands = []
+        for die_address, numbers in batches:
+            die = env.nand.die(*die_address)
+            for number in numbers:
+                die.erase_failures.add((number // 2, number % 2))
+            commands.append(await env.chunk_reset([build.lba(*die_address, number, 0) for number in numbers],
+                                                  wait=False))
+        await env.host.wait_all(commands)
+        for command, (_, numbers) in zip(commands, batches):
+            self.expect(command, ST_WRITE_FAULT, (1 << len(numbers)) - 1)
+        # The three dies erase side by side, so their entries may interleave.
+        logs.notify([env.index(*die_address, number) for die_address, numbers in batches for number in numbers],
+                    CAUSE_ERASE)
+        if read.done.is_set():
+            env.fail(f"test setup: the held log read completed at cycle {read.complete_cycle}, before the 65 "
+                     f"erase failures behind it")
+        await read.done.wait()
+        env.host_axi.clear_write_delays()
+        env.host_axi.write_observers.remove(read.done_observer)
+        if read.completion.status != ST_SUCCESS:
+            env.fail(f"held Get Log Page 0xD0 failed with {status_name(read.completion.status)}")
+        data = read.data.read(0, PAGE_BYTES[LID_NOTE])
+        if data[:16 * written] != expected[:16 * written]:
+            env.fail(f"held Get Log Page 0xD0: the {written} data beats written before the erase failures differ "
+                     f"from the page as it stood")
+
+        # THE EVENT AS THE READ ENDS, THEN ONE ENTRY LOST
+        ended = read.complete_cycle
+        while not waiting.done.is_set() and cycle_now() - ended < EVENT_LIMIT:
+            await cycles(50)
+        self.expect_event(waiting, EVENT_VENDOR, INFO_NOTE)
+        agent.check_aers()
+        if logs.note_mark != header or logs.note_newest() - NOTE_DEPTH - header != 1:
+            env.fail(f"test setup: the model holds mark {logs.note_mark} and newest {logs.note_newest()}, expected "
+                     f"mark {header} and one entry lost")
+        await agent.check_log(LID_NOTE)
+        await agent.check_log(LID_NOTE, 8, 8)
+        await self.drain_aers()
+        await env.finish()
