@@ -17,6 +17,8 @@ LOAD_UNITS = 32
 
 # CHUNK ROLES
 # Each role has a block of its own, so no two of them pair in a two-plane op.
+# Odd units take them in the upper half of the die, so the records set bits
+# in high bitmap words on builds with more chunks.
 CLOSED = 2
 OPEN_SHORT = 4           # open in the image with 1 to 5 word lines
 OPEN_LONG = 6            # open in the image with 10 to 16 word lines, one more written on some dies
@@ -96,14 +98,17 @@ class RecordsUnderLoad(RecordTest):
         return sorted(channel * build.dies + lun for channel in range(build.channels)
                       for lun in {channel % build.dies, (channel + build.dies // 2) % build.dies})
 
+    def number(self, unit, role):
+        return role + (self.env.build.chunks // 2 if unit % 2 else 0)
+
     def role_plan(self, units):
         build = self.env.build
         image = []
         for unit in units:
             channel, lun = divmod(unit, build.dies)
-            image += [(channel, lun, CLOSED, 64), (channel, lun, OPEN_SHORT, 1 + unit % 5),
-                      (channel, lun, OPEN_LONG, 10 + unit % 7), (channel, lun, RESET_CLOSED, 64),
-                      (channel, lun, RESET_OPEN, 3), (channel, lun, ERASE_FAILS, 2)]
+            for role, wordlines in ((CLOSED, 64), (OPEN_SHORT, 1 + unit % 5), (OPEN_LONG, 10 + unit % 7),
+                                    (RESET_CLOSED, 64), (RESET_OPEN, 3), (ERASE_FAILS, 2)):
+                image.append((channel, lun, self.number(unit, role), wordlines))
         return image
 
     async def body(self):
@@ -115,7 +120,8 @@ class RecordsUnderLoad(RecordTest):
         await env.start(pairs=4, queue_size=64)
         for unit in units:
             channel, lun = divmod(unit, build.dies)
-            for number, state in ((CLOSED, CHUNK_CLOSED), (OPEN_SHORT, CHUNK_OPEN), (OPEN_LONG, CHUNK_OPEN)):
+            for role, state in ((CLOSED, CHUNK_CLOSED), (OPEN_SHORT, CHUNK_OPEN), (OPEN_LONG, CHUNK_OPEN)):
+                number = self.number(unit, role)
                 if model.chunk(env.index(channel, lun, number)).state != state:
                     env.fail(f"test setup: the model does not rebuild chunk {number} of unit {unit} as "
                              f"{CHUNK_STATE_NAMES[state]}")
@@ -126,7 +132,8 @@ class RecordsUnderLoad(RecordTest):
             queue[0] += 1
             return 1 + queue[0] % 4
 
-        async def submit(unit, number, kind):
+        async def submit(unit, role, kind):
+            number = self.number(unit, role)
             channel, lun = divmod(unit, build.dies)
             target = (channel, lun, number)
             die = env.nand.die(channel, lun)
@@ -141,10 +148,9 @@ class RecordsUnderLoad(RecordTest):
                                           wait=False)
             else:
                 start = model.chunk(env.index(*target)).rp
-                count = WL if number == OPEN_LONG else 2 * WL
-                command = await env.write(env.lbas(*target, start, count), env.payload(count, "load", unit),
+                command = await env.write(env.lbas(*target, start, WL), env.payload(WL, "load", unit),
                                           sqid=sqid(), wait=False)
-            command.load = (unit, number, kind)
+            command.load = (unit, role, kind)
             commands.append(command)
 
         # Odd dies reset one chunk as their first record program starts and
@@ -162,8 +168,8 @@ class RecordsUnderLoad(RecordTest):
         hooked = []
 
         async def late_commands(unit, phase):
-            for number, kind in late[unit][phase]:
-                await submit(unit, number, kind)
+            for role, kind in late[unit][phase]:
+                await submit(unit, role, kind)
             hooked.append((unit, phase))
 
         def record_started(unit):
@@ -222,8 +228,9 @@ class RecordsUnderLoad(RecordTest):
         # THE RECORDS HOLD EVERY CHUNK TAKEN OFFLINE
         offline = {}
         for unit in units:
-            offline[unit] = {ERASE_FAILS} | ({PROGRAM_FAILS} if unit % 4 == 0 else set()) | (
+            roles = {ERASE_FAILS} | ({PROGRAM_FAILS} if unit % 4 == 0 else set()) | (
                 {LATE_ERASE_FAILS} if unit % 4 == 2 else set())
+            offline[unit] = {self.number(unit, role) for role in roles}
             self.expect_record(unit, offline[unit])
             if len(watch.windows(unit)) < 1 + (unit % 4 == 2):
                 env.fail(f"unit {unit}: {len(watch.windows(unit))} record programs, expected one for each "
@@ -246,8 +253,9 @@ class RecordsUnderLoad(RecordTest):
             elif unit % 4 == 2:
                 roles[LATE_ERASE_FAILS] = (CHUNK_OFFLINE, None)
             else:
-                roles[NEW_OPEN] = (CHUNK_OPEN, 2 * WL)
-            for number, (state, wp) in roles.items():
+                roles[NEW_OPEN] = (CHUNK_OPEN, WL)
+            for role, (state, wp) in roles.items():
+                number = self.number(unit, role)
                 seen = before[env.index(channel, lun, number)]
                 if seen[0] != state or wp is not None and seen[1] != wp:
                     env.fail(f"unit {unit} chunk {number}: the model holds {CHUNK_STATE_NAMES[seen[0]]} at WP "
@@ -272,10 +280,8 @@ class RecordsUnderLoad(RecordTest):
         lbas = []
         for unit in units:
             channel, lun = divmod(unit, build.dies)
-            numbers = [OPEN_LONG] if unit % 4 == 1 else [NEW_OPEN] if unit % 4 == 3 else []
-            if unit % 8 == 0:
-                numbers.append(OPEN_SHORT)
-            for number in numbers:
+            roles = {0: [OPEN_SHORT], 1: [OPEN_LONG], 3: [NEW_OPEN]}.get(unit % 8, [])
+            for number in [self.number(unit, role) for role in roles]:
                 wp = before[env.index(channel, lun, number)][1]
                 sectors = sorted({0, wp // 2} | set(range(wp - 3, wp)))
                 lbas += [build.lba(channel, lun, number, sector) for sector in sectors]
