@@ -59,8 +59,9 @@ suites that test it are given in parentheses.
   `top_logs`).
 - Get Log Page with offsets and the Retain Asynchronous Event bit: error
   information, SMART / Health, chunk information and the chunk notification
-  log, which records every chunk taken offline without a host request
-  (`top_logs`, `top_smart`, `top_notes`, `top_aer_smart`).
+  log, which records every chunk taken offline without a host request and
+  raises a new event when a read of it ends behind the ring (`top_logs`,
+  `top_smart`, `top_notes`, `top_aer_smart`, `top_offline_more`).
 - Interrupt coalescing per vector by threshold and aggregation time, with
   exact message counts (every completion counted, owed messages never
   merged), the admin vector never coalesced, and the MSI-X vector masks,
@@ -91,13 +92,15 @@ suites that test it are given in parentheses.
   (`top_bringup`, `top_powercut`, `top_offline`).
 - The offline record in the last block of every die, so chunks taken offline
   by a program failure, an erase failure or a busy timeout stay offline
-  after `rst_n`, with the record moving to the other block when one fills
-  or fails its erase. Each record page latches only its first codeword and
-  the marks, so a record write takes 1,647 data cycles and three encoder
-  codewords. The padding of every open chunk at a normal shutdown makes
-  every acknowledged sector safe on the media when CSTS.SHST reports
-  complete, and CC.EN cleared during the padding leaves the chunk table
-  exact (`top_record`, `top_record_faults`, `top_offline`).
+  after `rst_n`, with the record moving to the other block when one fills or
+  fails its erase, also with record writes queued on every die beside
+  resets, writes and further failures. Each record page latches only its
+  first codeword and the marks, so a record write takes 1,647 data cycles
+  and three encoder codewords. The padding of every open chunk at a normal
+  shutdown makes every acknowledged sector safe on the media when CSTS.SHST
+  reports complete, and CC.EN cleared during the padding leaves the chunk
+  table exact (`top_record`, `top_record_more`, `top_record_faults`,
+  `top_offline`).
 - BCH with t = 40 per 1 KiB codeword, the read-retry ladder, and erased
   sectors below WP reported as unrecovered (`bch`, `top_media`).
 - Program failure and erase failure, with the later word lines of a failed
