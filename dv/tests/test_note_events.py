@@ -211,7 +211,7 @@ class EventAfterReadBehindRing(AerTest):
         await env.finish()
 
     async def held_read(self, offset, length, hold=HOLD):
-        """Get Log Page 0xD0 with RAE = 0 whose data writes are answered `hold` cycles late, once its data has started."""
+        """Get Log Page 0xD0 with RAE = 0, its write responses `hold` cycles late, once its data has started."""
         env = self.env
         host = env.host
         page = -(-host.next_free // HOST_PAGE) * HOST_PAGE
