@@ -45,7 +45,9 @@ module sm_chunk_record_checker
     input logic [ WORD_BITS-1:0] map_wr_data,
     input logic [ WORD_BITS-1:0] map_word,
     input logic                  zero_set,     // a die with no valid copy is decided
-    input logic [     MAP_W-1:0] zero_base     // word 0 of its half 0
+    input logic [     MAP_W-1:0] zero_base,    // word 0 of its half 0
+    input logic                  rmw_decided,  // the bit set's die has its half
+    input logic                  cap_decided   // the captured word's die has its half
 );
 
   sm_hs_checker #(
@@ -134,6 +136,14 @@ module sm_chunk_record_checker
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lookup_wait_q) <= LOOKUP_WAIT_MAX)
   else $error("record: lookup waited %0d cycles", lookup_wait_q);
+
+  // The half of a die is chosen at its decision, so a bit set must come
+  // after it and a captured word before it.
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_access |-> rmw_decided)
+  else $error("record: bit set before its die's decision");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cap_write |-> !cap_decided)
+  else $error("record: captured word after its die's decision");
 
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> !cap_word)
   else $error("record: lookup met a captured word");
@@ -245,5 +255,7 @@ bind sm_chunk_record sm_chunk_record_checker #(
     .map_wr_data     (map_wr_data),
     .map_word        (map_word),
     .zero_set        (decide_now && !any_valid && !scan_start),
-    .zero_base       ({decide_pu, 1'b0, MAP_WORD_W'(0)})
+    .zero_base       ({decide_pu, 1'b0, MAP_WORD_W'(0)}),
+    .rmw_decided     (ready_q[rmw_pu_q]),
+    .cap_decided     (ready_q[cap_sel.pu])
 );

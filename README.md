@@ -269,12 +269,6 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   captured words. Only the shadow copy of the map in the bound checker
   would catch a fault there, and its wait-bound assertions have not been
   shown to fail on a planted fault.
-- A bit set of a die before its rebuild decision would use the half
-  chosen before that decision, and a captured record word that arrived
-  after the decision would still be written to the map. By reasoning
-  neither can happen, because no chunk of a die starts before its decision
-  and the decision waits for every word of a decoded copy, but no
-  assertion checks either.
 - The retry read offset is latched with each retry op. A write between the
   sequencer's accept of a retry op and its first NAND cycle cannot be aimed
   at from the register port, so `top_chan_limits::RetryOffsetsFromNextOp`
