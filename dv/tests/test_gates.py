@@ -5,6 +5,7 @@ from tb.config import SECTORS_PER_WORDLINE, ST_SUCCESS
 from tb.env import SmTest
 
 WL = SECTORS_PER_WORDLINE
+SAFE_WORDLINES = 4
 
 # Outputs that must be known from the first cycle after reset, whatever the
 # registers held before it.
@@ -42,16 +43,24 @@ class WriteAndReadEveryChannel(SmTest):
         await env.start(pairs=2)
         targets = [(channel, 0, 10 + channel) for channel in range(build.channels)]
 
-        # ONE WORD LINE PER CHANNEL, THEN READ BACK
+        # FOUR WORD LINES PER CHANNEL
+        # The first word line is safe once three more stand above it, so its
+        # read comes from the die and the last one's from the write buffer.
         writes = []
         for number, target in enumerate(targets):
-            lbas = env.lbas(*target, 0, WL)
-            writes.append(await env.write(lbas, env.payload(WL, "gates"), sqid=1 + number % 2, wait=False))
+            lbas = env.lbas(*target, 0, SAFE_WORDLINES * WL)
+            writes.append(await env.write(lbas, env.payload(len(lbas), "gates"), sqid=1 + number % 2, wait=False))
         await env.host.wait_all(writes)
         for command in writes:
             env.expect_status(command, ST_SUCCESS)
+
+        # READ BACK FROM THE DIE AND FROM THE BUFFER
         for target in targets:
-            command = await env.read(env.lbas(*target, 0, WL), sqid=1)
-            env.expect_status(command, ST_SUCCESS)
+            for wordline, source in ((0, "nand"), (SAFE_WORDLINES - 1, "buffer")):
+                command = await env.read(env.lbas(*target, wordline * WL, WL), sqid=1)
+                env.expect_status(command, ST_SUCCESS)
+                sources = {entry.source for entry in command.expect.entries}
+                if sources != {source}:
+                    env.fail(f"test setup: {command} reads from {sorted(map(str, sources))}, expected {source}")
         await env.check_chunks([env.index(*target) for target in targets])
         await env.finish()
