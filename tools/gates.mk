@@ -31,7 +31,8 @@ GATES_CELLS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*_RVT_*
                  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATES_LIBERTY  = $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_TT_nldm_2*.lib*)
 GATES_VERILATOR = $(GATES_DIR)/verilator
-GATES_VERILATOR_FLAGS ?= -O3 --output-groups $(VERILATOR_GROUPS) -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+GATES_VERILATOR_FLAGS ?= -O3 --output-groups $(VERILATOR_GROUPS)
+GATES_CXX_FLAGS       ?= OPT_FAST=-O1 OPT_SLOW=-O0
 
 .PHONY: gates gates-synth gates-reset gates-traffic
 
@@ -113,7 +114,7 @@ $(GATES_VERILATOR)/Vtop: $(GATES_DIR)/flat.v $(GATES_DIR)/rams.sv $(GATES_DIR)/c
 	  $(call sim_defines,$(GATES_DEFINES)) $(abspath $(GATES_RTL) $(GATES_DIR)/flat.v) \
 	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp \
 	  >$(GATES_VERILATOR)/build.log 2>&1 || { tail -n 30 $(GATES_VERILATOR)/build.log; exit 1; }
-	$(TIMED) $(GATES_VERILATOR)/compile.time $(MAKE) -C $(GATES_VERILATOR)/obj -f Vtop.mk -j $(SIM_JOBS) \
+	$(TIMED) $(GATES_VERILATOR)/compile.time $(MAKE) -C $(GATES_VERILATOR)/obj -f Vtop.mk -j $(SIM_JOBS) $(GATES_CXX_FLAGS) \
 	  >>$(GATES_VERILATOR)/build.log 2>&1 || { tail -n 30 $(GATES_VERILATOR)/build.log; exit 1; }
 
 gates-traffic: $(GATES_VERILATOR)/Vtop
