@@ -196,8 +196,8 @@ count of the chunk notification log past 16 and 32 bits.
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma and sm_bch_enc (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all twelve: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
 | layout of sm_bch_dec (reduced build) and of sm_bch | as above | missed after two attempts: sm_bch_dec routed with 0 DRC violations and proved equal to its RTL, hold met at both corners, setup at BC +537.0 ps, setup at WC -554.5 ps; the sm_bch shell was not laid out | `make pnr-unit UNIT=sm_bch_dec` |
-| gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it on the synthesized reduced and min tops of the last release; on the present gate build (min build with 64 chunks a unit) the run was ended by the out-of-memory killer at 3.6 GB, so it has no result | `make gates` |
-| gate level, a write, a read and a completion on every channel | passes | no result: on the gate build (min build with 64 chunks a unit, 490,134 cells) the netlist's Verilator elaboration was stopped after 34 minutes at over 5 GB for lack of memory; earlier runs on the reduced and min tops ran past two hours in the rebuild of the chunk table | `make gates` |
+| gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 500,899 cells), from unknown registers in four states with the platform's cell models, in 33 to 52 s and 4.1 to 6.6 GB over four runs; also on the synthesized reduced and min tops of the last release | `make gates` (`make gates-reset`) |
+| gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed) | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 74.2 minutes of wall time and 144.8 CPU minutes (8,608 s user and 79 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, with other work on the remaining cores; 206 tests passed, 0 failed; on a commit before the last fixes of the design read check, one proof harness and one coverage exclusion, which failed there and pass on their own since | `make ci` |
 | CI time, `.ci/run` on more cores | none given | 24.6 minutes of wall time and 140.6 CPU minutes (8,360 s user and 78 s system) on six cores (`taskset -c 2-7`, so make ran six jobs), fresh clone, empty HOME, with the two-core run above on the other two cores for part of it; 207 tests passed, 0 failed, 31 mutant rows (28 killed, 2 proved, 1 waived), 21 of 21 proof tasks, coverage ok; no run on all eight cores was made | `make ci` |
 
@@ -229,17 +229,15 @@ Missed targets, each after two attempts:
   that carry it, so the fix is in the RTL: copies of `term_q` for groups of
   positions, kept apart in synthesis. The whole `sm_bch` was not laid out
   again, and the shell around the decoder and encoder units was not built.
-- Gate level: the test of a write, a read and a completion on every channel
-  has no result. It ran past two hours in the rebuild of the chunk table on
-  the synthesized reduced and min tops. The gate build is now the min build
-  with 64 chunks a unit (490,134 cells), run under Verilator with cell
-  models written from the Liberty files, but Verilator's elaboration of
-  that netlist took 34 minutes and over 5 GB before it was stopped for
-  lack of memory, and the four-state reset run on the same build was ended
-  by the machine's out-of-memory killer at 3.6 GB (`make gates`).
 
 Work not yet done:
 
+- The gate-level tests run on the gate build alone (the min build with
+  64 chunks a unit), from one seed and outside CI. The traffic test runs in
+  two states under Verilator, on cell logic written from the Liberty
+  functions, so only the reset test sees unknown values, and neither has
+  timing. A whole `make gates` took 24 minutes on six shared cores, most
+  of it the Verilator build of the model (`make gates`).
 - The max build's record map of `sm_chunk` (`u_chunk.u_record.u_map`,
   4,096 x 64) stays flops in the layout build. It would take 32 register
   files, past the wrappers' limit of 16, and needs the one-port treatment
