@@ -521,6 +521,45 @@ requested from the encoder a codeword ahead into two program buffers.
 channels. A decoder has four stages of at most 140 cycles: syndromes,
 Berlekamp-Massey, Chien search and the corrected output.
 
+BCH shell registers
+~~~~~~~~~~~~~~~~~~~
+
+The decoders and the encoders are laid out as hard macros inside the
+``sm_bch`` shell, and each macro keeps only its own share of the cycle at
+its pins. The shell therefore registers every signal that crosses a macro
+pin. Every stream into or out of a macro passes a two-entry register slice
+whose valid, data and ready are all flops, so each stream keeps one beat a
+cycle. The release of ``rst_n`` reaches the macros from a shell register.
+
+The decoder start is registered too. A decoder's idle flag reaches the
+shell a cycle late, so the shell treats a decoder as busy from the cycle it
+starts it until the codeword's last beat has entered that decoder's input
+slice. The channel stays locked to the decoder for the same time, and the
+shell counts the beats itself, as the decoder does. The first beat reaches
+the decoder in the cycle after its start.
+
+==================================  ==============  ============================
+Path                                Added cycles    Register
+==================================  ==============  ============================
+channel beat to a decoder           1               input slice of the decoder
+decoder idle to the next start      2               idle flag, start
+decoded beat to ``bch_dma_*``       1               output slice of the decoder
+status to ``bch_recover_*``         1               status slice of the decoder
+encode request into an encoder      1               request slice of the channel
+write buffer read request           1               read slice of the encoder
+write buffer data into an encoder   1               data slice of the encoder
+encoded beat to a channel           1               output slice of the encoder
+==================================  ==============  ============================
+
+A codeword therefore reaches ``sm_dma`` two cycles later than before, and a
+decoder that takes codewords back to back now spends 140 cycles on each in
+place of 138 (137 beats and the start). That is still within the 140 cycles
+of its slowest stage, and it gives 1,024 bytes in 140 cycles, 7.3 bytes a
+cycle. No credit or queue depth outside ``sm_bch`` depends on these
+latencies. The encoder's read credits in ``sm_wbuf`` are returned on its own
+queue's pops, which the slice only makes earlier, and the channels' read
+and program buffers wait on the handshakes alone.
+
 Errors and recovery
 -------------------
 

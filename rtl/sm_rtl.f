@@ -12,6 +12,7 @@ common/sm_ram_sp.sv
 common/sm_fifo.sv
 common/sm_fifo_ram.sv
 common/sm_rr_arb.sv
+common/sm_skid.sv
 sm_regs_msix.sv
 sm_regs.sv
 sm_queue_arb.sv

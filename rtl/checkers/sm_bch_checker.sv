@@ -38,9 +38,13 @@ module sm_bch_checker
     input logic [NUM_CHANNELS-1:0]       bch_chan_enc_last,
     input logic [NUM_CHANNELS-1:0]       chan_bch_enc_ready,
 
-    // decoder locks
+    // decoder locks and intake
+    input logic [NUM_DECODERS-1:0]           lock_held_q,
+    input logic [NUM_DECODERS-1:0][CH_W-1:0] lock_channel_q,
+    input logic [NUM_DECODERS-1:0]           dec_start_q,
+    input logic [NUM_DECODERS-1:0]           dec_idle,
     input logic [NUM_DECODERS-1:0]           dec_receiving,
-    input logic [NUM_DECODERS-1:0][CH_W-1:0] lock_channel_q
+    input logic [NUM_DECODERS-1:0]           slice_dec_valid
 );
 
   localparam int CW_BEATS = CW_BEATS64;
@@ -71,14 +75,22 @@ module sm_bch_checker
   for (genvar d = 0; d < NUM_DECODERS; d++) begin : gen_lock
     for (genvar other = d + 1; other < NUM_DECODERS; other++) begin : gen_pair
       assert property (@(posedge clk) disable iff (!rst_n)
-                       (dec_receiving[d] && dec_receiving[other])
+                       (lock_held_q[d] && lock_held_q[other])
                        |-> (lock_channel_q[d] != lock_channel_q[other]))
       else $error("decoders %0d and %0d locked to channel %0d", d, other, lock_channel_q[d]);
     end
 
     assert property (@(posedge clk) disable iff (!rst_n)
-                     dec_receiving[d] |-> (int'(lock_channel_q[d]) < NUM_CHANNELS))
+                     lock_held_q[d] |-> (int'(lock_channel_q[d]) < NUM_CHANNELS))
     else $error("decoder %0d locked to channel %0d", d, lock_channel_q[d]);
+
+    // The shell starts a decoder on an idle flag a cycle old, so these
+    // check that its lock covers the lag.
+    assert property (@(posedge clk) disable iff (!rst_n) dec_start_q[d] |-> dec_idle[d])
+    else $error("decoder %0d started while not idle", d);
+
+    assert property (@(posedge clk) disable iff (!rst_n) slice_dec_valid[d] |-> dec_receiving[d])
+    else $error("decoder %0d offered a beat outside a codeword", d);
   end
 
   // DECODER INTERNALS
@@ -286,6 +298,10 @@ bind sm_bch sm_bch_checker u_bch_checker (
     .bch_chan_enc_data  (bch_chan_enc_data),
     .bch_chan_enc_last  (bch_chan_enc_last),
     .chan_bch_enc_ready (chan_bch_enc_ready),
+    .lock_held_q        (lock_held_q),
+    .lock_channel_q     (lock_channel_q),
+    .dec_start_q        (dec_start_q),
+    .dec_idle           (dec_idle),
     .dec_receiving      (dec_receiving),
-    .lock_channel_q     (lock_channel_q)
+    .slice_dec_valid    (slice_dec_valid)
 );
