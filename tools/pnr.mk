@@ -1,7 +1,7 @@
 # LAYOUT
 # Each unit is synthesized alone and then placed and routed by laypnr under
 # the OpenROAD flow scripts, with the settings of pnr/config.mk.
-PNR_UNITS  ?= sm_admin sm_regs sm_chan sm_admin_log sm_recover sm_chunk sm_queue sm_sched sm_bch_enc sm_bch_dec sm_vector sm_wbuf sm_dma
+PNR_UNITS  ?= sm_admin sm_regs sm_chan sm_admin_log sm_recover sm_chunk sm_queue sm_sched sm_bch_enc sm_bch_dec sm_vector sm_wbuf sm_dma sm_bch
 PNR_DIR    ?= $(BUILD)/pnr
 PNR_CORES  ?= 4
 PNR_CONFIG := pnr/config.mk
@@ -52,9 +52,15 @@ pnr-check:
 	$(call pnr_shell,$(UNIT)) PNR_CHECK_ONLY=1 tools/pnr.sh $(PNR_DIR)/$(UNIT) $(UNIT) \
 	  pnr/layout_$(call pnr_build,$(UNIT)).f $(PNR_CONFIG)
 
+# A shell comes after its units, with their abstracts written just before it.
+pnr_steps = $(foreach unit,$(PNR_UNITS),$(addprefix abstract:,$(PNR_SHELL_UNITS_$(unit))) unit:$(unit))
+
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	@status=0; for step in $(pnr_steps); do \
+	  case $$step in \
+	    abstract:*) $(MAKE) --no-print-directory pnr-abstract UNIT=$${step#abstract:} || status=1 ;; \
+	    unit:*)     $(MAKE) --no-print-directory pnr-unit UNIT=$${step#unit:} || status=1 ;; \
+	  esac; \
 	done; \
 	$(PYTHON) pnr/results.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) || status=1; \
 	exit $$status
