@@ -10,7 +10,8 @@ padding, vector copy and multi-plane grouping added S7 to S22. S23 was
 found later by reasoning through a busy timeout after ``rst_n``. A review of
 the window release and mark free paths in the RTL added W1 and W2. A
 timing repair in the RTL was worked through the same way and added T1,
-and the routed decoder's missed clock added T2.
+the routed decoder's missed clock added T2, and the routed BCH shell's
+missed clock added T3.
 
 Where the covering column says *none yet* or *not yet covered*, no test exercises the case in the
 current build. Tests are named ``suite::test`` as ``make test`` runs them.
@@ -413,7 +414,8 @@ Timing repairs
 
 ``sm_chan`` now sets up each bus sequence in its first command cycle instead
 of at the grant, and the change showed no fault in the cases of T1. T2 is a
-timing fault of the decoder that showed only after routing.
+timing fault of the decoder and T3 one of the ``sm_bch`` shell around the
+decoder and encoder macros, both of which showed only after routing.
 
 .. list-table::
    :header-rows: 1
@@ -453,6 +455,26 @@ timing fault of the decoder that showed only after routing.
      - the ``sm_bch_dec`` row of the layout table (``make pnr-unit
        UNIT=sm_bch_dec``: +140.0 ps setup at WC, sums +169.6 ps),
        ``bch`` and ``top_media`` for the unchanged decoding
+   * - T3
+     - high
+     - The routed ``sm_bch`` shell, with the decoders and the encoder as
+       hard macros, missed setup at WC by 307.6 ps on 208 endpoints. Every
+       failing path crossed a macro pin and then a shell port or a second
+       macro pin within the cycle (decoder ready to ``bch_chan_dec_ready``,
+       decoder idle through the channel arbiter into a decoder's start,
+       ``chan_bch_dec_valid`` into a decoder), while the port budget leaves
+       each unit 70% of the cycle inside its pins.
+     - Every signal into a macro leaves a shell register and every signal
+       out of one ends in a shell register: two-entry register slices with
+       a registered ready on every stream, a registered start and idle flag
+       with the started decoder counted busy until its last beat is in its
+       slice, and a reset release register. Each crossing adds one cycle and
+       the restart of a decoder two, so a decoder takes a codeword every
+       140 cycles in place of 138.
+     - the ``sm_bch`` row of the layout table (``make pnr-unit
+       UNIT=sm_bch``: +89.7 ps setup at WC), ``bch`` (decoder rate 7.314
+       bytes a cycle) and the start and intake assertions of the sm_bch
+       checker
 
 Protocol models
 ---------------
