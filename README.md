@@ -173,8 +173,8 @@ count of the chunk notification log past 16 and 32 bits.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| decoder throughput, per decoder | 7 bytes a cycle | 7.42 bytes a cycle | `make test-bch` |
-| decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.79 bytes a cycle | `make test-top_rates` |
+| decoder throughput, per decoder | 7 bytes a cycle | 7.31 bytes a cycle (a codeword every 140 cycles) | `make test-bch` |
+| decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.63 bytes a cycle | `make test-top_rates` |
 | 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
 | doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 45 cycles | `make test-top_perf` |
@@ -195,7 +195,7 @@ count of the chunk notification log past 16 and 32 bits.
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all thirteen: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
-| layout of sm_bch (reduced build) | as above | not laid out: the whole unit did not finish before the Chien search changes, and the shell around its decoder and encoder units has not been built | `make pnr-unit UNIT=sm_bch` |
+| layout of sm_bch (reduced build) | as above | met as a shell around the two decoders and the encoder, placed as hard macros from the abstracts of their routed layouts: routed, 0 DRC violations, setup +89.7 ps at WC and +663.5 ps at BC, hold +78.9 ps at WC and +31.3 ps at BC, proved equal to its RTL with the three macros compared at their pins; the whole unit as one layout did not finish | `make pnr-unit UNIT=sm_bch` (also in `make pnr`, after its units) |
 | gate level, reset from X | every control output known | every control output known during reset and for 100 cycles after it on the synthesized reduced and min tops of the last release; on the present gate build (min build with 64 chunks a unit) the run was ended by the out-of-memory killer at 3.6 GB, so it has no result | `make gates` |
 | gate level, a write, a read and a completion on every channel | passes | no result: on the gate build (min build with 64 chunks a unit, 490,134 cells) the netlist's Verilator elaboration was stopped after 34 minutes at over 5 GB for lack of memory; earlier runs on the reduced and min tops ran past two hours in the rebuild of the chunk table | `make gates` |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 74.2 minutes of wall time and 144.8 CPU minutes (8,608 s user and 79 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, with other work on the remaining cores; 206 tests passed, 0 failed; on a commit before the last fixes of the design read check, one proof harness and one coverage exclusion, which failed there and pass on their own since | `make ci` |
@@ -221,8 +221,9 @@ Missed targets, each after two attempts:
   beyond it, at 0.04% more area, so the margin belongs in the constraints.
   That run came before the registered Chien sums and the one-port arrays
   and has not been repeated. The copies of the Chien term registers
-  (`pnr/README.rst`) came after the synthesis figures above, which have
-  not been measured again with them.
+  (`pnr/README.rst`) and the registers at the macro pins of the `sm_bch`
+  shell came after the synthesis figures above, which have not been
+  measured again with them.
 - Gate level: the test of a write, a read and a completion on every channel
   has no result. It ran past two hours in the rebuild of the chunk table on
   the synthesized reduced and min tops. The gate build is now the min build
@@ -231,22 +232,14 @@ Missed targets, each after two attempts:
   that netlist took 34 minutes and over 5 GB before it was stopped for
   lack of memory, and the four-state reset run on the same build was ended
   by the machine's out-of-memory killer at 3.6 GB (`make gates`).
-- Layout of the `sm_bch` shell (reduced build), with the decoders and the
-  encoder as hard macros from the abstracts of their routed layouts: it
-  routes with 0 DRC violations, is proved equal to its RTL with the three
-  macros compared at their pins, and meets hold at both corners and setup
-  at BC, but misses setup at WC by 307.6 ps on 208 endpoints
-  (`make pnr-unit UNIT=sm_bch`). Every failing path passes a unit's port,
-  and most of them a port of the shell as well. The port budget gives each
-  side of a port 30% of the cycle, which leaves nothing for the shell's
-  clock tree to the macros (about 160 ps) and its gates and wires between
-  the two ports, so the fix is in the design or in the budget (see
-  `pnr/README.rst`).
 
 Work not yet done:
 
-- The shell of `sm_bch` stays out of `make pnr`, because it misses setup
-  at WC and needs the abstracts of both units first.
+- `make pnr` now lays out the `sm_bch` shell after its decoder and
+  encoder and writes their abstracts just before it, but no whole
+  `make pnr` run has been made with it. The shell's figures come from
+  `make pnr-unit UNIT=sm_bch` on abstracts written from the earlier unit
+  layouts of `pnr/README.rst`.
 
 Weaknesses found by review, probes or reasoning, and not yet fixed:
 
