@@ -176,12 +176,12 @@ count of the chunk notification log past 16 and 32 bits.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| decoder throughput, per decoder | 7 bytes a cycle | 7.42 bytes a cycle | `make test-bch` |
-| decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.79 bytes a cycle | `make test-top_rates` |
+| decoder throughput, per decoder | 7 bytes a cycle | 7.31 bytes a cycle (a codeword every 140 cycles) | `make test-bch` |
+| decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.63 bytes a cycle | `make test-top_rates` |
 | 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
 | doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 45 cycles | `make test-top_perf` |
-| copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,347 cycles (60 in 320,418 before grouping), read 15 in 214,576 | `make test-top_copy_pages` |
+| copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,354 cycles (60 in 320,418 before grouping), read 15 in 214,579 | `make test-top_copy_pages` |
 | write data behind a PRP list, 60 entries, host reads answered in 40 cycles | 15.06 bytes a cycle (one idle cycle between bursts) | 15.52 bytes a cycle | `make test-top_host_rates` |
 | write data behind a PRP list, 60 entries, last beat of each host read 575 cycles after its address | 13.7 bytes a cycle (Gen4 x4 over 32 reads in flight) | 14.15 bytes a cycle | `make test-top_host_rates` |
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
@@ -198,7 +198,7 @@ count of the chunk notification log past 16 and 32 bits.
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all thirteen: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
-| layout of sm_bch (reduced build) | as above | not laid out: the whole unit did not finish before the Chien search changes, and the shell around its decoder and encoder units has not been built | `make pnr-unit UNIT=sm_bch` |
+| layout of sm_bch (reduced build) | as above | met as a shell around the two decoders and the encoder, placed as hard macros from the abstracts of their routed layouts: routed, 0 DRC violations, setup +89.7 ps at WC and +663.5 ps at BC, hold +78.9 ps at WC and +31.3 ps at BC, proved equal to its RTL with the three macros compared at their pins; the whole unit as one layout did not finish | `make pnr-unit UNIT=sm_bch` (also in `make pnr`, after its units) |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 500,899 cells), from unknown registers in four states with the platform's cell models, in 33 to 52 s and 4.1 to 6.6 GB over four runs; also on the synthesized reduced and min tops of the last release | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed) | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 74.2 minutes of wall time and 144.8 CPU minutes (8,608 s user and 79 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, with other work on the remaining cores; 206 tests passed, 0 failed; on a commit before the last fixes of the design read check, one proof harness and one coverage exclusion, which failed there and pass on their own since | `make ci` |
@@ -224,24 +224,17 @@ Missed targets, each after two attempts:
   beyond it, at 0.04% more area, so the margin belongs in the constraints.
   That run came before the registered Chien sums and the one-port arrays
   and has not been repeated. The copies of the Chien term registers
-  (`pnr/README.rst`) came after the synthesis figures above, which have
-  not been measured again with them.
-- Layout of the `sm_bch` shell (reduced build), with the decoders and the
-  encoder as hard macros from the abstracts of their routed layouts: it
-  routes with 0 DRC violations, is proved equal to its RTL with the three
-  macros compared at their pins, and meets hold at both corners and setup
-  at BC, but misses setup at WC by 307.6 ps on 208 endpoints
-  (`make pnr-unit UNIT=sm_bch`). Every failing path passes a unit's port,
-  and most of them a port of the shell as well. The port budget gives each
-  side of a port 30% of the cycle, which leaves nothing for the shell's
-  clock tree to the macros (about 160 ps) and its gates and wires between
-  the two ports, so the fix is in the design or in the budget (see
-  `pnr/README.rst`).
+  (`pnr/README.rst`) and the registers at the macro pins of the `sm_bch`
+  shell came after the synthesis figures above, which have not been
+  measured again with them.
 
 Work not yet done:
 
-- The shell of `sm_bch` stays out of `make pnr`, because it misses setup
-  at WC and needs the abstracts of both units first.
+- `make pnr` now lays out the `sm_bch` shell after its decoder and
+  encoder and writes their abstracts just before it, but no whole
+  `make pnr` run has been made with it. The shell's figures come from
+  `make pnr-unit UNIT=sm_bch` on abstracts written from the earlier unit
+  layouts of `pnr/README.rst`.
 - The gate-level tests run on the gate build alone (the min build with
   64 chunks a unit), from one seed and outside CI. The traffic test runs in
   two states under Verilator, on cell logic written from the Liberty
