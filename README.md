@@ -188,8 +188,8 @@ count of the chunk notification log past 16 and 32 bits.
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 7 ps to spare by the layout estimate (831,671 cells, 131,491 registers, 80 RAM macros), latest path in the Chien search of sm_bch; min build met with 35 ps (493,166 cells, 83,508 registers, 33 RAM macros), latest path in the discrepancy of the Berlekamp-Massey stage of sm_bch; both on commit 6657088 | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | every unit met on commit 6657088: sm_regs 34 ps, sm_queue 2, sm_admin 108, sm_admin_log 38, sm_dma 5, sm_vector 4, sm_chunk 4, sm_wbuf 8, sm_sched 1, sm_media_route 326, sm_chan 30, sm_bch 0, sm_enc_source 241, sm_recover 3 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units` |
+| clock, whole top, slow corner | 575 MHz | default build met with 48 ps to spare by the layout estimate (941,616 cells, 141,604 registers, 80 RAM macros), latest path in sm_chunk from the first stage of the table pipeline to the start state of the scan; min build met with 3 ps (521,006 cells, 89,037 registers, 33 RAM macros), latest path in the offline record of sm_chunk from a capture FIFO to the bit-set compare of its read-modify-write; both on commit 1880cb9 | `make synth`, `make synth SYNTH_BUILD=min` |
+| clock, each unit alone, slow corner | 575 MHz | every unit met on commit 1880cb9: sm_regs 34 ps, sm_queue 2, sm_admin 108, sm_admin_log 38, sm_dma 5, sm_vector 4, sm_chunk 12, sm_wbuf 8, sm_sched 1, sm_media_route 326, sm_chan 30, sm_bch 14, sm_enc_source 241, sm_recover 3, and the BCH decoder alone (sm_bch_dec) 60 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
 | line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.6% and 91.9%, sm_wbuf 96.7% and 93.3%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites | `make coverage` |
 | formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
@@ -212,21 +212,25 @@ each listed with its best figure. `dv/known_failures.txt`, which
 
 Missed targets, each after two attempts:
 
-- Clock margin: the whole default top met 575 MHz with 7 ps by the
-  layout estimate (`make synth` on commit 6657088), short of the 70 ps by
-  which runs of the same RTL differ. Synthesis spends spare time on area,
-  so the decoder's paths end near zero slack whatever the RTL does. The
-  latest paths run in `sm_bch`, from the Chien term registers to the
-  position sums (7 ps) and from the locator to the discrepancy of the
-  Berlekamp-Massey stage (9 ps). The discrepancy path is also the latest
-  one of `sm_bch` alone (0 ps) and of the min top (35 ps). With the setup
-  uncertainty raised from 50 to 120 ps the default top once met with 43 ps
-  beyond it, at 0.04% more area, so the margin belongs in the constraints.
-  That run came before the registered Chien sums and the one-port arrays
-  and has not been repeated. The copies of the Chien term registers
-  (`pnr/README.rst`) and the registers at the macro pins of the `sm_bch`
-  shell came after the synthesis figures above, which have not been
-  measured again with them.
+- Clock margin: the whole default top met 575 MHz with 48 ps by the
+  layout estimate and the min top with 3 ps (`make synth` and
+  `make synth SYNTH_BUILD=min` on commit 1880cb9), both short of the
+  70 ps by which runs of the same RTL differ. Synthesis spends spare time
+  on area, so the latest paths end near zero slack whatever the RTL does.
+  These runs include the copies of the Chien term registers, the
+  registers at the macro pins of the `sm_bch` shell and the one-port
+  record map of `sm_chunk`. The latest paths now run in `sm_chunk`. In
+  the default top the path goes from the first stage of the table
+  pipeline (`s1_valid_q`) to the start state of the scan (48 ps), and in
+  the min top from a capture FIFO of the offline record to the bit-set
+  compare of its read-modify-write (`rmw_changed_q`, 3 ps). `sm_bch`
+  alone keeps its latest path from the locator to the discrepancy of the
+  Berlekamp-Massey stage (14 ps), and the decoder alone meets with 60 ps.
+  With the setup uncertainty raised from 50 to 120 ps the default top once
+  met with 43 ps beyond it, at 0.04% more area, so the margin belongs in
+  the constraints. That run came before the registered Chien sums, the
+  one-port arrays, the Chien copies and the shell registers, and has not
+  been repeated.
 
 Work not yet done:
 
