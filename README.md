@@ -200,7 +200,7 @@ count of the chunk notification log past 16 and 32 bits.
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all thirteen: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
 | layout of sm_bch (reduced build) | as above | met as a shell around the two decoders and the encoder, placed as hard macros from the abstracts of their routed layouts: routed, 0 DRC violations, setup +89.7 ps at WC and +663.5 ps at BC, hold +78.9 ps at WC and +31.3 ps at BC, proved equal to its RTL with the three macros compared at their pins; the whole unit as one layout did not finish | `make pnr-unit UNIT=sm_bch` (also in `make pnr`, after its units) |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 500,899 cells), from unknown registers in four states with the platform's cell models, in 33 to 52 s and 4.1 to 6.6 GB over four runs; also on the synthesized reduced and min tops of the last release | `make gates` (`make gates-reset`) |
-| gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed) | `make gates` (`make gates-traffic`) |
+| gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed); both passed again on commit 1880cb9, after the Chien term copies and the shell registers, on a gate build of 546,563 cells and 95,112 registers (a whole `make gates` of 28 minutes and 7.1 GB at peak, beside a CI run) | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 80.4 minutes of wall time and 159.0 CPU minutes (9,450 s user and 90 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, on commit 5f1d5fe, while layouts, synthesis and gate-level builds ran on the other six cores (each job took 10% to 30% more CPU than in an earlier two-core run of the same tests, which took 74.2 minutes and 144.8 CPU minutes); 207 tests passed, 0 failed; later commits added tests of about 280 CPU seconds | `make ci` |
 | CI time, `.ci/run` on more cores | none given | 24.6 minutes of wall time and 140.6 CPU minutes (8,360 s user and 78 s system) on six cores (`taskset -c 2-7`, so make ran six jobs), fresh clone, empty HOME, with the two-core run above on the other two cores for part of it; 207 tests passed, 0 failed, 31 mutant rows (28 killed, 2 proved, 1 waived), 21 of 21 proof tasks, coverage ok; no run on all eight cores was made | `make ci` |
 
