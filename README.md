@@ -190,7 +190,7 @@ count of the chunk notification log past 16 and 32 bits.
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
 | clock, whole top, slow corner | 575 MHz | default build met with 48 ps to spare by the layout estimate (941,616 cells, 141,604 registers, 80 RAM macros), latest path in sm_chunk from the first stage of the table pipeline to the start state of the scan; min build met with 3 ps (521,006 cells, 89,037 registers, 33 RAM macros), latest path in the offline record of sm_chunk from a capture FIFO to the bit-set compare of its read-modify-write; both on commit 1880cb9 | `make synth`, `make synth SYNTH_BUILD=min` |
 | clock, each unit alone, slow corner | 575 MHz | every unit met on commit 1880cb9: sm_regs 34 ps, sm_queue 2, sm_admin 108, sm_admin_log 38, sm_dma 5, sm_vector 4, sm_chunk 12, sm_wbuf 8, sm_sched 1, sm_media_route 326, sm_chan 30, sm_bch 14, sm_enc_source 241, sm_recover 3, and the BCH decoder alone (sm_bch_dec) 60 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
-| line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.6% and 91.9%, sm_wbuf 96.7% and 93.3%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
+| line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.9% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.6% and 91.9%, sm_wbuf 96.7% and 93.3%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites | `make coverage` |
 | formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
@@ -202,7 +202,7 @@ count of the chunk notification log past 16 and 32 bits.
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 500,899 cells), from unknown registers in four states with the platform's cell models, in 33 to 52 s and 4.1 to 6.6 GB over four runs; also on the synthesized reduced and min tops of the last release | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed); both passed again on commit 1880cb9, after the Chien term copies and the shell registers, on a gate build of 546,563 cells and 95,112 registers (a whole `make gates` of 28 minutes and 7.1 GB at peak, beside a CI run) | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 80.4 minutes of wall time and 159.0 CPU minutes (9,450 s user and 90 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, on commit 5f1d5fe, while layouts, synthesis and gate-level builds ran on the other six cores (each job took 10% to 30% more CPU than in an earlier two-core run of the same tests, which took 74.2 minutes and 144.8 CPU minutes); 207 tests passed, 0 failed; later commits added tests of about 280 CPU seconds | `make ci` |
-| CI time, `.ci/run` on more cores | none given | 24.6 minutes of wall time and 140.6 CPU minutes (8,360 s user and 78 s system) on six cores (`taskset -c 2-7`, so make ran six jobs), fresh clone, empty HOME, with the two-core run above on the other two cores for part of it; 207 tests passed, 0 failed, 31 mutant rows (28 killed, 2 proved, 1 waived), 21 of 21 proof tasks, coverage ok; no run on all eight cores was made | `make ci` |
+| CI time, `.ci/run` on more cores | none given | 33.2 minutes of wall time and 185.7 CPU minutes (11,137 s user and 106 s system) on six cores (`taskset -c 2-7`, so make ran six jobs), fresh clone, empty HOME, on commit 20e6243, with a gate-level simulation on one of those cores for the first minutes; 210 tests passed, 0 failed, 31 mutant rows (28 killed, 2 proved, 1 waived), 21 of 21 proof tasks, coverage ok. Each job takes more CPU when six run at once than on two cores, and every job now waits for the Verilator models; an earlier six-core run of commit 7e9dad7 took 24.6 minutes and 140.6 CPU minutes | `make ci` |
 
 ## Known issues
 
