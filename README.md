@@ -248,6 +248,17 @@ Work not yet done:
 
 Weaknesses found by review, probes or reasoning, and not yet fixed:
 
+- The `sm_bch` shell carries about 19,000 hold buffers on its input
+  paths, more than its other cells together, because its clock reaches the
+  slice registers about 420 ps after the clock port against a minimum
+  input delay of 20 ps (`make pnr-unit UNIT=sm_bch`).
+- The supply pins of the laid-out units have ring parts that are joined
+  only inside each unit, and the shell's IR analysis warns about them. A
+  fresh layout of `sm_chan` passes with other figures than its older row in
+  `pnr/README.rst`.
+- `top_record_more::RecordsUnderLoad` runs on the reduced build only. On
+  the max build it passed but took 490 s in the simulator, past that
+  suite's limit.
 - A busy timeout retires its die for good. No command brings it back into
   service, and its closed chunks also come back offline after `rst_n`. A
   timeout costs one record write on every other die (31 in the default
