@@ -419,12 +419,17 @@ Normal shutdown
   once the padding and any record writes have ended and the dies are idle.
   SHST reads 01 until then. As for a disable, no record write waits on a die
   that has timed out. RDY stays 1 and the queues stay until CC.EN is
-  cleared, after which SHST reads 00 again.
+  cleared.
 
 Abrupt shutdown
   CC.SHN = 10 (or 11) drains as a disable does, pads nothing, and then
   reports SHST = 10.
   Clearing CC.EN during a shutdown turns it into a disable.
+
+While the controller is off, SHST reads 10 when CC.SHN is not 00 and 00
+otherwise, one cycle behind CC.SHN. The controller is off from ``rst_n``, and
+from the cycle after a disable ends (RDY falls as it ends), until an enable
+is accepted. An enable that sets CFS leaves it off.
 
 CAP.TO is 1 s. It covers DRAIN_LIMIT at its reset value (233 ms), the longest
 program or erase timeout (29 ms at the reset values) and the drain, so
@@ -443,11 +448,16 @@ interrupt.
 Arbitration is round robin over all submission queues, the admin queue
 included, with CC.AMS = 000. With CC.AMS = 001 it is weighted round robin: the
 admin queue first, then the urgent class, then the high, medium and low
-classes by weight (weight + 1 commands a round), round robin within a class.
-Each grant fetches up to min(4, 2^AB) entries, AB being the Arbitration Burst,
-and a fetch also ends at the queue's wrap and at a 4 KiB page. I/O queue base
-addresses are taken as 4 KiB aligned. An I/O command is fetched only when a command tag is free and its
-completion queue has an entry that no other fetched command has been promised.
+classes by weight, round robin within a class. Each grant fetches up to
+min(4, 2^AB) entries, AB being the Arbitration Burst, and a fetch also ends at
+the queue's wrap and at a 4 KiB page. The high, medium and low classes each
+start a round with a credit of weight + 1 commands. A grant of one of them
+never fetches more entries than its class's credit left, and grants already
+picked count against that credit, so a class receives exactly weight + 1
+commands a round while it has commands ready. I/O queue base addresses are
+taken as 4 KiB aligned. An I/O command is fetched only when a command tag is
+free and its completion queue has an entry that no other fetched command has
+been promised.
 Commands in flight from every submission queue sharing that completion queue
 count against it. A full completion queue therefore never stops the fetch of
 queues bound to other completion queues.
@@ -1126,9 +1136,10 @@ data with Data Transfer Error, while entries that failed their check keep
 that status. On a data read for a write command, the
 entries whose data did not arrive fail with Data Transfer Error, and their
 word lines and every later reserved word line of that chunk are not
-programmed. On a data write for a read command, the entries whose data did
-not fully reach the host fail. Every command still gets exactly one
-completion. An error on a submission entry fetch or a completion entry write
+programmed. An error on a data write for a read command may leave the
+command's later entries unsent, and every entry whose data did not fully
+reach the host fails with Data Transfer Error. Every command still gets
+exactly one completion. An error on a submission entry fetch or a completion entry write
 sets CSTS.CFS.
 
 Failures
@@ -1405,11 +1416,12 @@ planes differ only in the plane bit, and plane 0 always goes first on the bus.
 Operation          Cycles
 =================  ==========================================================
 Two-plane program  for each page ``p`` of the word line: 80h, column 0 (2),
-                   plane 0 row of page ``3w + p`` (3), 8,753 data latch
-                   cycles, 11h (no busy); then 80h, column 0 (2), plane 1 row
-                   of the same page (3), 8,753 data latch cycles, and 1Ah for
-                   the lower and middle pages (no busy) or 10h for the upper
-                   page (busy for tPROG, both planes)
+                   plane 0 row of page ``3w + p`` (3), 8,754 data latch
+                   cycles for columns 0 to 17,507, 11h (no busy); then 80h,
+                   column 0 (2), plane 1 row of the same page (3), 8,754 data
+                   latch cycles for columns 0 to 17,507, and 1Ah for the
+                   lower and middle pages (no busy) or 10h for the upper page
+                   (busy for tPROG, both planes)
 Two-plane erase    60h, plane 0 row of page 0 (3); then 60h, plane 1 row of
                    page 0 (3), D0h; busy for tBERS, both planes
 =================  ==========================================================
@@ -1528,16 +1540,18 @@ the record of one die can retire another.
    chunk is closed when it does not decode and open otherwise.
 
 A chunk whose bit is set in its die's record is made offline at once, without
-probes, with WP = 0. Every chunk of a retired die other than its two record
-chunks is made offline at once, without probes, with WP = 768. A word line
-that does not decode counts as programmed, so its
+probes, with WP = 0. A chunk started after its die was retired, by a record
+mask or by a timeout earlier in the rebuild, is made offline at once, without
+probes, with WP = 768 whatever its record bit, unless it is one of the two
+record chunks. A word line that does not decode counts as programmed, so its
 sectors read back flagged and no data behind it is hidden, and the chunk can
 still be reset. A die that times out during the rebuild goes offline (see
 `Failures`_), its remaining probes end at once, and every chunk of it whose
 probes had not finished, apart from the two record chunks, is reported
 offline with WP = 768, because its state is unknown. Every read of such a
-chunk fails with Unrecovered Read Error. The rebuild still ends. Wear indexes
-restart at zero, because they are not kept on the media.
+chunk fails with Unrecovered Read Error. Which chunks of the die had
+finished their probes at the timeout is free. The rebuild still ends. Wear
+indexes restart at zero, because they are not kept on the media.
 
 The record chunks take steps 1 and 2 only, and their last programmed word
 line is then decoded whether or not the block is full. When that codeword
