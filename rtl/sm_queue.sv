@@ -160,6 +160,7 @@ module sm_queue
   logic winner_valid;
   logic [QID_W-1:0] winner_index;
   logic [2:0] winner_class;
+  logic [2:0] winner_limit;
   logic issue_valid;
   logic [QID_W-1:0] issue_sq;
   logic [2:0] issue_count;
@@ -167,8 +168,11 @@ module sm_queue
   logic [QID_W-1:0] issued_sq;
   logic [QID_W-1:0] issued_cq;
   logic [2:0] issued_count;
-  logic [2:0] issued_class;
   logic [9:0] issued_fetch;
+  logic refund_valid;
+  logic [2:0] refund_class;
+  logic [2:0] refund_count;
+  logic grant_pending;
   logic receive_valid;
   logic [QID_W-1:0] receive_sq;
   logic receive_error;
@@ -288,17 +292,20 @@ module sm_queue
       .weight_high  (admin_queue_arb.weight_high),
       .weight_medium(admin_queue_arb.weight_medium),
       .weight_low   (admin_queue_arb.weight_low),
+      .burst        (admin_queue_arb.burst),
       .sq_ready     (sq_ready),
       .sq_prio      (sq_prio_q),
       .busy         (busy),
       .grant_enable (fetch_enable),
       .advance      (advance),
-      .issue_valid  (issued_valid),
-      .issue_class  (issued_class),
-      .issue_count  (issued_count),
+      .grant_pending(grant_pending),
+      .refund_valid (refund_valid),
+      .refund_class (refund_class),
+      .refund_count (refund_count),
       .winner_valid (winner_valid),
       .winner_index (winner_index),
-      .winner_class (winner_class)
+      .winner_class (winner_class),
+      .winner_limit (winner_limit)
   );
 
   // SQE FETCH
@@ -308,6 +315,7 @@ module sm_queue
       .winner_valid          (winner_valid),
       .winner_index          (winner_index),
       .winner_class          (winner_class),
+      .winner_limit          (winner_limit),
       .advance               (advance),
       .busy                  (busy),
       .sq_size               (sq_size_span),
@@ -319,7 +327,6 @@ module sm_queue
       .tag_credit            (tag_credit_q),
       .admin_ok              (admin_ok),
       .fetch_enable          (fetch_enable),
-      .burst                 (admin_queue_arb.burst),
       .base_rd_en            (sq_base_rd_en),
       .base_rd_addr          (sq_base_rd_addr),
       .base_rd_data          (sq_base_rd_data),
@@ -330,8 +337,11 @@ module sm_queue
       .issued_sq             (issued_sq),
       .issued_cq             (issued_cq),
       .issued_count          (issued_count),
-      .issued_class          (issued_class),
       .issued_fetch          (issued_fetch),
+      .refund_valid          (refund_valid),
+      .refund_class          (refund_class),
+      .refund_count          (refund_count),
+      .grant_pending         (grant_pending),
       .receive_valid         (receive_valid),
       .receive_sq            (receive_sq),
       .receive_error         (receive_error),

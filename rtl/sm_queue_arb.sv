@@ -8,17 +8,20 @@ module sm_queue_arb
     input  logic [           7:0]      weight_high,    // zero based
     input  logic [           7:0]      weight_medium,
     input  logic [           7:0]      weight_low,
+    input  logic [           2:0]      burst,          // Arbitration Burst, log2
     input  logic [NUM_QUEUES-1:0]      sq_ready,       // SQ has entries and room to fetch them
     input  logic [NUM_QUEUES-1:0][1:0] sq_prio,        // WRR class of each SQ
     input  logic [NUM_QUEUES-1:0]      busy,           // SQ already in the fetch pipeline
     input  logic                       grant_enable,   // fetch allowed
     input  logic                       advance,        // fetch pipeline takes the winner
-    input  logic                       issue_valid,    // commands fetched, for the class credits
-    input  logic [           2:0]      issue_class,
-    input  logic [           2:0]      issue_count,
+    input  logic                       grant_pending,  // a later stage holds a grant
+    input  logic                       refund_valid,   // a grant left the pipeline
+    input  logic [           2:0]      refund_class,
+    input  logic [           2:0]      refund_count,   // entries it reserved and did not fetch
     output logic                       winner_valid,
     output logic [     QID_W-1:0]      winner_index,
-    output logic [           2:0]      winner_class
+    output logic [           2:0]      winner_class,
+    output logic [           2:0]      winner_limit    // entries the grant may fetch
 );
 
   // Classes. CLASS_ALL stands for every SQ in round-robin mode.
@@ -29,11 +32,22 @@ module sm_queue_arb
   localparam logic [2:0] CLASS_LOW = 3'd4;
   localparam logic [2:0] CLASS_ALL = 3'd5;
   localparam int CLASSES = 8;  // six classes, padded to what a class index addresses
+  localparam int WEIGHTED = 3;  // high, medium and low, from CLASS_HIGH up
   localparam int CREDIT_W = 9;
+  localparam int MAX_BURST = 4;
 
   localparam logic [1:0] PRIO_URGENT = 2'b00;
   localparam logic [1:0] PRIO_HIGH = 2'b01;
   localparam logic [1:0] PRIO_MEDIUM = 2'b10;
+
+  // ROUND SETTINGS
+  logic [  WEIGHTED-1:0][           7:0] weight;
+  logic [           2:0]                 burst_limit;
+  logic [           7:0]                 burst_less;  // burst limit minus one
+  logic [           2:0]                 burst_limit_q;
+  logic [  WEIGHTED-1:0][  CREDIT_W-1:0] round_credit_q;  // weight + 1
+  logic [  WEIGHTED-1:0][           2:0] round_grant_q;  // first grant of a round
+  logic [  WEIGHTED-1:0][  CREDIT_W-1:0] round_left_q;  // credit after the first grant
 
   // ELIGIBILITY STAGE
   logic [NUM_QUEUES-1:0]                 ready_q;
@@ -45,21 +59,60 @@ module sm_queue_arb
   logic [   CLASSES-1:0]                 class_any_q;
 
   // PICK STAGE
-  logic                                  wrr_mode;
+  logic                                  wrr_mode_q;
   logic [           2:0]                 class_pick;
   logic                                  credit_reload;
-  logic [  CREDIT_W-1:0]                 credit_high_q;
-  logic [  CREDIT_W-1:0]                 credit_medium_q;
-  logic [  CREDIT_W-1:0]                 credit_low_q;
+  logic                                  round_wait;
+  logic [  WEIGHTED-1:0][  CREDIT_W-1:0] credit_q;
+  logic [  WEIGHTED-1:0]                 credit_any;
+  logic [  WEIGHTED-1:0][           2:0] credit_grant;  // grant size on the credit left
+  logic [  WEIGHTED-1:0][           2:0] refund;
+  logic [  WEIGHTED-1:0][  CREDIT_W-1:0] credit_kept;
+  logic [  WEIGHTED-1:0][  CREDIT_W-1:0] credit_spent;
+  logic [  WEIGHTED-1:0]                 credit_load;
+  logic [  WEIGHTED-1:0][  CREDIT_W-1:0] credit_next;
   logic [   CLASSES-1:0][     QID_W-1:0] last_q;
   logic [NUM_QUEUES-1:0]                 request;
   logic                                  pick_valid;
   logic [     QID_W-1:0]                 pick_index;
+  logic [           2:0]                 pick_limit;
+  logic                                  take;
   logic                                  winner_valid_q;
   logic [     QID_W-1:0]                 winner_index_q;
   logic [           2:0]                 winner_class_q;
+  logic [           2:0]                 winner_limit_q;
 
-  assign wrr_mode = (ams == 3'b001);
+  // ROUND SETTINGS
+  // Registered, because CC.AMS, the weights and the burst come from other
+  // units and the credit path has no time for their logic. A new setting
+  // takes effect a cycle late, and a new weight at the next round.
+  assign weight = {weight_low, weight_medium, weight_high};
+
+  assign burst_limit = (burst >= 3'd2) ? 3'(MAX_BURST) : (3'd1 << burst);
+  assign burst_less = 8'(burst_limit - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wrr_mode_q     <= 1'b0;
+      burst_limit_q  <= 3'd1;
+      round_credit_q <= {WEIGHTED{CREDIT_W'(1)}};
+      round_grant_q  <= {WEIGHTED{3'd1}};
+      round_left_q   <= '0;
+    end else begin
+      wrr_mode_q    <= (ams == 3'b001);
+      burst_limit_q <= burst_limit;
+      for (int w = 0; w < WEIGHTED; w++) begin
+        round_credit_q[w] <= CREDIT_W'(weight[w]) + 1'b1;
+        if (weight[w] >= burst_less) begin
+          round_grant_q[w] <= burst_limit;
+          round_left_q[w]  <= CREDIT_W'(weight[w] - burst_less);
+        end else begin
+          round_grant_q[w] <= 3'(weight[w]) + 1'b1;
+          round_left_q[w]  <= '0;
+        end
+      end
+    end
+  end
 
   // ELIGIBILITY
   always_ff @(posedge clk or negedge rst_n) begin
@@ -97,22 +150,32 @@ module sm_queue_arb
   // CLASS CHOICE
   // Admin, then urgent, go first. High, medium and low share the rest by
   // weight, and every credit is reloaded once no waiting class has any left.
+  // A grant still in the pipeline may refund part of its credit, so the
+  // reload waits until every grant has left it.
+  always_comb begin
+    for (int w = 0; w < WEIGHTED; w++) begin
+      credit_any[w] = (credit_q[w] != '0);
+    end
+  end
+
   always_comb begin
     class_pick    = CLASS_ALL;
     credit_reload = 1'b0;
-    if (wrr_mode) begin
+    round_wait    = 1'b0;
+    if (wrr_mode_q) begin
       if (class_any_q[CLASS_ADMIN]) begin
         class_pick = CLASS_ADMIN;
       end else if (class_any_q[CLASS_URGENT]) begin
         class_pick = CLASS_URGENT;
-      end else if (class_any_q[CLASS_HIGH] && (credit_high_q != '0)) begin
+      end else if (class_any_q[CLASS_HIGH] && credit_any[0]) begin
         class_pick = CLASS_HIGH;
-      end else if (class_any_q[CLASS_MEDIUM] && (credit_medium_q != '0)) begin
+      end else if (class_any_q[CLASS_MEDIUM] && credit_any[1]) begin
         class_pick = CLASS_MEDIUM;
-      end else if (class_any_q[CLASS_LOW] && (credit_low_q != '0)) begin
+      end else if (class_any_q[CLASS_LOW] && credit_any[2]) begin
         class_pick = CLASS_LOW;
       end else begin
-        credit_reload = 1'b1;
+        credit_reload = !grant_pending && !winner_valid_q;
+        round_wait    = !credit_reload;
         if (class_any_q[CLASS_HIGH]) begin
           class_pick = CLASS_HIGH;
         end else if (class_any_q[CLASS_MEDIUM]) begin
@@ -124,7 +187,7 @@ module sm_queue_arb
     end
   end
 
-  assign request = ready_d_q & class_mask_d_q[class_pick] & ~busy;
+  assign request = round_wait ? '0 : ready_d_q & class_mask_d_q[class_pick] & ~busy;
 
   sm_queue_rr #(
       .N(NUM_QUEUES)
@@ -135,18 +198,40 @@ module sm_queue_arb
       .index  (pick_index)
   );
 
+  // GRANT SIZE
+  // A weighted grant fetches at most the credit its class has left, which
+  // already counts every grant picked before it.
+  always_comb begin
+    for (int w = 0; w < WEIGHTED; w++) begin
+      credit_grant[w] = (credit_q[w] >= CREDIT_W'(burst_limit_q)) ? burst_limit_q : credit_q[w][2:0];
+    end
+  end
+
+  always_comb begin
+    pick_limit = burst_limit_q;
+    for (int w = 0; w < WEIGHTED; w++) begin
+      if (class_pick == CLASS_HIGH + 3'(w)) begin
+        pick_limit = credit_reload ? round_grant_q[w] : credit_grant[w];
+      end
+    end
+  end
+
+  assign take = advance && pick_valid && grant_enable;
+
   // WINNER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       winner_valid_q <= 1'b0;
       winner_index_q <= '0;
       winner_class_q <= CLASS_ALL;
+      winner_limit_q <= '0;
       last_q         <= '0;
     end else if (advance) begin
-      winner_valid_q <= pick_valid && grant_enable;
+      winner_valid_q <= take;
       winner_index_q <= pick_index;
       winner_class_q <= class_pick;
-      if (pick_valid && grant_enable) begin
+      winner_limit_q <= pick_limit;
+      if (take) begin
         last_q[class_pick] <= pick_index;
       end
     end
@@ -155,29 +240,37 @@ module sm_queue_arb
   assign winner_valid = winner_valid_q;
   assign winner_index = winner_index_q;
   assign winner_class = winner_class_q;
+  assign winner_limit = winner_limit_q;
 
   // CLASS CREDITS
-  function automatic logic [CREDIT_W-1:0] spend(input logic [CREDIT_W-1:0] credit,
-                                                input logic [2:0] count);
-    return (credit > CREDIT_W'(count)) ? credit - CREDIT_W'(count) : '0;
-  endfunction
+  // The pick charges its class the whole grant. The fetch stage refunds what
+  // the grant could not take (tags, CQ room, SQ entries) before the round
+  // can end, so a class never fetches more than its weight + 1 in a round.
+  always_comb begin
+    for (int w = 0; w < WEIGHTED; w++) begin
+      refund[w] = (refund_valid && (refund_class == CLASS_HIGH + 3'(w))) ? refund_count : '0;
+      credit_kept[w] = credit_q[w] + CREDIT_W'(refund[w]);
+      credit_spent[w] = credit_q[w] + CREDIT_W'(refund[w]) - CREDIT_W'(credit_grant[w]);
+      credit_load[w] = (take && (credit_reload || (class_pick == CLASS_HIGH + 3'(w)))) || (refund[w] != '0);
+      if (take && credit_reload) begin
+        credit_next[w] = (class_pick == CLASS_HIGH + 3'(w)) ? round_left_q[w] : round_credit_q[w];
+      end else if (take && (class_pick == CLASS_HIGH + 3'(w))) begin
+        credit_next[w] = credit_spent[w];
+      end else begin
+        credit_next[w] = credit_kept[w];
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit_high_q   <= '0;
-      credit_medium_q <= '0;
-      credit_low_q    <= '0;
-    end else if (advance && pick_valid && grant_enable && credit_reload) begin
-      credit_high_q   <= CREDIT_W'(weight_high) + 1'b1;
-      credit_medium_q <= CREDIT_W'(weight_medium) + 1'b1;
-      credit_low_q    <= CREDIT_W'(weight_low) + 1'b1;
-    end else if (issue_valid) begin
-      case (issue_class)
-        CLASS_HIGH:   credit_high_q   <= spend(credit_high_q, issue_count);
-        CLASS_MEDIUM: credit_medium_q <= spend(credit_medium_q, issue_count);
-        CLASS_LOW:    credit_low_q    <= spend(credit_low_q, issue_count);
-        default: ;
-      endcase
+      credit_q <= '0;
+    end else begin
+      for (int w = 0; w < WEIGHTED; w++) begin
+        if (credit_load[w]) begin
+          credit_q[w] <= credit_next[w];
+        end
+      end
     end
   end
 

@@ -11,6 +11,7 @@ module sm_queue_fetch
     input  logic                  winner_valid,
     input  logic [     QID_W-1:0] winner_index,
     input  logic [           2:0] winner_class,
+    input  logic [           2:0] winner_limit,  // entries the grant may fetch
     output logic                  advance,
     output logic [NUM_QUEUES-1:0] busy,
 
@@ -24,7 +25,6 @@ module sm_queue_fetch
     input  logic [        TAG_W:0]            tag_credit,
     input  logic                              admin_ok,
     input  logic                              fetch_enable,
-    input  logic [            2:0]            burst,         // Arbitration Burst, log2
     output logic                              base_rd_en,
     output logic [      QID_W-1:0]            base_rd_addr,
     input  logic [     BASE_W-1:0]            base_rd_data,
@@ -37,8 +37,11 @@ module sm_queue_fetch
     output logic [QID_W-1:0] issued_sq,
     output logic [QID_W-1:0] issued_cq,
     output logic [      2:0] issued_count,
-    output logic [      2:0] issued_class,
     output logic [      9:0] issued_fetch,   // fetch pointer after the burst
+    output logic             refund_valid,   // a grant left the pipeline
+    output logic [      2:0] refund_class,
+    output logic [      2:0] refund_count,   // entries it reserved and did not fetch
+    output logic             grant_pending,  // a grant is in the pipeline or refunding
     output logic             receive_valid,  // one SQE arrived, or failed
     output logic [QID_W-1:0] receive_sq,
     output logic             receive_error,
@@ -74,6 +77,7 @@ module sm_queue_fetch
   logic ctx_valid_q;
   logic [QID_W-1:0] ctx_sq_q;
   logic [2:0] ctx_class_q;
+  logic [2:0] ctx_grant_q;
   logic [9:0] ctx_size_q;
   logic [9:0] ctx_fetch_q;
   logic [9:0] ctx_tail_q;
@@ -83,6 +87,7 @@ module sm_queue_fetch
   logic size_valid_q;
   logic [QID_W-1:0] size_sq_q;
   logic [2:0] size_class_q;
+  logic [2:0] size_grant_q;
   logic [QID_W-1:0] size_cq_q;
   logic [2:0] size_limit_q;  // SQEs the queue can give, up to four
   logic [MAX_BURST-1:0][9:0] size_next_q;  // fetch pointer after a burst of one to four
@@ -95,7 +100,6 @@ module sm_queue_fetch
   logic [10:0] available;
   logic [10:0] to_wrap;
   logic [6:0] to_page;
-  logic [2:0] burst_limit;
   logic [2:0] queue_limit;
 
   // ISSUE STAGE
@@ -104,7 +108,6 @@ module sm_queue_fetch
   logic [QID_W-1:0] issued_sq_q;
   logic [QID_W-1:0] issued_cq_q;
   logic [2:0] issued_count_q;
-  logic [2:0] issued_class_q;
   logic [9:0] issued_fetch_q;
   logic [9:0] credit_after_q;  // credit of issued_cq_q after the last burst
   logic [2:0] tag_limit;
@@ -112,6 +115,11 @@ module sm_queue_fetch
   logic credit_enough;
   logic [2:0] count;
   logic issue;
+  logic retire;
+  logic [2:0] unfetched;
+  logic refund_valid_q;
+  logic [2:0] refund_class_q;
+  logic [2:0] refund_count_q;
   logic rd_valid_q;
   sm_host_rd_req_t rd_q;
   logic [OUTSTANDING_W-1:0] outstanding_q;
@@ -171,6 +179,7 @@ module sm_queue_fetch
     if (advance && winner_valid) begin
       ctx_sq_q    <= winner_index;
       ctx_class_q <= winner_class;
+      ctx_grant_q <= winner_limit;
       ctx_size_q  <= sq_size[winner_index];
       ctx_fetch_q <= sq_fetch[winner_index];
       ctx_tail_q  <= sq_tail[winner_index];
@@ -180,15 +189,15 @@ module sm_queue_fetch
 
   // SIZING
   // A burst stops at the wrap of the queue and at a 4 KiB page, because the
-  // base is page aligned and 64 SQEs fill a page.
+  // base is page aligned and 64 SQEs fill a page. It never passes the grant,
+  // which the arbiter sized from the Arbitration Burst and the class credit.
   assign entries = {1'b0, ctx_size_q} + 1'b1;
   assign available   = (ctx_tail_q >= ctx_fetch_q) ? {1'b0, ctx_tail_q - ctx_fetch_q}
                                                    : entries - {1'b0, ctx_fetch_q - ctx_tail_q};
   assign to_wrap = entries - {1'b0, ctx_fetch_q};
   assign to_page = 7'd64 - {1'b0, ctx_fetch_q[5:0]};
-  assign burst_limit = (burst >= 3'd2) ? 3'(MAX_BURST) : (3'd1 << burst);
   assign queue_limit = min3(
-      min3(cap4(available), cap4(to_wrap)), min3(cap4({4'd0, to_page}), burst_limit)
+      min3(cap4(available), cap4(to_wrap)), min3(cap4({4'd0, to_page}), ctx_grant_q)
   );
 
   // SQE PAGE
@@ -221,6 +230,7 @@ module sm_queue_fetch
     if (advance && ctx_valid_q) begin
       size_sq_q    <= ctx_sq_q;
       size_class_q <= ctx_class_q;
+      size_grant_q <= ctx_grant_q;
       size_cq_q    <= ctx_cq_q;
       size_limit_q <= queue_limit;
       size_next_q  <= next_fetch;
@@ -295,7 +305,6 @@ module sm_queue_fetch
       issued_sq_q <= size_sq_q;
       issued_cq_q <= size_cq_q;
       issued_count_q <= count;
-      issued_class_q <= size_class_q;
       issued_fetch_q <= size_next_q[2'(count-1'b1)];
       credit_after_q <= credit_enough ? credit_now - 10'(other_limit) : '0;
     end
@@ -305,8 +314,34 @@ module sm_queue_fetch
   assign issued_sq = issued_sq_q;
   assign issued_cq = issued_cq_q;
   assign issued_count = issued_count_q;
-  assign issued_class = issued_class_q;
   assign issued_fetch = issued_fetch_q;
+
+  // GRANT REFUND
+  // Every grant leaves the sizing stage exactly once, fetched or not, and
+  // hands back to its class the entries it reserved at the pick and did not
+  // fetch.
+  assign retire = advance && size_valid_q;
+  assign unfetched = size_grant_q - count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refund_valid_q <= 1'b0;
+    end else begin
+      refund_valid_q <= retire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire) begin
+      refund_class_q <= size_class_q;
+      refund_count_q <= issue ? unfetched : size_grant_q;
+    end
+  end
+
+  assign refund_valid = refund_valid_q;
+  assign refund_class = refund_class_q;
+  assign refund_count = refund_count_q;
+  assign grant_pending = ctx_valid_q || size_valid_q || refund_valid_q;
 
   // SQE ASSEMBLY
   // Three beats wait in a buffer and the fourth completes the SQE, so the
