@@ -101,7 +101,22 @@ module sm_queue_checker
     input logic [NUM_VECTORS-1:0][7:0] coal_count,
     input logic [NUM_VECTORS-1:0][7:0] coal_ticks,
     input logic                        queue_log_cqe_error_valid,
-    input logic [   STATUS_W-1:0]      cqe_error_status
+    input logic [   STATUS_W-1:0]      cqe_error_status,
+
+    // ARBITRATION
+    input logic            arb_take,      // a grant is picked
+    input logic            arb_reload,    // and starts a round
+    input logic [2:0]      arb_class,
+    input logic [2:0]      arb_limit,
+    input logic [2:0][8:0] arb_credit,    // high, medium, low
+    input logic [2:0][7:0] arb_weight,
+    input logic [2:0]      arb_burst,     // Arbitration Burst, log2
+    input logic [2:0]      issue_grant,   // entries reserved by the grant that issues
+    input logic            issued_valid,
+    input logic [2:0]      issued_count,
+    input logic            refund_valid,
+    input logic [2:0]      refund_class,
+    input logic [2:0]      refund_count
 );
 
   localparam int ACK_DEPTH = 16;
@@ -618,6 +633,105 @@ module sm_queue_checker
                    queue_log_cqe_error_valid |-> (cqe_error_status != ST_SUCCESS))
   else $error("queue: error event for a successful completion");
 
+  // WEIGHTED ROUNDS
+  // A round starts at a credit reload with weight + 1 entries for each of
+  // the high, medium and low classes. Entries fetched in the round, entries
+  // reserved by grants still in the pipeline and the credit left must add up
+  // to that budget at every cycle.
+  localparam logic [2:0] CLASS_HIGH = 3'd2;
+  localparam int WEIGHTED = 3;
+
+  logic [WEIGHTED-1:0][7:0] weight_q;
+  logic [         2:0]      burst_entries_q;  // min(4, 2^AB)
+  logic [WEIGHTED-1:0][8:0] budget_q;
+  logic [WEIGHTED-1:0][8:0] used_q;
+  logic [WEIGHTED-1:0][8:0] reserved_q;
+  logic [WEIGHTED-1:0]      picked;
+  logic [WEIGHTED-1:0]      retired;
+
+  always_comb begin
+    for (int w = 0; w < WEIGHTED; w++) begin
+      picked[w]  = arb_take && (arb_class == CLASS_HIGH + 3'(w));
+      retired[w] = refund_valid && (refund_class == CLASS_HIGH + 3'(w));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      weight_q        <= '0;
+      burst_entries_q <= 3'd1;
+      budget_q        <= '0;
+      used_q          <= '0;
+      reserved_q      <= '0;
+    end else begin
+      weight_q        <= arb_weight;
+      burst_entries_q <= (arb_burst >= 3'd2) ? 3'd4 : (3'd1 << arb_burst);
+      for (int w = 0; w < WEIGHTED; w++) begin
+        if (arb_take && arb_reload) begin
+          budget_q[w] <= 9'(weight_q[w]) + 1'b1;
+          used_q[w]   <= '0;
+        end else if (retired[w] && issued_valid) begin
+          used_q[w] <= used_q[w] + 9'(issued_count);
+        end
+        reserved_q[w] <= reserved_q[w] + (picked[w] ? 9'(arb_limit) : '0)
+                       - (retired[w] ? 9'(refund_count) + (issued_valid ? 9'(issued_count) : '0) : '0);
+      end
+    end
+  end
+
+  for (genvar w = 0; w < WEIGHTED; w++) begin : g_round
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     picked[w] |-> (arb_limit != '0)
+                     && (arb_limit <= burst_entries_q)
+                     && (9'(arb_limit) <= (arb_reload ? 9'(weight_q[w]) + 1'b1 : arb_credit[w])))
+    else
+      $error("queue: grant of %0d entries exceeds the credit of class %0d", $sampled(arb_limit), w);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (retired[w] && issued_valid) |-> (10'(used_q[w]) + 10'(issued_count) <= 10'(budget_q[w])))
+    else
+      $error(
+          "queue: class %0d fetched %0d entries in a round of %0d",
+          w,
+          $sampled(
+              used_q[w] + 9'(issued_count)
+          ),
+          $sampled(
+              budget_q[w]
+          )
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     10'(arb_credit[w]) + 10'(reserved_q[w]) + 10'(used_q[w]) == 10'(budget_q[w]))
+    else
+      $error(
+          "queue: class %0d credit %0d, reserved %0d and fetched %0d do not make its round of %0d",
+          w,
+          $sampled(
+              arb_credit[w]
+          ),
+          $sampled(
+              reserved_q[w]
+          ),
+          $sampled(
+              used_q[w]
+          ),
+          $sampled(
+              budget_q[w]
+          )
+      );
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (arb_take && arb_reload) |-> (reserved_q[w] == '0) && !retired[w])
+    else $error("queue: round reloaded with a grant of class %0d in the pipeline", w);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> (issue_count <= issue_grant))
+  else
+    $error(
+        "queue: fetch of %0d SQEs on a grant of %0d", $sampled(issue_count), $sampled(issue_grant)
+    );
+
 endmodule
 
 bind sm_queue sm_queue_checker u_queue_checker (
@@ -710,5 +824,18 @@ bind sm_queue sm_queue_checker u_queue_checker (
     .coal_count                (u_irq.count_q),
     .coal_ticks                (u_irq.ticks_q),
     .queue_log_cqe_error_valid (queue_log_cqe_error_valid),
-    .cqe_error_status          (queue_log_cqe_error.status)
+    .cqe_error_status          (queue_log_cqe_error.status),
+    .arb_take                  (u_arb.take),
+    .arb_reload                (u_arb.credit_reload),
+    .arb_class                 (u_arb.class_pick),
+    .arb_limit                 (u_arb.pick_limit),
+    .arb_credit                (u_arb.credit_q),
+    .arb_weight                (u_arb.weight),
+    .arb_burst                 (admin_queue_arb.burst),
+    .issue_grant               (u_fetch.size_grant_q),
+    .issued_valid              (issued_valid),
+    .issued_count              (issued_count),
+    .refund_valid              (refund_valid),
+    .refund_class              (refund_class),
+    .refund_count              (refund_count)
 );
