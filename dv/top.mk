@@ -84,7 +84,7 @@ top_irq_time_MODULES := test_irq_time
 top_offline_MODULES  := test_offline test_rebuild_open test_note_events
 top_chan_limits_MODULES := test_chan_settings test_stuck_record
 top_rates_MODULES    := test_rates
-top_min_MODULES      := test_builds
+top_min_MODULES      := test_builds test_arbitration
 top_max_MODULES      := test_builds
 top_q3_MODULES       := test_builds test_queue_errors test_queue_limits
 

@@ -1,6 +1,8 @@
 import pyuvm
 from cocotb.triggers import Timer
 
+from tb.arbitration import (QPRIO_HIGH, QPRIO_LOW, QPRIO_MEDIUM, WeightedRounds, arbitration_dword,
+                             fetch_behind_held_reads)
 from tb.config import (CLOCK_PERIOD_PS, FID_ARBITRATION, REG_CC, REG_CSTS, REG_DOORBELL, REG_DRAIN_LIMIT, REG_MSIX_PBA,
                        SECTORS_PER_WORDLINE, ST_SUCCESS, ST_UNWRITTEN)
 from tb.env import SmTest
@@ -180,6 +182,44 @@ class WeightedRoundRobin(QueueTest):
         if not (0.7 * expected_high <= ratio_high <= 1.3 * expected_high) \
                 or not (0.7 * expected_medium <= ratio_medium <= 1.3 * expected_medium):
             env.fail(f"fetch shares {shares} do not follow the weights {high + 1}:{medium + 1}:{low + 1}")
+        await env.finish()
+
+
+@pyuvm.test()
+class WeightedRoundRobinClassCredit(QueueTest):
+    watchdog_cycles = 300_000
+
+    async def body(self):
+        env = self.env
+        host = env.host
+        await env.start(pairs=0, ams=1)
+        weights = {QPRIO_HIGH: 5, QPRIO_MEDIUM: 2, QPRIO_LOW: 0}
+        burst = 0
+        command = await host.set_features(FID_ARBITRATION, arbitration_dword(burst, weights[QPRIO_LOW],
+                                                                             weights[QPRIO_MEDIUM],
+                                                                             weights[QPRIO_HIGH]))
+        env.expect_status(command, ST_SUCCESS)
+        priorities = {1: QPRIO_HIGH, 2: QPRIO_MEDIUM, 3: QPRIO_LOW, 4: QPRIO_HIGH}
+        for qid, priority in priorities.items():
+            await host.program_msix(qid)
+            env.expect_status(await host.create_cq(qid, 64, vector=qid), ST_SUCCESS)
+            env.expect_status(await host.create_sq(qid, 64, qid, priority=priority), ST_SUCCESS)
+
+        # THREE CLASSES WAITING BEHIND A HELD READ CHANNEL
+        counts = {1: 30, 2: 30, 3: 10, 4: 30}
+        lbas = {qid: [self.unwritten_lba(qid * 100 + index) for index in range(count)]
+                for qid, count in counts.items()}
+        commands, reads = await fetch_behind_held_reads(env, lbas)
+
+        # WHOLE ROUNDS OF 6, 3 AND 1
+        rounds = WeightedRounds(priorities, counts, weights, burst)
+        rounds.split(reads)
+        env.log.info("SQ of each fetched entry: %s", rounds.order())
+        errors = rounds.check()
+        if errors:
+            env.fail("; ".join(errors[:4]))
+        if rounds.checked < 5:
+            env.fail(f"only {rounds.checked} whole rounds with work in every class, at least 5 are needed")
         await env.finish()
 
 
