@@ -154,6 +154,39 @@ Whether a command waiting for its LBA list still waits at admission is left
 to the design, so the Abort test accepts either answer as long as the Abort
 and the command's completion agree.
 
+Weighted round robin
+--------------------
+
+Two tests hold the weighted round robin to the interface specification's
+rule of weight + 1 commands a round for each class, counted in SQE entries
+fetched.
+
+=================================  ==========  ===================================
+Test                               Suite       Queues and Arbitration feature
+=================================  ==========  ===================================
+``WeightedRoundRobinClassCredit``  top_queues  SQ 1 and 4 high, SQ 2 medium, SQ 3
+                                               low, HPW 5, MPW 2, LPW 0, AB 0
+``WeightedRoundRobinBurstCredit``  top_min     SQ 1 high, SQ 2 low, HPW 7, LPW 1,
+                                               AB 2
+=================================  ==========  ===================================
+
+The host holds ARREADY low while the commands are placed and every doorbell
+is rung, so that all classes have work when the first SQE read is accepted.
+Each command is a one-entry read of an unwritten sector and must complete
+once with Unwritten. The SQE reads are taken in the order the host accepts
+them. A round serves the high, medium and low classes in that order, so a
+read from a class ahead of the one before it starts a new round. We skip the
+first round, which may have been granted before the last doorbell, and check
+every later round that ends with work left in every class:
+
+- each class has exactly weight + 1 entries in the round;
+- no read carries more than min(4, 2^AB) entries;
+- in a class with several queues, each run of as many grants as it has queues
+  takes every queue once.
+
+The class credit test needs five such rounds and the burst credit test four,
+and each fails with fewer.
+
 Reports
 -------
 
