@@ -62,7 +62,11 @@ module sm_queue_arb
   logic                                  wrr_mode_q;
   logic [           2:0]                 class_pick;
   logic                                  credit_reload;
-  logic                                  round_wait;
+  logic                                  class_wait;  // chosen class may not pick yet
+  logic [  WEIGHTED-1:0][           2:0] flight_q;  // grants of the class not yet refunded
+  logic [  WEIGHTED-1:0]                 flight_any;
+  logic [  WEIGHTED-1:0]                 flight_up;
+  logic [  WEIGHTED-1:0]                 flight_down;
   logic [  WEIGHTED-1:0][  CREDIT_W-1:0] credit_q;
   logic [  WEIGHTED-1:0]                 credit_any;
   logic [  WEIGHTED-1:0][           2:0] credit_grant;  // grant size on the credit left
@@ -147,11 +151,40 @@ module sm_queue_arb
     end
   end
 
+  // GRANTS IN FLIGHT
+  always_comb begin
+    for (int w = 0; w < WEIGHTED; w++) begin
+      flight_up[w]   = take && (class_pick == CLASS_HIGH + 3'(w));
+      flight_down[w] = refund_valid && (refund_class == CLASS_HIGH + 3'(w));
+      flight_any[w]  = (flight_q[w] != '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      for (int w = 0; w < WEIGHTED; w++) begin
+        if (flight_up[w] && !flight_down[w]) begin
+          flight_q[w] <= flight_q[w] + 1'b1;
+        end else if (!flight_up[w] && flight_down[w]) begin
+          flight_q[w] <= flight_q[w] - 1'b1;
+        end
+      end
+    end
+  end
+
   // CLASS CHOICE
   // Admin, then urgent, go first. High, medium and low share the rest by
   // weight, and every credit is reloaded once no waiting class has any left.
   // A grant still in the pipeline may refund part of its credit, so the
   // reload waits until every grant has left it.
+  //
+  // A ready class whose credit is spent holds the pick while a grant of its
+  // own is in flight, because that grant may still hand credit back (its SQ
+  // ran short of the lagging ready flag, or tags or CQ room ran out). Moving
+  // on would serve the next class and then return to this one in the same
+  // round.
   always_comb begin
     for (int w = 0; w < WEIGHTED; w++) begin
       credit_any[w] = (credit_q[w] != '0);
@@ -161,21 +194,24 @@ module sm_queue_arb
   always_comb begin
     class_pick    = CLASS_ALL;
     credit_reload = 1'b0;
-    round_wait    = 1'b0;
+    class_wait    = 1'b0;
     if (wrr_mode_q) begin
       if (class_any_q[CLASS_ADMIN]) begin
         class_pick = CLASS_ADMIN;
       end else if (class_any_q[CLASS_URGENT]) begin
         class_pick = CLASS_URGENT;
-      end else if (class_any_q[CLASS_HIGH] && credit_any[0]) begin
+      end else if (class_any_q[CLASS_HIGH] && (credit_any[0] || flight_any[0])) begin
         class_pick = CLASS_HIGH;
-      end else if (class_any_q[CLASS_MEDIUM] && credit_any[1]) begin
+        class_wait = !credit_any[0];
+      end else if (class_any_q[CLASS_MEDIUM] && (credit_any[1] || flight_any[1])) begin
         class_pick = CLASS_MEDIUM;
-      end else if (class_any_q[CLASS_LOW] && credit_any[2]) begin
+        class_wait = !credit_any[1];
+      end else if (class_any_q[CLASS_LOW] && (credit_any[2] || flight_any[2])) begin
         class_pick = CLASS_LOW;
+        class_wait = !credit_any[2];
       end else begin
         credit_reload = !grant_pending && !winner_valid_q;
-        round_wait    = !credit_reload;
+        class_wait    = !credit_reload;
         if (class_any_q[CLASS_HIGH]) begin
           class_pick = CLASS_HIGH;
         end else if (class_any_q[CLASS_MEDIUM]) begin
@@ -187,7 +223,7 @@ module sm_queue_arb
     end
   end
 
-  assign request = round_wait ? '0 : ready_d_q & class_mask_d_q[class_pick] & ~busy;
+  assign request = class_wait ? '0 : ready_d_q & class_mask_d_q[class_pick] & ~busy;
 
   sm_queue_rr #(
       .N(NUM_QUEUES)
