@@ -19,6 +19,7 @@ module sm_queue_arb_formal
 );
 
   localparam logic [2:0] CLASS_HIGH = 3'd2;
+  localparam logic [2:0] CLASS_LOW = 3'd4;
   localparam int WEIGHTED = 3;
 
   // RESET
@@ -128,7 +129,9 @@ module sm_queue_arb_formal
   logic [WEIGHTED-1:0][8:0] used_q;
   logic [WEIGHTED-1:0][8:0] reserved_q;
   logic [WEIGHTED-1:0][8:0] staged;  // grants held by the stages
+  logic [WEIGHTED-1:0][2:0] flights;  // and their number
   logic [WEIGHTED-1:0]      picked;
+  logic [WEIGHTED-1:0]      passed;  // a lower class is picked
   logic [WEIGHTED-1:0]      retired;
   logic [         2:0]      burst_entries_q;
 
@@ -140,6 +143,11 @@ module sm_queue_arb_formal
                 + ((ctx_valid_q && (ctx_class_q == CLASS_HIGH + 3'(w))) ? 9'(ctx_grant_q) : '0)
                 + ((size_valid_q && (size_class_q == CLASS_HIGH + 3'(w))) ? 9'(size_grant_q) : '0)
                 + (retired[w] ? 9'(refund_count_q) + 9'(taken_q) : '0);
+      flights[w] = 3'(winner_valid && (winner_class == CLASS_HIGH + 3'(w)))
+                 + 3'(ctx_valid_q && (ctx_class_q == CLASS_HIGH + 3'(w)))
+                 + 3'(size_valid_q && (size_class_q == CLASS_HIGH + 3'(w)))
+                 + 3'(retired[w]);
+      passed[w] = u_dut.take && (u_dut.class_pick > CLASS_HIGH + 3'(w)) && (u_dut.class_pick <= CLASS_LOW);
     end
   end
 
@@ -168,9 +176,11 @@ module sm_queue_arb_formal
 
   // PROPERTIES
   // A grant never passes min(4, 2^AB) or the credit its class has left, a
-  // round starts only with no grant of it in the stages, and no class
-  // fetches more than weight + 1 entries in a round. The stage sums and the
-  // settings registers are helpers that let the induction close.
+  // round starts only with no grant of it in the stages, no class fetches
+  // more than weight + 1 entries in a round, and a ready class is passed over
+  // only with no credit left and none to come back. The stage sums and
+  // counts and the settings registers are helpers that let the induction
+  // close.
   always_comb begin
     if (rst_n) begin
       assert (u_dut.burst_limit_q == burst_entries_q);
@@ -182,6 +192,10 @@ module sm_queue_arb_formal
         assert (10'(u_dut.credit_q[w]) + 10'(reserved_q[w]) + 10'(used_q[w]) == 10'(budget_q[w]));
         assert (used_q[w] <= budget_q[w]);
         assert (budget_q[w] <= 9'd256);
+        assert (u_dut.flight_q[w] == flights[w]);
+        if (passed[w] && u_dut.class_any_q[CLASS_HIGH+3'(w)]) begin
+          assert ((u_dut.credit_q[w] == '0) && (reserved_q[w] == '0));
+        end
         if (picked[w]) begin
           assert ((u_dut.pick_limit != '0) && (u_dut.pick_limit <= burst_entries_q));
           if (u_dut.credit_reload) begin

@@ -107,6 +107,7 @@ module sm_queue_checker
     input logic            arb_take,      // a grant is picked
     input logic            arb_reload,    // and starts a round
     input logic [2:0]      arb_class,
+    input logic [2:0]      arb_ready,     // high, medium and low have a ready SQ
     input logic [2:0]      arb_limit,
     input logic [2:0][8:0] arb_credit,    // high, medium, low
     input logic [2:0][7:0] arb_weight,
@@ -639,6 +640,7 @@ module sm_queue_checker
   // reserved by grants still in the pipeline and the credit left must add up
   // to that budget at every cycle.
   localparam logic [2:0] CLASS_HIGH = 3'd2;
+  localparam logic [2:0] CLASS_LOW = 3'd4;
   localparam int WEIGHTED = 3;
 
   logic [WEIGHTED-1:0][7:0] weight_q;
@@ -724,6 +726,22 @@ module sm_queue_checker
     assert property (@(posedge clk) disable iff (!rst_n)
                      (arb_take && arb_reload) |-> (reserved_q[w] == '0) && !retired[w])
     else $error("queue: round reloaded with a grant of class %0d in the pipeline", w);
+
+    // A lower class is served only once a ready class can get no credit back
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     (arb_take && arb_ready[w] && (arb_class > CLASS_HIGH + 3'(w)) && (arb_class <= CLASS_LOW))
+                     |-> (arb_credit[w] == '0) && (reserved_q[w] == '0))
+    else
+      $error(
+          "queue: class %0d passed over with credit %0d and %0d entries in flight",
+          w,
+          $sampled(
+              arb_credit[w]
+          ),
+          $sampled(
+              reserved_q[w]
+          )
+      );
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> (issue_count <= issue_grant))
@@ -828,6 +846,7 @@ bind sm_queue sm_queue_checker u_queue_checker (
     .arb_take                  (u_arb.take),
     .arb_reload                (u_arb.credit_reload),
     .arb_class                 (u_arb.class_pick),
+    .arb_ready                 (u_arb.class_any_q[4:2]),
     .arb_limit                 (u_arb.pick_limit),
     .arb_credit                (u_arb.credit_q),
     .arb_weight                (u_arb.weight),
