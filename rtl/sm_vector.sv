@@ -223,6 +223,7 @@ module sm_vector
   logic         [CREDIT_RET_W-1:0] credit_return;
   logic                            write_entry_done;
   logic                            slot_taken;
+  logic         [             1:0] slots_held;
   logic         [  FILL_CNT_W-1:0] fill_used;
 
   sm_vector_admit u_admit (
@@ -244,6 +245,7 @@ module sm_vector
       .credit_return         (credit_return),
       .write_entry_done      (write_entry_done),
       .slot_taken            (slot_taken),
+      .slots_held            (slots_held),
       .fill_used             (fill_used),
       .adm_valid             (adm_valid),
       .adm_ready             (adm_ready),
@@ -335,6 +337,7 @@ module sm_vector
       .credit_return               (credit_return),
       .write_entry_done            (write_entry_done),
       .slot_taken                  (slot_taken),
+      .slots_held                  (slots_held),
       .fill_used                   (fill_used)
   );
 

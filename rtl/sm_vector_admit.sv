@@ -25,6 +25,7 @@ module sm_vector_admit
     input logic [CREDIT_RET_W-1:0] credit_return,  // admitted credits that made no op
     input logic write_entry_done,  // an admitted write entry left the check
     input logic slot_taken,  // a slot left the free list
+    input logic [1:0] slots_held,  // taken slots not yet used by an entry
     input logic [FILL_CNT_W-1:0] fill_used,  // fills queued or waiting on their reservation
 
     // ADMITTED COMMANDS
@@ -309,6 +310,7 @@ module sm_vector_admit
   logic        [CREDIT_RET_W-1:0] credit_return_q;
   logic                           write_entry_done_q;
   logic        [             1:0] slot_taken_q;  // pops the free count may not show yet
+  logic        [        SLOT_W:0] free_count_q;
   logic                           read_charged;
   logic                           write_charged;
 
@@ -326,9 +328,12 @@ module sm_vector_admit
   assign credits_next = (credits_sum > CREDIT_SUM_W'(NUM_OPS - MEDIA_OPS)) ? CREDIT_W'(NUM_OPS - MEDIA_OPS)
                                                                            : CREDIT_W'(credits_sum);
 
-  // A slot pop and the end of its promise arrive together, and the promise
-  // ends a cycle later here, when the free count already shows the pop. The
-  // pops of the last two cycles are still taken off in case that count lags.
+  // Slots leave the free list ahead of their entries and wait in dispatch,
+  // so the spare figure adds those held back. A slot's use and the end of
+  // its promise arrive together, and the promise ends a cycle later here.
+  // The free count is registered on arrival, since the port leaves it half
+  // a cycle, and the pops of the last two cycles are taken off because that
+  // count lags them.
   assign slots_promised_next = slots_promised_q - SLOT_CNT_W'(write_entry_done_q)
                              + SLOT_CNT_W'(write_charge_q);
   assign fill_promised_next = fill_promised_q - FILL_CNT_W'(write_entry_done_q)
@@ -337,7 +342,9 @@ module sm_vector_admit
   // The spare figures are summed from the registers rather than from the
   // next promise counts, to keep one adder between flops.
   assign slots_spare_next = $signed(
-      SLOT_SPARE_W'(wbuf_vector_free_count)
+      SLOT_SPARE_W'(free_count_q)
+  ) + $signed(
+      SLOT_SPARE_W'(slots_held)
   ) - $signed(
       SLOT_SPARE_W'(slots_promised_q)
   ) + $signed(
@@ -373,6 +380,7 @@ module sm_vector_admit
       credit_return_q    <= '0;
       write_entry_done_q <= 1'b0;
       slot_taken_q       <= '0;
+      free_count_q       <= '0;
     end else begin
       credits_q <= credits_next;
       slots_promised_q <= slots_promised_next;
@@ -384,6 +392,7 @@ module sm_vector_admit
       credit_return_q <= credit_return;
       write_entry_done_q <= write_entry_done;
       slot_taken_q <= {slot_taken_q[0], slot_taken};
+      free_count_q <= wbuf_vector_free_count;
     end
   end
 

@@ -61,7 +61,8 @@ module sm_vector_dispatch
     // RESOURCE RETURNS
     output logic [CREDIT_RET_W-1:0] credit_return,
     output logic                    write_entry_done,
-    output logic                    slot_taken,
+    output logic                    slot_taken,        // a slot left the free list
+    output logic [             1:0] slots_held,        // taken from the buffer, not yet used
     output logic [  FILL_CNT_W-1:0] fill_used
 );
 
@@ -361,26 +362,52 @@ module sm_vector_dispatch
                    && (source_q.slice == pend_slice_q + 1'b1);
 
   // OUTPUT ROOM
-  logic err_in_ready;
-  logic bufrd_in_ready;
-  logic op_in_ready;
-  logic reserve_in_ready;
-  logic drop_in_ready;
-  logic copy_dest_in_ready;
-  logic opid_ok;
-  logic slot_ok;
+  logic              err_in_ready;
+  logic              bufrd_in_ready;
+  logic              op_in_ready;
+  logic              reserve_in_ready;
+  logic              drop_in_ready;
+  logic              copy_dest_in_ready;
+  logic              opid_ok;
+  logic              slot_ok;
+
+  // SLOT INTAKE
+  // Slots wait in a two-entry queue, so the ready returned to the buffer
+  // comes from its count. The op id is taken straight from the scheduler's
+  // port, and its ready says only that dispatch would use an id this cycle,
+  // so neither ready follows the valids.
+  logic [SLOT_W-1:0] slot;
+  logic              take_slot;
 
   assign opid_ok = sched_vector_opid_valid;
-  assign slot_ok = wbuf_vector_slot_valid;
+
+  sm_fifo #(
+      .WIDTH(SLOT_W),
+      .DEPTH(2)
+  ) u_slots (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wbuf_vector_slot_valid),
+      .in_ready (vector_wbuf_slot_ready),
+      .in_data  (wbuf_vector_slot),
+      .out_valid(slot_ok),
+      .out_ready(take_slot),
+      .out_data (slot),
+      .count    (slots_held)
+  );
+
+  assign slot_taken = wbuf_vector_slot_valid && vector_wbuf_slot_ready;
 
   // ACTIONS
   // A NAND read waits in the pending register for the next sectors of its
   // page. Anything else that goes to the scheduler waits until it has left,
   // so every die sees its ops in check order.
   logic flush_wanted;
+  logic flush_ready;
   logic flush;
+  logic go_ready;  // all but the op id is there
+  logic needs_opid;
   logic go;
-  logic take_opid;
   logic consumes_op;
 
   assign flush_wanted = pend_valid_q
@@ -388,32 +415,36 @@ module sm_vector_dispatch
                       || (head_valid_q && (((route_q == ROUTE_NAND) && !merge)
                                          || ((route_q == ROUTE_WRITE) && !copy_merge)
                                          || (route_q == ROUTE_ERASE))));
-  assign flush = flush_wanted && opid_ok && op_in_ready;
+  assign flush_ready = flush_wanted && op_in_ready;
+  assign flush = flush_ready && opid_ok;
 
   always_comb begin
     // A copy destination that failed drops its source's reader reference,
     // and one that passed reports a failed source.
     case (route_q)
-      ROUTE_ERROR: go = err_in_ready && (!copy_dest || !source_q.hit || drop_in_ready);
-      ROUTE_BUFFER: go = bufrd_in_ready;
-      ROUTE_NAND: go = merge || !pend_valid_q || flush;
+      ROUTE_ERROR: go_ready = err_in_ready && (!copy_dest || !source_q.hit || drop_in_ready);
+      ROUTE_BUFFER: go_ready = bufrd_in_ready;
+      ROUTE_NAND: go_ready = merge || !pend_valid_q || flush;
       ROUTE_WRITE:
-      go = (!pend_valid_q || copy_merge) && slot_ok && reserve_in_ready
-                      && (!wl_first || opid_ok) && (!wl_last || op_in_ready)
+      go_ready = (!pend_valid_q || copy_merge) && slot_ok && reserve_in_ready
+                      && (!wl_last || op_in_ready)
                       && (!copy_dest || (source_nand ? copy_dest_in_ready : err_in_ready));
-      ROUTE_ERASE: go = !pend_valid_q && opid_ok && op_in_ready;
-      ROUTE_SOURCE: go = 1'b1;
-      default: go = 1'b0;
+      ROUTE_ERASE: go_ready = !pend_valid_q && op_in_ready;
+      ROUTE_SOURCE: go_ready = 1'b1;
+      default: go_ready = 1'b0;
     endcase
   end
 
+  // A flush needs a pending read and an id-taking head needs none, so at
+  // most one id is asked for in a cycle.
+  assign needs_opid = ((route_q == ROUTE_WRITE) && wl_first) || (route_q == ROUTE_ERASE);
+  assign go = go_ready && (!needs_opid || opid_ok);
   assign head_pop = head_valid_q && go;
   assign consumes_op = ((route_q == ROUTE_NAND) && !merge) || ((route_q == ROUTE_WRITE) && wl_first)
                     || (route_q == ROUTE_ERASE);
-  assign take_opid   = flush || (head_pop && (((route_q == ROUTE_WRITE) && wl_first) || (route_q == ROUTE_ERASE)));
 
-  assign vector_sched_opid_ready = take_opid;
-  assign vector_wbuf_slot_ready = head_pop && (route_q == ROUTE_WRITE);
+  assign vector_sched_opid_ready = flush_ready || (head_valid_q && go_ready && needs_opid);
+  assign take_slot = head_pop && (route_q == ROUTE_WRITE);
 
   // A copy settles its source's credit at the destination, and gives back
   // the word-line credits it did not use at its last destination. Only an
@@ -435,7 +466,6 @@ module sm_vector_dispatch
   end
 
   assign write_entry_done = head_pop && head_q.slot;
-  assign slot_taken = head_pop && (route_q == ROUTE_WRITE);
 
   // PENDING READ AND RUN STATE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -651,7 +681,7 @@ module sm_vector_dispatch
   assign reserve_in.reserve.window = window;
   assign reserve_in.reserve.wl     = head_q.wl;
   assign reserve_in.reserve.index  = {head_q.page, head_q.slice};
-  assign reserve_in.reserve.slot   = wbuf_vector_slot;
+  assign reserve_in.reserve.slot   = slot;
   assign reserve_in.tag            = head_q.tag;
   assign reserve_in.entry          = head_q.entry;
   assign reserve_in.source         = source_q.slot;
@@ -667,7 +697,7 @@ module sm_vector_dispatch
   // before the die returns its data.
   assign copy_dest_in.tag   = head_q.tag;
   assign copy_dest_in.entry = head_q.entry;
-  assign copy_dest_in.slot  = wbuf_vector_slot;
+  assign copy_dest_in.slot  = slot;
 
   assign drop_in.kind       = SCOPY_DROP_SOURCE;
   assign drop_in.source     = source_q.slot;

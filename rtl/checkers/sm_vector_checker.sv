@@ -81,7 +81,11 @@ module sm_vector_checker
     input logic [     TAG_W-1:0] taken_tag,
     input logic [  STATUS_W-1:0] taken_status,
     input logic                  taken_reserved,
-    input logic [  NUM_TAGS-1:0] tag_requested
+    input logic [  NUM_TAGS-1:0] tag_requested,
+    input logic                  opid_used,
+    input logic                  slot_valid,
+    input logic [    SLOT_W-1:0] slot,
+    input logic                  slot_take
 );
 
   // HANDSHAKES
@@ -225,6 +229,23 @@ module sm_vector_checker
       .ready(sched_vector_op_ready),
       .payload(vector_sched_op)
   );
+
+  // slot queue inside dispatch
+  sm_hs_checker #(
+      .WIDTH(SLOT_W),
+      .NAME ("slot queue")
+  ) u_slot_queue_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(slot_valid),
+      .ready(slot_take),
+      .payload(slot)
+  );
+
+  // The op id is asked for only when dispatch would use it.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sched_vector_opid_valid && vector_sched_opid_ready |-> opid_used)
+  else $error("op id %0d taken and not used", sched_vector_opid);
 
   // TAG LIFE
   // Every message of a tag follows its header, and host transfers follow its PRPs.
@@ -495,5 +516,9 @@ bind sm_vector sm_vector_checker u_vector_checker (
     .taken_tag(u_admit.taken_tag),
     .taken_status(u_admit.take.status),
     .taken_reserved(u_admit.take.reserved),
-    .tag_requested(u_front.requested_q)
+    .tag_requested(u_front.requested_q),
+    .opid_used(u_dispatch.flush || (u_dispatch.head_pop && u_dispatch.needs_opid)),
+    .slot_valid(u_dispatch.slot_ok),
+    .slot(u_dispatch.slot),
+    .slot_take(u_dispatch.take_slot)
 );
