@@ -141,6 +141,85 @@ module sm_wbuf
     end
   end
 
+  // PORT INTAKE
+  // Host fills, corrected copy data, reader drops and copy requests pass
+  // through two-entry slices, so the readies on these ports come from flops
+  // and not from the arbitration behind them. Nothing is taken during the
+  // initial sweep.
+  logic                       host_wr_valid;
+  sm_dram_wr_t                host_wr;
+  logic                       host_wr_ready;
+  logic                       host_wr_in_ready;
+  logic                       nand_wr_valid;
+  sm_dram_wr_t                nand_wr;
+  logic                       nand_wr_ready;
+  logic                       nand_wr_in_ready;
+  logic                       dma_drop_valid;
+  logic          [SLOT_W-1:0] dma_drop_slot;
+  logic                       dma_drop_ready;
+  logic                       dma_drop_in_ready;
+  logic                       copy_req_valid;
+  sm_slot_copy_t              copy_req;
+  logic                       copy_req_ready;
+  logic                       copy_req_in_ready;
+
+  assign wbuf_dma_wr_ready      = host_wr_in_ready && !init_active_q;
+  assign wbuf_dma_copy_wr_ready = nand_wr_in_ready && !init_active_q;
+  assign wbuf_dma_drop_ready    = dma_drop_in_ready && !init_active_q;
+  assign wbuf_vector_copy_ready = copy_req_in_ready && !init_active_q;
+
+  sm_skid #(
+      .WIDTH($bits(sm_dram_wr_t))
+  ) u_host_wr_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_wbuf_wr_valid && !init_active_q),
+      .in_ready (host_wr_in_ready),
+      .in_data  (dma_wbuf_wr),
+      .out_valid(host_wr_valid),
+      .out_ready(host_wr_ready),
+      .out_data (host_wr)
+  );
+
+  sm_skid #(
+      .WIDTH($bits(sm_dram_wr_t))
+  ) u_nand_wr_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_wbuf_copy_wr_valid && !init_active_q),
+      .in_ready (nand_wr_in_ready),
+      .in_data  (dma_wbuf_copy_wr),
+      .out_valid(nand_wr_valid),
+      .out_ready(nand_wr_ready),
+      .out_data (nand_wr)
+  );
+
+  sm_skid #(
+      .WIDTH(SLOT_W)
+  ) u_drop_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_wbuf_drop_valid && !init_active_q),
+      .in_ready (dma_drop_in_ready),
+      .in_data  (dma_wbuf_drop_slot),
+      .out_valid(dma_drop_valid),
+      .out_ready(dma_drop_ready),
+      .out_data (dma_drop_slot)
+  );
+
+  sm_skid #(
+      .WIDTH($bits(sm_slot_copy_t))
+  ) u_copy_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_wbuf_copy_valid && !init_active_q),
+      .in_ready (copy_req_in_ready),
+      .in_data  (vector_wbuf_copy),
+      .out_valid(copy_req_valid),
+      .out_ready(copy_req_ready),
+      .out_data (copy_req)
+  );
+
   // REFERENCE UPDATES
   // The window engine never waits, so lookups and residency drops reach the
   // counts in the order the engine saw them. A reservation comes next: its
@@ -179,12 +258,12 @@ module sm_wbuf
   // reader drops from buffer reads go ahead of those from slot copies
   assign reserve_take = !win_ref_valid && reserve_pending && !init_active_q;
   assign fill_request = wr_end_valid && fill_end_room;
-  assign drop_request = (dma_wbuf_drop_valid || copy_drop_valid) && !init_active_q;
-  assign drop_slot = dma_wbuf_drop_valid ? dma_wbuf_drop_slot : copy_drop_slot;
+  assign drop_request = (dma_drop_valid || copy_drop_valid) && !init_active_q;
+  assign drop_slot = dma_drop_valid ? dma_drop_slot : copy_drop_slot;
   assign fill_take    = !win_ref_valid && !reserve_pending && fill_request && (!drop_request || !turn_drop_q);
   assign drop_take    = !win_ref_valid && !reserve_pending && drop_request && (!fill_request || turn_drop_q);
 
-  assign wbuf_dma_drop_ready = drop_take && dma_wbuf_drop_valid;
+  assign dma_drop_ready = drop_take && dma_drop_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,14 +462,14 @@ module sm_wbuf
   logic              slot_copy_wr_valid;
   sm_dram_wr_t       slot_copy_wr;
 
-  assign stream_valid[WR_HOST]      = dma_wbuf_wr_valid && !init_active_q;
-  assign stream_beat[WR_HOST]       = dma_wbuf_wr;
-  assign stream_valid[WR_NAND_COPY] = dma_wbuf_copy_wr_valid && !init_active_q;
-  assign stream_beat[WR_NAND_COPY]  = dma_wbuf_copy_wr;
+  assign stream_valid[WR_HOST]      = host_wr_valid;
+  assign stream_beat[WR_HOST]       = host_wr;
+  assign stream_valid[WR_NAND_COPY] = nand_wr_valid;
+  assign stream_beat[WR_NAND_COPY]  = nand_wr;
   assign stream_valid[WR_SLOT_COPY] = slot_copy_wr_valid;
   assign stream_beat[WR_SLOT_COPY]  = slot_copy_wr;
-  assign wbuf_dma_wr_ready          = stream_ready[WR_HOST];
-  assign wbuf_dma_copy_wr_ready     = stream_ready[WR_NAND_COPY];
+  assign host_wr_ready              = stream_ready[WR_HOST];
+  assign nand_wr_ready              = stream_ready[WR_NAND_COPY];
 
   sm_wbuf_wrarb #(
       .N(3)
@@ -446,15 +525,15 @@ module sm_wbuf
   logic                   copy_data_ready;
   logic                   copy_drop_ready;
 
-  assign copy_drop_ready = drop_take && !dma_wbuf_drop_valid;
+  assign copy_drop_ready = drop_take && !dma_drop_valid;
 
   sm_wbuf_copy u_copy (
       .clk       (clk),
       .rst_n     (rst_n),
       .hold      (reserve_pending || init_active_q),
-      .req_valid (vector_wbuf_copy_valid),
-      .req       (vector_wbuf_copy),
-      .req_ready (wbuf_vector_copy_ready),
+      .req_valid (copy_req_valid),
+      .req       (copy_req),
+      .req_ready (copy_req_ready),
       .rd_valid  (copy_rd_valid),
       .rd_slot   (copy_rd_slot),
       .rd_ready  (copy_rd_ready),
@@ -566,6 +645,7 @@ module sm_wbuf
                      && !copy_busy && !vector_wbuf_copy_valid && !dma_wbuf_copy_wr_valid
                      && !vector_wbuf_lookup_valid && !vector_wbuf_reserve_valid && !dma_wbuf_wr_valid
                      && !dma_wbuf_rd_valid && !dma_wbuf_drop_valid && (bch_wbuf_rd_valid == '0)
+                     && !host_wr_valid && !nand_wr_valid && !dma_drop_valid && !copy_req_valid
                      && !chunk_wbuf_attach_valid && !recover_wbuf_ev_valid;
     end
   end

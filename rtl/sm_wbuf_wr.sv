@@ -291,12 +291,28 @@ module sm_wbuf_wr
       .count    (track_count)
   );
 
-  assign m_dram_bready = track_valid && track_head.has_write && (!track_head.fill_end || end_take);
-  assign end_valid = track_valid && track_head.fill_end && (!track_head.has_write || m_dram_bvalid);
+  // The response that ends a fill waits in a register for the count update,
+  // so the ready on the response channel never depends on its valid.
+  logic response_held_q;
+  logic response_take;
+
+  assign m_dram_bready = track_valid && track_head.has_write && !response_held_q;
+  assign response_take = m_dram_bvalid && m_dram_bready;
+  assign end_valid = track_valid && track_head.fill_end && (!track_head.has_write || response_held_q);
   assign end_slot = track_head.slot;
   assign end_cancel = !track_head.has_write;
   assign end_copy = track_head.copy;
-  assign track_pop     = track_head.has_write ? (m_dram_bvalid && m_dram_bready) : (track_valid && end_take);
+  assign track_pop = track_head.fill_end ? (end_valid && end_take) : response_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_held_q <= 1'b0;
+    end else if (track_pop) begin
+      response_held_q <= 1'b0;
+    end else if (response_take && track_head.fill_end) begin
+      response_held_q <= 1'b1;
+    end
+  end
 
   assign busy = head_valid || open_q || m_dram_awvalid || w_data_valid || track_valid;
 

@@ -97,11 +97,68 @@ module sm_wbuf_checker
     input logic                                      rd_stray_data,
     input logic                                      free_in_ready,
     input logic                                      free_push,
-    input logic                                      init_active_q
+    input logic                                      init_active_q,
+    input logic                                      host_wr_valid,
+    input sm_dram_wr_t                               host_wr,
+    input logic                                      host_wr_ready,
+    input logic                                      nand_wr_valid,
+    input sm_dram_wr_t                               nand_wr,
+    input logic                                      nand_wr_ready,
+    input logic                                      dma_drop_valid,
+    input logic            [      SLOT_W-1:0]        dma_drop_slot,
+    input logic                                      dma_drop_ready,
+    input logic                                      copy_req_valid,
+    input sm_slot_copy_t                             copy_req,
+    input logic                                      copy_req_ready
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // HANDSHAKES
+  // port intake slices
+  sm_hs_checker #(
+      .WIDTH($bits(sm_dram_wr_t)),
+      .NAME ("host write slice")
+  ) u_host_wr_slice_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(host_wr_valid),
+      .ready(host_wr_ready),
+      .payload(host_wr)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_dram_wr_t)),
+      .NAME ("copy write slice")
+  ) u_nand_wr_slice_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(nand_wr_valid),
+      .ready(nand_wr_ready),
+      .payload(nand_wr)
+  );
+
+  sm_hs_checker #(
+      .WIDTH(SLOT_W),
+      .NAME ("drop slice")
+  ) u_drop_slice_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(dma_drop_valid),
+      .ready(dma_drop_ready),
+      .payload(dma_drop_slot)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_slot_copy_t)),
+      .NAME ("copy request slice")
+  ) u_copy_slice_hs (
+      .clk(clk),
+      .rst_n(rst_n),
+      .valid(copy_req_valid),
+      .ready(copy_req_ready),
+      .payload(copy_req)
+  );
+
   sm_hs_checker #(
       .WIDTH($bits(sm_lookup_req_t)),
       .NAME ("vector_wbuf_lookup")
@@ -532,5 +589,17 @@ bind sm_wbuf sm_wbuf_checker u_wbuf_checker (
     .rd_stray_data               (rd_stray_data),
     .free_in_ready               (free_in_ready),
     .free_push                   (free_push),
-    .init_active_q               (init_active_q)
+    .init_active_q               (init_active_q),
+    .host_wr_valid               (host_wr_valid),
+    .host_wr                     (host_wr),
+    .host_wr_ready               (host_wr_ready),
+    .nand_wr_valid               (nand_wr_valid),
+    .nand_wr                     (nand_wr),
+    .nand_wr_ready               (nand_wr_ready),
+    .dma_drop_valid              (dma_drop_valid),
+    .dma_drop_slot               (dma_drop_slot),
+    .dma_drop_ready              (dma_drop_ready),
+    .copy_req_valid              (copy_req_valid),
+    .copy_req                    (copy_req),
+    .copy_req_ready              (copy_req_ready)
 );
