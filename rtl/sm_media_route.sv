@@ -39,28 +39,67 @@ module sm_media_route
 
   localparam int FREE_DEPTH = 4;
 
-  logic start_media;
-  logic end_media;
+  typedef struct packed {
+    logic       media;
+    sm_op_end_t op_end;
+  } end_entry_t;
 
-  assign start_media         = (sched_start.dest == DEST_MEDIA);
-  assign end_media           = (sched_end.op.dest == DEST_MEDIA);
+  // Every stream crosses a skid buffer here, so each output and each
+  // returned ready comes from a flop. The ports on both sides belong to
+  // other units, whose budgets leave no time for logic in between.
 
   // STARTS
-  // A media op start carries nothing that a later stage needs.
-  assign recover_start_valid = sched_start_valid && !start_media;
-  assign recover_start       = sched_start;
-  assign sched_start_ready   = start_media || recover_start_ready;
+  // A media op start carries nothing that a later stage needs. It is taken
+  // whenever the buffer has room and then dropped.
+  logic start_in_valid;
+
+  assign start_in_valid = sched_start_valid && (sched_start.dest != DEST_MEDIA);
+
+  sm_skid #(
+      .WIDTH($bits(sm_op_t))
+  ) u_start (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (start_in_valid),
+      .in_ready (sched_start_ready),
+      .in_data  (sched_start),
+      .out_valid(recover_start_valid),
+      .out_ready(recover_start_ready),
+      .out_data (recover_start)
+  );
 
   // ENDS
-  logic free_in_ready;
-  logic media_take;
+  end_entry_t end_in;
+  end_entry_t end_head;
+  logic       end_valid;
+  logic       end_ready;
+  logic       free_in_ready;
+  logic       media_take;
 
-  assign recover_end_valid = sched_end_valid && !end_media;
-  assign recover_end       = sched_end;
-  assign media_end_valid   = sched_end_valid && end_media && free_in_ready;
-  assign media_end         = sched_end;
-  assign media_take        = media_end_valid && media_end_ready;
-  assign sched_end_ready   = end_media ? (media_end_ready && free_in_ready) : recover_end_ready;
+  assign end_in.media  = (sched_end.op.dest == DEST_MEDIA);
+  assign end_in.op_end = sched_end;
+
+  sm_skid #(
+      .WIDTH($bits(end_entry_t))
+  ) u_end (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sched_end_valid),
+      .in_ready (sched_end_ready),
+      .in_data  (end_in),
+      .out_valid(end_valid),
+      .out_ready(end_ready),
+      .out_data (end_head)
+  );
+
+  // A media op end is offered only while its id has a place in the free
+  // queue. Nothing else fills that queue, so the offer holds until taken.
+  assign recover_end_valid = end_valid && !end_head.media;
+  assign recover_end = end_head.op_end;
+  assign media_end_valid = end_valid && end_head.media && free_in_ready;
+  assign media_end = end_head.op_end;
+  assign media_take = media_end_valid && media_end_ready;
+  assign end_ready = end_head.media ? (media_end_ready && free_in_ready) : recover_end_ready;
 
   // FREES
   // sm_recover's frees go first. A media op id waits in a short queue.
@@ -68,6 +107,8 @@ module sm_media_route
   logic [                OP_W-1:0] media_free;
   logic                            media_free_pop;
   logic [$clog2(FREE_DEPTH+1)-1:0] media_free_count;
+  logic                            free_out_valid;
+  logic [                OP_W-1:0] free_out;
 
   sm_fifo #(
       .WIDTH(OP_W),
@@ -77,18 +118,33 @@ module sm_media_route
       .rst_n    (rst_n),
       .in_valid (media_take),
       .in_ready (free_in_ready),
-      .in_data  (sched_end.op.id),
+      .in_data  (end_head.op_end.op.id),
       .out_valid(media_free_valid),
       .out_ready(media_free_pop),
       .out_data (media_free),
       .count    (media_free_count)
   );
 
-  assign sched_free_valid   = recover_free_valid || media_free_valid;
-  assign sched_free         = recover_free_valid ? recover_free : media_free;
-  assign recover_free_ready = sched_free_ready;
-  assign media_free_pop     = !recover_free_valid && sched_free_ready;
+  assign free_out_valid = recover_free_valid || media_free_valid;
+  assign free_out       = recover_free_valid ? recover_free : media_free;
+  assign media_free_pop = !recover_free_valid && recover_free_ready;
 
-  assign idle               = (media_free_count == '0);
+  sm_skid #(
+      .WIDTH(OP_W)
+  ) u_free_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (free_out_valid),
+      .in_ready (recover_free_ready),
+      .in_data  (free_out),
+      .out_valid(sched_free_valid),
+      .out_ready(sched_free_ready),
+      .out_data (sched_free)
+  );
+
+  // IDLE
+  // A skid buffer holds a second entry only behind a valid output, so the
+  // output valids tell whether the buffers are empty.
+  assign idle = (media_free_count == '0) && !recover_start_valid && !end_valid && !sched_free_valid;
 
 endmodule
