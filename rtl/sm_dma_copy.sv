@@ -39,6 +39,42 @@ module sm_dma_copy
   localparam int ROW_ADDR_W = TAG_W + ENTRY_W;
   localparam int CW_BEAT_W = 6;  // 64 beats a codeword
 
+  // INPUT SLICES
+  // Records and failures are taken into slices, so that their ready comes
+  // from a flop and not from the pick.
+  logic          dest_head_valid;
+  logic          dest_head_ready;
+  sm_copy_dest_t dest_head;
+  logic          fail_head_valid;
+  logic          fail_head_ready;
+  sm_copy_fail_t fail_head;
+
+  sm_skid #(
+      .WIDTH($bits(sm_copy_dest_t))
+  ) u_dest_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dest_valid),
+      .in_ready (dest_ready),
+      .in_data  (dest),
+      .out_valid(dest_head_valid),
+      .out_ready(dest_head_ready),
+      .out_data (dest_head)
+  );
+
+  sm_skid #(
+      .WIDTH($bits(sm_copy_fail_t))
+  ) u_fail_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fail_valid),
+      .in_ready (fail_ready),
+      .in_data  (fail),
+      .out_valid(fail_head_valid),
+      .out_ready(fail_head_ready),
+      .out_data (fail_head)
+  );
+
   // One row per tag and entry. A codeword is written once, and a repeat from
   // a retry pass is drained, so the write that completes the row carries the
   // fill's last flag and nothing lands after it. A failed source cancels the
@@ -109,18 +145,20 @@ module sm_dma_copy
   logic                   current_last;
   logic [DRAM_DATA_W-1:0] current_data;
 
-  assign granted_tag   = cw_meta[decoder_bounded(cw_index)].tag;
+  assign granted_tag = cw_meta[decoder_bounded(cw_index)].tag;
   assign granted_entry = cw_meta[decoder_bounded(cw_index)].entry;
-  assign granted_cw    = cw_meta[decoder_bounded(cw_index)].cw;
+  assign granted_cw = cw_meta[decoder_bounded(cw_index)].cw;
   assign current_valid = cw_valid[decoder_bounded(decoder_q)];
-  assign current_last  = cw_last[decoder_bounded(decoder_q)];
-  assign current_data  = cw_data[decoder_bounded(decoder_q)];
+  assign current_last = cw_last[decoder_bounded(decoder_q)];
+  assign current_data = cw_data[decoder_bounded(decoder_q)];
 
-  assign pick_dest  = (state_q == ST_IDLE) && dest_valid;
-  assign pick_fail  = (state_q == ST_IDLE) && !dest_valid && fail_valid;
-  assign pick_cw    = (state_q == ST_IDLE) && !dest_valid && !fail_valid && cw_any && unit_room;
-  assign dest_ready = pick_dest;
-  assign fail_ready = pick_fail;
+  assign pick_dest = (state_q == ST_IDLE) && dest_head_valid;
+  assign pick_fail = (state_q == ST_IDLE) && !dest_head_valid && fail_head_valid;
+  assign dest_head_ready = pick_dest;
+  assign fail_head_ready = pick_fail;
+
+  assign pick_cw = (state_q == ST_IDLE) && !dest_head_valid && !fail_head_valid
+                && cw_any && unit_room;
 
   // ROW TABLE
   // The rows sit on one-port RAM. The sequence never reads and writes them
@@ -137,16 +175,16 @@ module sm_dma_copy
   row_t                  row_wr_data;
 
   assign row_rd_en = pick_fail || pick_cw;
-  assign row_dest = '{slot: dest.slot, written: '0, failed: 1'b0, good: '0};
+  assign row_dest = '{slot: dest_head.slot, written: '0, failed: 1'b0, good: '0};
   assign row_wr_en = pick_dest || (state_q == ST_DECIDE);
   assign row_wr_data = pick_dest ? row_dest : row_new;
 
   always_comb begin
     row_addr = {tag_q, entry_q};
     if (pick_dest) begin
-      row_addr = {dest.tag, dest.entry};
+      row_addr = {dest_head.tag, dest_head.entry};
     end else if (pick_fail) begin
-      row_addr = {fail.tag, fail.entry};
+      row_addr = {fail_head.tag, fail_head.entry};
     end else if (pick_cw) begin
       row_addr = {granted_tag, granted_entry};
     end
@@ -194,10 +232,13 @@ module sm_dma_copy
                    && (!is_cw_q || cw_write);
 
   // SEQUENCE
-  logic cw_take;
-  logic stream_end;
+  logic        cw_take;
+  logic        stream_end;
+  logic        beat_valid;  // into the write slice
+  logic        beat_ready;
+  sm_dram_wr_t beat;
 
-  assign cw_take    = (state_q == ST_STREAM) && current_valid && (!write_q || wr_ready);
+  assign cw_take    = (state_q == ST_STREAM) && current_valid && (!write_q || beat_ready);
   assign stream_end = cw_take && current_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,7 +260,7 @@ module sm_dma_copy
           end
         end
         default: begin
-          if (wr_ready) begin
+          if (beat_ready) begin
             state_q <= ST_IDLE;
           end
         end
@@ -234,10 +275,10 @@ module sm_dma_copy
     if (pick_fail || pick_cw) begin
       is_cw_q     <= pick_cw;
       decoder_q   <= cw_index;
-      tag_q       <= pick_fail ? fail.tag : granted_tag;
-      entry_q     <= pick_fail ? fail.entry : granted_entry;
+      tag_q       <= pick_fail ? fail_head.tag : granted_tag;
+      entry_q     <= pick_fail ? fail_head.entry : granted_entry;
       cw_q        <= granted_cw;
-      fail_good_q <= fail.good;
+      fail_good_q <= fail_head.good;
     end
     if (state_q == ST_DECIDE) begin
       write_q  <= cw_write;
@@ -250,13 +291,14 @@ module sm_dma_copy
   // OUTPUTS
   always_comb begin
     cw_ready = '0;
-    cw_ready[decoder_bounded(decoder_q)] = (state_q == ST_STREAM) && (!write_q || wr_ready);
+    cw_ready[decoder_bounded(decoder_q)] = (state_q == ST_STREAM) && (!write_q || beat_ready);
   end
 
-  assign wr_valid = ((state_q == ST_STREAM) && write_q && current_valid) || (state_q == ST_CANCEL);
+  assign beat_valid = ((state_q == ST_STREAM) && write_q && current_valid)
+                   || (state_q == ST_CANCEL);
 
   always_comb begin
-    wr_beat = '{
+    beat = '{
         slot: slot_q,
         beat: {cw_q, beat_q},
         data: current_data,
@@ -264,9 +306,24 @@ module sm_dma_copy
         cancel: 1'b0
     };
     if (state_q == ST_CANCEL) begin
-      wr_beat = '{slot: slot_q, beat: '0, data: '0, last: 1'b1, cancel: 1'b1};
+      beat = '{slot: slot_q, beat: '0, data: '0, last: 1'b1, cancel: 1'b1};
     end
   end
+
+  // The beats pass a slice on their way out, which keeps the decoder's
+  // stream and the buffer's ready apart.
+  sm_skid #(
+      .WIDTH($bits(sm_dram_wr_t))
+  ) u_wr_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_valid),
+      .in_ready (beat_ready),
+      .in_data  (beat),
+      .out_valid(wr_valid),
+      .out_ready(wr_ready),
+      .out_data (wr_beat)
+  );
 
   // UNIT REPORTS
   sm_xfer_done_t unit_in;
@@ -294,7 +351,8 @@ module sm_dma_copy
 
   // one codeword is in flight at most, so one free place is enough
   assign unit_room = (unit_count != 2'd2);
-  assign idle      = (state_q == ST_IDLE) && !dest_valid && !fail_valid && (cw_valid == '0) && (unit_count == '0);
+  assign idle      = (state_q == ST_IDLE) && !dest_valid && !fail_valid && !dest_head_valid
+                  && !fail_head_valid && !wr_valid && (cw_valid == '0) && (unit_count == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;

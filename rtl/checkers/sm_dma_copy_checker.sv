@@ -13,6 +13,15 @@ module sm_dma_copy_checker
     input logic                             wr_valid,
     input sm_dram_wr_t                      wr_beat,
     input logic                             wr_ready,
+    input logic                             dest_head_valid,
+    input sm_copy_dest_t                    dest_head,
+    input logic                             dest_head_ready,
+    input logic                             fail_head_valid,
+    input sm_copy_fail_t                    fail_head,
+    input logic                             fail_head_ready,
+    input logic                             beat_valid,
+    input sm_dram_wr_t                      beat,
+    input logic                             beat_ready,
     input logic                             unit_valid,
     input sm_xfer_done_t                    unit,
     input logic                             unit_ready,
@@ -54,6 +63,40 @@ module sm_dma_copy_checker
       .valid  (wr_valid),
       .ready  (wr_ready),
       .payload(wr_beat)
+  );
+
+  // slice sides inside the writer
+  sm_hs_checker #(
+      .WIDTH($bits(sm_copy_dest_t)),
+      .NAME ("copy destination slice")
+  ) u_dest_head_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (dest_head_valid),
+      .ready  (dest_head_ready),
+      .payload(dest_head)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_copy_fail_t)),
+      .NAME ("copy source failure slice")
+  ) u_fail_head_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fail_head_valid),
+      .ready  (fail_head_ready),
+      .payload(fail_head)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_dram_wr_t)),
+      .NAME ("copy write slice")
+  ) u_beat_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (beat_valid),
+      .ready  (beat_ready),
+      .payload(beat)
   );
 
   sm_hs_checker #(
@@ -124,23 +167,32 @@ module sm_dma_copy_checker
 endmodule
 
 bind sm_dma_copy sm_dma_copy_checker u_dma_copy_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .dest_valid   (dest_valid),
-    .dest         (dest),
-    .dest_ready   (dest_ready),
-    .fail_valid   (fail_valid),
-    .fail         (fail),
-    .fail_ready   (fail_ready),
-    .wr_valid     (wr_valid),
-    .wr_beat      (wr_beat),
-    .wr_ready     (wr_ready),
-    .unit_valid   (unit_valid),
-    .unit         (unit),
-    .unit_ready   (unit_ready),
-    .cw_ready     (cw_ready),
-    .unit_in_ready(unit_in_ready),
-    .stream_end   (stream_end),
-    .row_rd_en    (row_rd_en),
-    .row_wr_en    (row_wr_en)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .dest_valid     (dest_valid),
+    .dest           (dest),
+    .dest_ready     (dest_ready),
+    .fail_valid     (fail_valid),
+    .fail           (fail),
+    .fail_ready     (fail_ready),
+    .wr_valid       (wr_valid),
+    .wr_beat        (wr_beat),
+    .wr_ready       (wr_ready),
+    .dest_head_valid(dest_head_valid),
+    .dest_head      (dest_head),
+    .dest_head_ready(dest_head_ready),
+    .fail_head_valid(fail_head_valid),
+    .fail_head      (fail_head),
+    .fail_head_ready(fail_head_ready),
+    .beat_valid     (beat_valid),
+    .beat           (beat),
+    .beat_ready     (beat_ready),
+    .unit_valid     (unit_valid),
+    .unit           (unit),
+    .unit_ready     (unit_ready),
+    .cw_ready       (cw_ready),
+    .unit_in_ready  (unit_in_ready),
+    .stream_end     (stream_end),
+    .row_rd_en      (row_rd_en),
+    .row_wr_en      (row_wr_en)
 );
