@@ -84,6 +84,35 @@ module sm_dma_prp
     end
   end
 
+  // REQUEST REGISTER
+  // A request waits here one cycle before its setup, so that the ready to
+  // sm_vector comes from a flop. A setup takes two cycles, so one place
+  // keeps the rate. sm_vector goes on as soon as the request is taken,
+  // so the old state of its tag is dropped from then on (see TAG FLAGS).
+  logic        hold_valid_q;
+  sm_prp_req_t hold_q;
+  logic        request_push;
+  logic        setup_accept;
+
+  assign dma_vector_prp_ready = live_q && !hold_valid_q;
+  assign request_push = vector_dma_prp_valid && dma_vector_prp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= 1'b0;
+    end else if (request_push) begin
+      hold_valid_q <= 1'b1;
+    end else if (setup_accept) begin
+      hold_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_push) begin
+      hold_q <= vector_dma_prp;
+    end
+  end
+
   // PAGE TABLES
   // Page 0 of every tag sits in a register file of its own. Pages 1 to 64
   // sit two to a word in one-port RAM (see PORT SHARING).
@@ -108,8 +137,8 @@ module sm_dma_prp
       .rd_addr(lookup_pick_tag),
       .rd_data(page0_rd_data),
       .wr_en  (page0_wr_en),
-      .wr_addr(vector_dma_prp.tag),
-      .wr_data(vector_dma_prp.prp1[HOST_ADDR_W-1:PAGE_OFS_W])
+      .wr_addr(hold_q.tag),
+      .wr_data(hold_q.prp1[HOST_ADDR_W-1:PAGE_OFS_W])
   );
 
   sm_ram_sp #(
@@ -131,7 +160,6 @@ module sm_dma_prp
   logic       [HOST_ADDR_W-1:3] set_prp2_q;
   logic       [ PAGE_IDX_W-1:0] set_left_q;
   logic       [ PAGE_IDX_W-1:0] setup_pages;  // pages after the first
-  logic                         setup_accept;
   logic                         setup_second_write;
   logic                         setup_done;
   logic                         setup_walk;
@@ -144,12 +172,10 @@ module sm_dma_prp
   logic                         write_push;
   logic                         write_room;
 
-  assign setup_pages = {1'b0, vector_dma_prp.last_entry}
-                     + PAGE_IDX_W'(vector_dma_prp.prp1[PAGE_OFS_W-1:0] != '0);
+  assign setup_pages = {1'b0, hold_q.last_entry} + PAGE_IDX_W'(hold_q.prp1[PAGE_OFS_W-1:0] != '0);
 
-  assign dma_vector_prp_ready = live_q && (set_state_q == SET_IDLE)
-                             && ((setup_pages < PAGE_IDX_W'(2)) || (walk_valid_q != '1));
-  assign setup_accept = vector_dma_prp_valid && dma_vector_prp_ready;
+  assign setup_accept = hold_valid_q && (set_state_q == SET_IDLE)
+                     && ((setup_pages < PAGE_IDX_W'(2)) || (walk_valid_q != '1));
   assign page0_wr_en = setup_accept;
 
   assign setup_second_write = (set_state_q == SET_PAGES) && (set_kind_q == PAGES_TWO)
@@ -170,8 +196,8 @@ module sm_dma_prp
 
   always_ff @(posedge clk) begin
     if (setup_accept) begin
-      set_tag_q <= vector_dma_prp.tag;
-      set_prp2_q <= vector_dma_prp.prp2[HOST_ADDR_W-1:3];
+      set_tag_q <= hold_q.tag;
+      set_prp2_q <= hold_q.prp2[HOST_ADDR_W-1:3];
       set_left_q <= setup_pages;
       set_kind_q <= (setup_pages == '0) ? PAGES_ONE
                   : (setup_pages == PAGE_IDX_W'(1)) ? PAGES_TWO : PAGES_LIST;
@@ -180,7 +206,7 @@ module sm_dma_prp
 
   always_ff @(posedge clk) begin
     if (setup_accept) begin
-      prp_offset[vector_dma_prp.tag] <= vector_dma_prp.prp1[PAGE_OFS_W-1:0];
+      prp_offset[hold_q.tag] <= hold_q.prp1[PAGE_OFS_W-1:0];
     end
   end
 
@@ -221,15 +247,16 @@ module sm_dma_prp
   assign issue_load = !rd_valid_q && ((walk_issue_q & ~walk_stale_q) != '0);
 
   // A command can complete, and its tag return, while its list is still
-  // being walked (every entry failed its check). A new setup of that tag
-  // marks the old walk stale: it drains the read it has in flight without
-  // touching the table or the flags, and a stale walk waiting to read ends.
+  // being walked (every entry failed its check). A new request of that tag
+  // marks the old walk stale while it waits for its setup: the walk drains
+  // the read it has in flight without touching the table or the flags, and
+  // a stale walk waiting to read ends.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_stale_q <= '0;
     end else begin
       for (int w = 0; w < NUM_WALKS; w++) begin
-        if (setup_accept && walk_valid_q[w] && (walk_tag_q[w] == vector_dma_prp.tag)) begin
+        if (hold_valid_q && walk_valid_q[w] && (walk_tag_q[w] == hold_q.tag)) begin
           walk_stale_q[w] <= 1'b1;
         end else if (setup_walk && (walk_new == WALK_W'(w))) begin
           walk_stale_q[w] <= 1'b0;
@@ -334,7 +361,7 @@ module sm_dma_prp
   // than one entry is still needed.
   assign par_chain = (par_addr_q[LIST_SLOT_W-1:0] == '1) && (par_left_q > PAGE_IDX_W'(1));
   assign parse_entry = par_active_q && par_valid && !rsp.error && (par_count_q != '0) && !par_chain;
-  assign par_stale = walk_stale_q[par_walk_q] || (setup_accept && (vector_dma_prp.tag == par_tag_q));
+  assign par_stale = walk_stale_q[par_walk_q] || (hold_valid_q && (hold_q.tag == par_tag_q));
   assign parse_write = parse_entry && !par_stale;
   assign par_consume = par_active_q && par_valid
                     && (rsp.error || (par_count_q == '0) || par_chain || par_addr_q[0]
@@ -437,15 +464,14 @@ module sm_dma_prp
   end
 
   // TAG FLAGS
+  // The flags of a tag are cleared when its request is taken and held clear
+  // until its setup starts, so that an older setup of the tag that ends in
+  // the meantime sets nothing. The clears come last and win.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prp_ready  <= '0;
       prp_failed <= '0;
     end else begin
-      if (setup_accept) begin
-        prp_ready[vector_dma_prp.tag]  <= 1'b0;
-        prp_failed[vector_dma_prp.tag] <= 1'b0;
-      end
       if (setup_done && !setup_walk) begin
         prp_ready[set_tag_q] <= 1'b1;
       end
@@ -459,6 +485,14 @@ module sm_dma_prp
         if (fail_valid[i]) begin
           prp_failed[fail_tag[i]] <= 1'b1;
         end
+      end
+      if (hold_valid_q) begin
+        prp_ready[hold_q.tag]  <= 1'b0;
+        prp_failed[hold_q.tag] <= 1'b0;
+      end
+      if (request_push) begin
+        prp_ready[vector_dma_prp.tag]  <= 1'b0;
+        prp_failed[vector_dma_prp.tag] <= 1'b0;
       end
     end
   end
@@ -562,7 +596,7 @@ module sm_dma_prp
   end
 
   // IDLE
-  assign idle = (set_state_q == SET_IDLE) && (walk_valid_q == '0) && !rd_valid_q && !par_active_q
-             && !s1_valid_q && (lookup_rsp_valid == '0) && (write_count_q == '0);
+  assign idle = !hold_valid_q && (set_state_q == SET_IDLE) && (walk_valid_q == '0) && !rd_valid_q
+             && !par_active_q && !s1_valid_q && (lookup_rsp_valid == '0) && (write_count_q == '0);
 
 endmodule

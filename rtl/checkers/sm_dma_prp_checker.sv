@@ -6,24 +6,29 @@ module sm_dma_prp_checker
     parameter  int WRITE_DEPTH = 2,
     localparam int COUNT_W     = $clog2(WRITE_DEPTH + 1)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   table_rd_en,
-    input logic                   table_wr_en,
-    input logic                   lookup_grant_valid,
-    input logic [    COUNT_W-1:0] write_count_q,
-    input logic                   write_push,
-    input logic                   parse_write,
-    input logic [      TAG_W-1:0] par_tag_q,
-    input logic [            5:0] par_index,
-    input logic [PAGE_BASE_W-1:0] par_base,
-    input logic                   setup_second_write,
-    input logic [      TAG_W-1:0] set_tag_q,
-    input logic [PAGE_BASE_W-1:0] set_base,
-    input logic [      TAG_W-1:0] lookup_pick_tag,
-    input logic [ PAGE_IDX_W-1:0] lookup_pick_page,
-    input logic                   lookup_rsp_any,
-    input logic [PAGE_BASE_W-1:0] lookup_rsp_base
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          table_rd_en,
+    input logic                          table_wr_en,
+    input logic                          lookup_grant_valid,
+    input logic        [    COUNT_W-1:0] write_count_q,
+    input logic                          write_push,
+    input logic                          parse_write,
+    input logic        [      TAG_W-1:0] par_tag_q,
+    input logic        [            5:0] par_index,
+    input logic        [PAGE_BASE_W-1:0] par_base,
+    input logic                          setup_second_write,
+    input logic        [      TAG_W-1:0] set_tag_q,
+    input logic        [PAGE_BASE_W-1:0] set_base,
+    input logic        [      TAG_W-1:0] lookup_pick_tag,
+    input logic        [ PAGE_IDX_W-1:0] lookup_pick_page,
+    input logic                          lookup_rsp_any,
+    input logic        [PAGE_BASE_W-1:0] lookup_rsp_base,
+    input logic                          hold_valid_q,
+    input sm_prp_req_t                   hold_q,
+    input logic                          setup_accept,
+    input logic        [   NUM_TAGS-1:0] prp_ready,
+    input logic        [   NUM_TAGS-1:0] prp_failed
 );
 
   localparam int TABLE_DEPTH = NUM_TAGS * MAX_ENTRIES;
@@ -61,6 +66,28 @@ module sm_dma_prp_checker
   else $error("PRP table: write queue overflow");
   assert property (queue_in_range)
   else $error("PRP table: write queue count past its depth");
+
+  // REQUEST REGISTER
+  // sm_vector takes a request as handed over once the register holds it,
+  // so its tag must show no old state until the setup has run.
+  sm_hs_checker #(
+      .WIDTH($bits(sm_prp_req_t)),
+      .NAME ("PRP request register")
+  ) u_hold_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (hold_valid_q),
+      .ready  (setup_accept),
+      .payload(hold_q)
+  );
+
+  property held_tag_clear;
+    @(posedge clk) disable iff (!rst_n)
+      hold_valid_q |-> (!prp_ready[hold_q.tag] && !prp_failed[hold_q.tag]);
+  endproperty
+
+  assert property (held_tag_clear)
+  else $error("PRP request register: tag %0d shows old flags", $sampled(hold_q.tag));
 
   // SHADOW TABLE
   // Every page written is kept here as it is parsed, and a lookup must
@@ -147,5 +174,10 @@ bind sm_dma_prp sm_dma_prp_checker #(
     .lookup_pick_tag   (lookup_pick_tag),
     .lookup_pick_page  (lookup_pick_page),
     .lookup_rsp_any    (|lookup_rsp_valid),
-    .lookup_rsp_base   (lookup_rsp_base)
+    .lookup_rsp_base   (lookup_rsp_base),
+    .hold_valid_q      (hold_valid_q),
+    .hold_q            (hold_q),
+    .setup_accept      (setup_accept),
+    .prp_ready         (prp_ready),
+    .prp_failed        (prp_failed)
 );
