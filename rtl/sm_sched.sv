@@ -172,22 +172,53 @@ module sm_sched
     end
   end
 
+  // SCAN AND VECTOR INPUT SLICES
+  // Both enter through a register slice, so their readies come from flops
+  // and not from the arbitration below.
+  logic   take_scan;
+  logic   take_vector;
+  logic   scan_valid;
+  sm_op_t scan_in;
+  logic   vector_valid;
+  sm_op_t vector_op;
+
+  sm_skid #(
+      .WIDTH(OP_BITS)
+  ) u_scan_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (chunk_sched_scan_valid),
+      .in_ready (sched_chunk_scan_ready),
+      .in_data  (chunk_sched_scan),
+      .out_valid(scan_valid),
+      .out_ready(take_scan),
+      .out_data (scan_in)
+  );
+
+  sm_skid #(
+      .WIDTH(OP_BITS)
+  ) u_vector_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_sched_op_valid),
+      .in_ready (sched_vector_op_ready),
+      .in_data  (vector_sched_op),
+      .out_valid(vector_valid),
+      .out_ready(take_vector),
+      .out_data (vector_op)
+  );
+
   // ENQUEUE STAGE 0
   // Retries first, then scan ops, then ops from vector. A retry waits while
   // its die's read head is being refilled, so the insert never meets a refill.
-  logic   take_scan;
-  logic   take_vector;
   sm_op_t scan_op;
 
-  assign take_retry = retry_valid_q && !read_pending[retry_die_q];
-  assign take_scan = !take_retry && chunk_sched_scan_valid && scan_id_valid;
-  assign take_vector = !take_retry && !take_scan && vector_sched_op_valid;
-
-  assign sched_chunk_scan_ready = take_scan;
-  assign sched_vector_op_ready = take_vector;
+  assign take_retry  = retry_valid_q && !read_pending[retry_die_q];
+  assign take_scan   = !take_retry && scan_valid && scan_id_valid;
+  assign take_vector = !take_retry && !take_scan && vector_valid;
 
   always_comb begin
-    scan_op    = chunk_sched_scan;
+    scan_op    = scan_in;
     scan_op.id = scan_id;
   end
 
@@ -213,9 +244,9 @@ module sm_sched
     if (take_retry) begin
       e0_die = retry_die_q;
     end else if (take_scan) begin
-      e0_die = die_index(chunk_sched_scan.die);
+      e0_die = die_index(scan_in.die);
     end else begin
-      e0_die = die_index(vector_sched_op.die);
+      e0_die = die_index(vector_op.die);
     end
   end
 
@@ -245,7 +276,7 @@ module sm_sched
     end else if (take_scan) begin
       e1_op_q <= scan_op;
     end else if (take_vector) begin
-      e1_op_q <= vector_sched_op;
+      e1_op_q <= vector_op;
     end
   end
 
@@ -605,13 +636,21 @@ module sm_sched
   end
 
   // OFFERS TO THE CHANNELS
-  // One die of a channel is offered an op in a cycle, the lowest ready one,
-  // and only while the channel's start report register is free.
-  logic   [NUM_CHANNELS-1:0] take_valid;
-  sm_op_t [NUM_CHANNELS-1:0] take_op;
-  logic   [NUM_CHANNELS-1:0] take_pair;
-  sm_op_t [NUM_CHANNELS-1:0] take_partner;
-  logic   [NUM_CHANNELS-1:0] start_busy;
+  // An op leaves its die's queue into the die's offer register and waits
+  // there until the channel accepts it. One die of a channel is loaded a
+  // cycle, the lowest free one, and only while the channel's start report
+  // register is free. A die is free when it was ready in the last cycle with
+  // no offer pending, so the channel's ready reaches neither the offer nor
+  // the queues in the same cycle.
+  logic        [NUM_CHANNELS-1:0][D-1:0] offer_valid_q;
+  sm_op_t      [NUM_CHANNELS-1:0][D-1:0] offer_op_q;
+  sm_op_pair_t [NUM_CHANNELS-1:0][D-1:0] offer_pair_q;
+  logic        [NUM_CHANNELS-1:0][D-1:0] die_free_q;  // ready last cycle, nothing offered
+  logic        [NUM_CHANNELS-1:0]        take_valid;
+  sm_op_t      [NUM_CHANNELS-1:0]        take_op;
+  logic        [NUM_CHANNELS-1:0]        take_pair;
+  sm_op_t      [NUM_CHANNELS-1:0]        take_partner;
+  logic        [NUM_CHANNELS-1:0]        start_busy;
 
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_offer
     logic [D-1:0] candidate;
@@ -619,7 +658,7 @@ module sm_sched
 
     always_comb begin
       for (int lun = 0; lun < D; lun++) begin
-        candidate[lun] = offer_valid[ch*D+lun] && chan_sched_op_ready[ch][lun];
+        candidate[lun] = offer_valid[ch*D+lun] && die_free_q[ch][lun] && !offer_valid_q[ch][lun];
       end
       pick = candidate & ~(candidate - 1'b1);
       if (start_busy[ch]) begin
@@ -632,10 +671,7 @@ module sm_sched
       take_pair[ch]    = 1'b0;
       take_partner[ch] = offer_partner[ch*D];
       for (int lun = 0; lun < D; lun++) begin
-        sched_chan_op[ch][lun]       = offer_op[ch*D+lun];
-        sched_chan_pair[ch][lun]     = offer_pair[ch*D+lun];
-        sched_chan_op_valid[ch][lun] = pick[lun];
-        take[ch][lun]                = pick[lun];
+        take[ch][lun] = pick[lun];
         if (pick[lun]) begin
           take_op[ch]      = offer_op[ch*D+lun];
           take_pair[ch]    = offer_pair[ch*D+lun].valid;
@@ -646,6 +682,40 @@ module sm_sched
 
     assign take_valid[ch] = (pick != '0);
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= '0;
+      offer_pair_q  <= '0;
+      die_free_q    <= '0;
+    end else begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        for (int lun = 0; lun < D; lun++) begin
+          die_free_q[ch][lun] <= chan_sched_op_ready[ch][lun] && !offer_valid_q[ch][lun];
+          if (take[ch][lun]) begin
+            offer_valid_q[ch][lun] <= 1'b1;
+            offer_pair_q[ch][lun]  <= offer_pair[ch*D+lun];
+          end else if (chan_sched_op_ready[ch][lun]) begin
+            offer_valid_q[ch][lun] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int lun = 0; lun < D; lun++) begin
+        if (take[ch][lun]) begin
+          offer_op_q[ch][lun] <= offer_op[ch*D+lun];
+        end
+      end
+    end
+  end
+
+  assign sched_chan_op_valid = offer_valid_q;
+  assign sched_chan_op       = offer_op_q;
+  assign sched_chan_pair     = offer_pair_q;
 
   // REPORTS TO RECOVER
   logic report_idle;
@@ -721,7 +791,7 @@ module sm_sched
     if (!rst_n) begin
       idle_q <= 1'b0;
     end else begin
-      idle_q <= alloc_idle && report_idle && !e1_valid_q;
+      idle_q <= alloc_idle && report_idle && !e1_valid_q && !scan_valid;
     end
   end
 

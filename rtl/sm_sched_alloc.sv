@@ -179,21 +179,52 @@ module sm_sched_alloc
   // One fill notice or free a cycle. A program ends, on the die or dropped,
   // only after its fill notice, so no notice is still due when its id goes
   // back to the list.
-  logic [NUM_OPS-1:0] fill_done_q;
-  logic [NUM_OPS-1:0] fill_failed_q;
-  logic               take_fill;
-  logic               take_free;
-  logic               ev_fill_q;
-  logic               ev_free_q;
-  logic [   OP_W-1:0] ev_id_q;
-  logic               ev_failed_q;
-  logic               ev_copy_q;
-  logic [NUM_OPS-1:0] fill_copy_q;
+  logic          [NUM_OPS-1:0] fill_done_q;
+  logic          [NUM_OPS-1:0] fill_failed_q;
+  logic                        take_fill;
+  logic                        take_free;
+  logic                        ev_fill_q;
+  logic                        ev_free_q;
+  logic          [   OP_W-1:0] ev_id_q;
+  logic                        ev_failed_q;
+  logic                        ev_copy_q;
+  logic          [NUM_OPS-1:0] fill_copy_q;
 
-  assign take_fill = init_done_q && wbuf_sched_fill_valid;
-  assign take_free = init_done_q && recover_sched_free_valid && !wbuf_sched_fill_valid;
-  assign sched_wbuf_fill_ready = take_fill;
-  assign sched_recover_free_ready = take_free;
+  // Fills and frees enter through register slices, so their readies come
+  // from flops and not from the choice between them.
+  logic                        fill_in_valid;
+  sm_fill_done_t               fill_in;
+  logic                        free_in_valid;
+  logic          [   OP_W-1:0] free_in;
+
+  sm_skid #(
+      .WIDTH($bits(sm_fill_done_t))
+  ) u_fill_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wbuf_sched_fill_valid),
+      .in_ready (sched_wbuf_fill_ready),
+      .in_data  (wbuf_sched_fill),
+      .out_valid(fill_in_valid),
+      .out_ready(take_fill),
+      .out_data (fill_in)
+  );
+
+  sm_skid #(
+      .WIDTH(OP_W)
+  ) u_free_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recover_sched_free_valid),
+      .in_ready (sched_recover_free_ready),
+      .in_data  (recover_sched_free),
+      .out_valid(free_in_valid),
+      .out_ready(take_free),
+      .out_data (free_in)
+  );
+
+  assign take_fill = init_done_q && fill_in_valid;
+  assign take_free = init_done_q && free_in_valid && !fill_in_valid;
 
   sm_ram_1r1w #(
       .DEPTH(NUM_OPS),
@@ -201,7 +232,7 @@ module sm_sched_alloc
   ) u_info (
       .clk    (clk),
       .rd_en  (take_free),
-      .rd_addr(recover_sched_free),
+      .rd_addr(free_in),
       .rd_data(info_rd),
       .wr_en  (info_wr_valid),
       .wr_addr(info_wr_id),
@@ -220,11 +251,11 @@ module sm_sched_alloc
 
   always_ff @(posedge clk) begin
     if (take_fill) begin
-      ev_id_q     <= wbuf_sched_fill.op;
-      ev_failed_q <= wbuf_sched_fill.failed;
-      ev_copy_q   <= wbuf_sched_fill.copy_source;
+      ev_id_q     <= fill_in.op;
+      ev_failed_q <= fill_in.failed;
+      ev_copy_q   <= fill_in.copy_source;
     end else if (take_free) begin
-      ev_id_q <= recover_sched_free;
+      ev_id_q <= free_in;
     end
   end
 

@@ -61,9 +61,28 @@ module sm_sched_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input sm_op_t               drop_op,      // kind, id, die, chunk and page only
     input logic                 enq_valid,    // a new op enters its die's queue
-    input sm_op_t               enq_op
+    input sm_op_t               enq_op,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // input slices, as the op and event stages take them
+    input logic                     scan_slice_valid,
+    input logic                     scan_slice_ready,
+    input sm_op_t                   scan_slice,
+    input logic                     vector_slice_valid,
+    input logic                     vector_slice_ready,
+    input sm_op_t                   vector_slice,
+    input logic                     fill_slice_valid,
+    input logic                     fill_slice_ready,
+    input sm_fill_done_t            fill_slice,
+    input logic                     free_slice_valid,
+    input logic                     free_slice_ready,
+    input logic          [OP_W-1:0] free_slice
 );
+
+  // An op starts on a die when the channel takes it.
+  logic [NUM_CHANNELS-1:0][DIES_PER_CHANNEL-1:0] chan_start;
+
+  assign chan_start = sched_chan_op_valid & chan_sched_op_ready;
 
   // HANDSHAKES
   sm_hs_checker #(
@@ -154,6 +173,50 @@ module sm_sched_checker
       .payload(recover_sched_retry)
   );
 
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("scan_slice")
+  ) u_scan_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (scan_slice_valid),
+      .ready  (scan_slice_ready),
+      .payload(scan_slice)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("vector_slice")
+  ) u_vector_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (vector_slice_valid),
+      .ready  (vector_slice_ready),
+      .payload(vector_slice)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_fill_done_t)),
+      .NAME ("fill_slice")
+  ) u_fill_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (fill_slice_valid),
+      .ready  (fill_slice_ready),
+      .payload(fill_slice)
+  );
+
+  sm_hs_checker #(
+      .WIDTH(OP_W),
+      .NAME ("free_slice")
+  ) u_free_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (free_slice_valid),
+      .ready  (free_slice_ready),
+      .payload(free_slice)
+  );
+
   for (genvar ch = 0; ch < NUM_CHANNELS; ch++) begin : g_chan
     sm_hs_checker #(
         .WIDTH($bits(sm_op_done_t)),
@@ -168,20 +231,25 @@ module sm_sched_checker
 
     for (genvar lun = 0; lun < DIES_PER_CHANNEL; lun++) begin : g_die
       sm_hs_checker #(
-          .WIDTH($bits(sm_op_t)),
+          .WIDTH($bits(sm_op_t) + $bits(sm_op_pair_t)),
           .NAME ("sched_chan_op")
       ) u_op (
           .clk    (clk),
           .rst_n  (rst_n),
           .valid  (sched_chan_op_valid[ch][lun]),
           .ready  (chan_sched_op_ready[ch][lun]),
-          .payload(sched_chan_op[ch][lun])
+          .payload({sched_chan_pair[ch][lun], sched_chan_op[ch][lun]})
       );
 
-      // An op goes only to its own idle die, and only a scan probe while
-      // cancelling.
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       sched_chan_op_valid[ch][lun] |-> chan_sched_op_ready[ch][lun])
+      // An op is offered only to its own die after that die was idle, and
+      // only a scan probe or media op while cancelling. An op that left its
+      // queue before the cancel was seen may still start in the first cycle
+      // of the cancel.
+      assert property (@(posedge clk) disable iff (!rst_n) $rose(
+          sched_chan_op_valid[ch][lun]
+      ) |-> $past(
+          chan_sched_op_ready[ch][lun]
+      ))
       else $error("sched: op offered to a busy die %0d/%0d", ch, lun);
 
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -189,11 +257,12 @@ module sm_sched_checker
                        |-> sched_chan_op[ch][lun].die == DIE_W'((ch << LUN_W) | lun))
       else $error("sched: op for die %0h offered to %0d/%0d", sched_chan_op[ch][lun].die, ch, lun);
 
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       sched_chan_op_valid[ch][lun] && cancel
-                       |-> (sched_chan_op[ch][lun].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE, OPK_SCAN_PAD})
-                           || (sched_chan_op[ch][lun].dest == DEST_MEDIA))
-      else $error("sched: op other than a scan probe or media op offered while cancelling");
+      assert property (@(posedge clk) disable iff (!rst_n) chan_start[ch][lun] && cancel && $past(
+          cancel
+      ) |-> (sched_chan_op[ch][lun].kind inside {OPK_SCAN_MARKER, OPK_SCAN_PAGE, OPK_SCAN_DECODE,
+                                                 OPK_SCAN_PAD}) ||
+          (sched_chan_op[ch][lun].dest == DEST_MEDIA))
+      else $error("sched: op other than a scan probe or media op started while cancelling");
 
       // A program starts only with its data complete and not failed. A media
       // program makes its own data.
@@ -204,8 +273,8 @@ module sm_sched_checker
       else $error("sched: program %0d started without its data", sched_chan_op[ch][lun].id);
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_chan_op_valid[ch]))
-    else $error("sched: two ops taken on channel %0d in one cycle", ch);
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(chan_start[ch]))
+    else $error("sched: two ops started on channel %0d in one cycle", ch);
   end
 
   // OPS AS ENQUEUED
@@ -283,7 +352,7 @@ module sm_sched_checker
       end
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
-          if (sched_chan_op_valid[ch][lun] && is_pe_q[sched_chan_op[ch][lun].id]) begin
+          if (chan_start[ch][lun] && is_pe_q[sched_chan_op[ch][lun].id]) begin
             left_q[sched_chan_op[ch][lun].die][sched_chan_op[ch][lun].chunk[0]]
                 <= left_q[sched_chan_op[ch][lun].die][sched_chan_op[ch][lun].chunk[0]] + 1'b1;
             if (sched_chan_pair[ch][lun].valid) begin
@@ -422,7 +491,7 @@ module sm_sched_checker
     end else begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
-          if (sched_chan_op_valid[ch][lun]
+          if (chan_start[ch][lun]
               && ((sched_chan_op[ch][lun].kind == OPK_ERASE)
                   || ((sched_chan_op[ch][lun].kind == OPK_PROGRAM) && !start_beyond[ch][lun]))) begin
             mark_q[start_index[ch][lun]] <= 1'b0;
@@ -457,12 +526,12 @@ module sm_sched_checker
   always_ff @(posedge clk) begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
       for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
-        if (sched_chan_op_valid[ch][lun]) begin
+        if (chan_start[ch][lun]) begin
           started_chunk_q[sched_chan_op[ch][lun].id] <= start_index[ch][lun];
           started_page_q[sched_chan_op[ch][lun].id] <= sched_chan_op[ch][lun].page;
           started_program_q[sched_chan_op[ch][lun].id] <= (sched_chan_op[ch][lun].kind == OPK_PROGRAM);
         end
-        if (sched_chan_op_valid[ch][lun] && sched_chan_pair[ch][lun].valid) begin
+        if (chan_start[ch][lun] && sched_chan_pair[ch][lun].valid) begin
           started_chunk_q[sched_chan_pair[ch][lun].id] <= partner_index[ch][lun];
           started_page_q[sched_chan_pair[ch][lun].id] <= sched_chan_op[ch][lun].page;
           started_program_q[sched_chan_pair[ch][lun].id] <= (sched_chan_op[ch][lun].kind == OPK_PROGRAM);
@@ -591,7 +660,7 @@ module sm_sched_checker
     end else begin
       for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
         for (int lun = 0; lun < DIES_PER_CHANNEL; lun++) begin
-          if (sched_chan_op_valid[ch][lun] && sched_chan_pair[ch][lun].valid) begin
+          if (chan_start[ch][lun] && sched_chan_pair[ch][lun].valid) begin
             pair_open_q[ch][lun]  <= 1'b1;
             pair_erase_q[ch][lun] <= (sched_chan_op[ch][lun].kind == OPK_ERASE);
             pair_id_q[ch][lun]    <= sched_chan_op[ch][lun].id;
@@ -717,5 +786,17 @@ bind sm_sched sm_sched_checker u_sched_checker (
     .drop_valid                 (drop_valid),
     .drop_op                    (drop_op),
     .enq_valid                  (e1_valid_q && !e1_retry_q),
-    .enq_op                     (e1_op_q)
+    .enq_op                     (e1_op_q),
+    .scan_slice_valid           (scan_valid),
+    .scan_slice_ready           (take_scan),
+    .scan_slice                 (scan_in),
+    .vector_slice_valid         (vector_valid),
+    .vector_slice_ready         (take_vector),
+    .vector_slice               (vector_op),
+    .fill_slice_valid           (u_alloc.fill_in_valid),
+    .fill_slice_ready           (u_alloc.take_fill),
+    .fill_slice                 (u_alloc.fill_in),
+    .free_slice_valid           (u_alloc.free_in_valid),
+    .free_slice_ready           (u_alloc.take_free),
+    .free_slice                 (u_alloc.free_in)
 );
