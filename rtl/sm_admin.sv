@@ -398,6 +398,9 @@ module sm_admin
   logic [            8:0] log_first_q;
   logic [            8:0] log_beats_q;
   logic                   read_done_q;
+  logic                   log_in_valid;
+  logic                   log_in_ready;
+  logic [HOST_DATA_W-1:0] log_in_data;
   logic                   log_out_valid;
   logic                   log_out_ready;
   logic [HOST_DATA_W-1:0] log_out_data;
@@ -415,14 +418,30 @@ module sm_admin
   assign admin_log_page_valid = (state_q == AD_LOG_REQ);
   assign admin_log_page       = '{lid: log_lid_q, first_beat: log_first_q, beats: log_beats_q};
 
+  // The beat ready must not follow the host side's ready in the same cycle.
+  // Every stream is taken to its last beat, so the slice is empty when the
+  // next page starts.
+  sm_skid #(
+      .WIDTH(HOST_DATA_W)
+  ) u_log_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (log_admin_beat_valid),
+      .in_ready (admin_log_beat_ready),
+      .in_data  (log_admin_beat),
+      .out_valid(log_in_valid),
+      .out_ready(log_in_ready),
+      .out_data (log_in_data)
+  );
+
   sm_admin_align u_align (
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (state_q == AD_DECODE),
       .shift    (log_shift_q),
-      .in_valid (log_admin_beat_valid),
-      .in_ready (admin_log_beat_ready),
-      .in_data  (log_admin_beat),
+      .in_valid (log_in_valid),
+      .in_ready (log_in_ready),
+      .in_data  (log_in_data),
       .out_valid(log_out_valid),
       .out_ready(log_out_ready),
       .out_data (log_out_data)

@@ -45,7 +45,10 @@ module sm_admin_checker
     input logic [HOST_DATA_W-1:0] log_admin_beat,
     input logic admin_log_beat_ready,
     input logic aer_park,  // a request parked instead of completed
-    input logic cqe_aer  // the completion port serves parked requests
+    input logic cqe_aer,  // the completion port serves parked requests
+    input logic log_in_valid,  // log beat slice output
+    input logic log_in_ready,
+    input logic [HOST_DATA_W-1:0] log_in_data
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -147,6 +150,17 @@ module sm_admin_checker
       .valid  (log_admin_beat_valid),
       .ready  (admin_log_beat_ready),
       .payload(log_admin_beat)
+  );
+
+  sm_hs_checker #(
+      .WIDTH(HOST_DATA_W),
+      .NAME ("admin_log_slice")
+  ) u_hs_admin_log_slice (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (log_in_valid),
+      .ready  (log_in_ready),
+      .payload(log_in_data)
   );
 
   // ONE COMMAND AT A TIME
@@ -274,5 +288,8 @@ bind sm_admin sm_admin_checker u_admin_checker (
     .log_admin_beat               (log_admin_beat),
     .admin_log_beat_ready         (admin_log_beat_ready),
     .aer_park                     (aer_park),
-    .cqe_aer                      (cqe_aer)
+    .cqe_aer                      (cqe_aer),
+    .log_in_valid                 (log_in_valid),
+    .log_in_ready                 (log_in_ready),
+    .log_in_data                  (log_in_data)
 );
