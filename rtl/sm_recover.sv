@@ -70,6 +70,62 @@ module sm_recover
     output sm_io_stat_t recover_log_stat
 );
 
+  // INPUT SLICES
+  // The record stage picks one of three event streams each cycle, so its
+  // take of one depends on the valids of the others. Each stream enters
+  // through a slice, so no ready seen by sm_sched or sm_bch follows a valid
+  // in the same cycle. A start still reaches the record stage no later than
+  // any end or codeword of its op, because a start held at its port means a
+  // full slice, whose output blocks the other two streams.
+  logic          start_valid;
+  sm_op_t        start;
+  logic          start_ready;
+  logic          end_valid;
+  sm_op_end_t    op_end;
+  logic          end_ready;
+  logic          cw_valid;
+  sm_cw_status_t cw;
+  logic          cw_ready;
+
+  sm_skid #(
+      .WIDTH($bits(sm_op_t))
+  ) u_start_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sched_recover_start_valid),
+      .in_ready (recover_sched_start_ready),
+      .in_data  (sched_recover_start),
+      .out_valid(start_valid),
+      .out_ready(start_ready),
+      .out_data (start)
+  );
+
+  sm_skid #(
+      .WIDTH($bits(sm_op_end_t))
+  ) u_end_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sched_recover_end_valid),
+      .in_ready (recover_sched_end_ready),
+      .in_data  (sched_recover_end),
+      .out_valid(end_valid),
+      .out_ready(end_ready),
+      .out_data (op_end)
+  );
+
+  sm_skid #(
+      .WIDTH($bits(sm_cw_status_t))
+  ) u_cw_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (bch_recover_valid),
+      .in_ready (recover_bch_ready),
+      .in_data  (bch_recover_status),
+      .out_valid(cw_valid),
+      .out_ready(cw_ready),
+      .out_data (cw)
+  );
+
   // OPERATIONS
   logic                          op_output_record_valid;
   logic                          op_output_valid;
@@ -94,15 +150,15 @@ module sm_recover
       .rst_n        (rst_n),
       .cancel       (regs_all_ctrl.cancel),
       .retry_levels (regs_all_vendor.retry_levels),
-      .start_valid  (sched_recover_start_valid),
-      .start        (sched_recover_start),
-      .start_ready  (recover_sched_start_ready),
-      .end_valid    (sched_recover_end_valid),
-      .op_end       (sched_recover_end),
-      .end_ready    (recover_sched_end_ready),
-      .cw_valid     (bch_recover_valid),
-      .cw           (bch_recover_status),
-      .cw_ready     (recover_bch_ready),
+      .start_valid  (start_valid),
+      .start        (start),
+      .start_ready  (start_ready),
+      .end_valid    (end_valid),
+      .op_end       (op_end),
+      .end_ready    (end_ready),
+      .cw_valid     (cw_valid),
+      .cw           (cw),
+      .cw_ready     (cw_ready),
       .record_valid (op_output_record_valid),
       .outcome_valid(op_output_valid),
       .outcome      (op_output),
@@ -192,7 +248,8 @@ module sm_recover
     end else begin
       recover_regs_idle <= !op_busy && !output_busy && !tag_busy && !tag_active && !vector_recover_cmd_valid
                         && !vector_recover_err_valid && !dma_recover_done_valid && !bch_recover_valid
-                        && !sched_recover_start_valid && !sched_recover_end_valid;
+                        && !sched_recover_start_valid && !sched_recover_end_valid
+                        && !start_valid && !end_valid && !cw_valid;
     end
   end
 

@@ -51,7 +51,16 @@ module sm_recover_checker
     input sm_io_stat_t                 recover_log_stat,
     input logic                        tag_unit_fault,
     input logic                        op_done_stray,
-    input logic                        op_cw_orphan
+    input logic                        op_cw_orphan,
+    input logic                        start_valid,
+    input sm_op_t                      start,
+    input logic                        start_ready,
+    input logic                        end_valid,
+    input sm_op_end_t                  op_end,
+    input logic                        end_ready,
+    input logic                        cw_valid,
+    input sm_cw_status_t               cw,
+    input logic                        cw_ready
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -247,6 +256,45 @@ module sm_recover_checker
                                            && (!recover_log_stat.media_error || expect_failed_q))
   else $error("recover: media error flag disagrees with the completion status");
 
+  // INPUT SLICES
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_t)),
+      .NAME ("recover_start_slice")
+  ) u_start_slice_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (start_valid),
+      .ready  (start_ready),
+      .payload(start)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_end_t)),
+      .NAME ("recover_end_slice")
+  ) u_end_slice_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (end_valid),
+      .ready  (end_ready),
+      .payload(op_end)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_cw_status_t)),
+      .NAME ("recover_cw_slice")
+  ) u_cw_slice_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (cw_valid),
+      .ready  (cw_ready),
+      .payload(cw)
+  );
+
+  // A waiting start keeps the other two streams out of the record stage, so
+  // no end or codeword passes the start of its op.
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> !end_ready && !cw_ready)
+  else $error("recover: end or codeword taken ahead of a waiting start");
+
   // OP FREES
   // A program op is freed only after sm_wbuf has read its records, and a
   // scan probe only once it has reached the die.
@@ -403,5 +451,14 @@ bind sm_recover sm_recover_checker u_recover_checker (
     .recover_log_stat           (recover_log_stat),
     .tag_unit_fault             (tag_unit_fault),
     .op_done_stray              (op_done_stray),
-    .op_cw_orphan               (op_cw_orphan)
+    .op_cw_orphan               (op_cw_orphan),
+    .start_valid                (start_valid),
+    .start                      (start),
+    .start_ready                (start_ready),
+    .end_valid                  (end_valid),
+    .op_end                     (op_end),
+    .end_ready                  (end_ready),
+    .cw_valid                   (cw_valid),
+    .cw                         (cw),
+    .cw_ready                   (cw_ready)
 );
