@@ -163,6 +163,26 @@ module sm_chunk
       .count    (rel_count)
   );
 
+  // MEDIA OP END SLICE
+  // The end goes to the record writer or to padding by its chunk, and each
+  // has its own ready, so the port ready is taken from a slice.
+  logic       media_end_valid;
+  sm_op_end_t media_end;
+  logic       media_end_ready;
+
+  sm_skid #(
+      .WIDTH($bits(sm_op_end_t))
+  ) u_media_end_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sched_chunk_media_end_valid),
+      .in_ready (chunk_sched_media_end_ready),
+      .in_data  (sched_chunk_media_end),
+      .out_valid(media_end_valid),
+      .out_ready(media_end_ready),
+      .out_data (media_end)
+  );
+
   // DIE OFFLINE
   logic [     NUM_PU-1:0] die_offline_q;
   logic                   walk_valid;
@@ -170,8 +190,7 @@ module sm_chunk
   logic                   walk_issue;
   logic                   media_timeout;
 
-  assign media_timeout = sched_chunk_media_end_valid && chunk_sched_media_end_ready
-                      && (sched_chunk_media_end.status == OPST_TIMEOUT);
+  assign media_timeout = media_end_valid && media_end_ready && (media_end.status == OPST_TIMEOUT);
 
   sm_chunk_offline u_offline (
       .clk                (clk),
@@ -182,7 +201,7 @@ module sm_chunk
       .offline_die        (recover_chunk_offline_die),
       .offline_ready      (chunk_recover_offline_ready),
       .media_timeout_valid(media_timeout),
-      .media_timeout_die  (sched_chunk_media_end.op.die),
+      .media_timeout_die  (media_end.op.die),
       .die_offline        (die_offline_q),
       .any_offline        (chunk_log_die_offline),
       .walk_valid         (walk_valid),
@@ -687,8 +706,8 @@ module sm_chunk
       .op_valid        (record_op_valid),
       .op              (record_op),
       .op_ready        (record_op_ready),
-      .end_valid       (sched_chunk_media_end_valid && end_record),
-      .op_end          (sched_chunk_media_end),
+      .end_valid       (media_end_valid && end_record),
+      .op_end          (media_end),
       .end_ready       (record_end_ready),
       .image           (chunk_bch_record_image),
       .image_generation(chunk_bch_record_generation),
@@ -725,8 +744,8 @@ module sm_chunk
       .op_valid   (pad_op_valid),
       .op         (pad_op),
       .op_ready   (pad_op_ready),
-      .end_valid  (sched_chunk_media_end_valid && !end_record),
-      .op_end     (sched_chunk_media_end),
+      .end_valid  (media_end_valid && !end_record),
+      .op_end     (media_end),
       .end_ready  (pad_end_ready),
       .idle       (pad_idle)
   );
@@ -740,9 +759,18 @@ module sm_chunk
   assign pad_op_ready = sched_chunk_scan_ready && !probe_op_valid && !record_op_valid;
 
   // MEDIA OP ENDS
-  assign end_record = (sched_chunk_media_end.op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
-  assign chunk_sched_media_end_ready = end_record ? record_end_ready : pad_end_ready;
-  assign chunk_regs_media_idle = record_idle && pad_idle;
+  assign end_record = (media_end.op.chunk[CHUNK_W-1:1] == (CHUNK_W - 1)'(RECORD_BLOCK));
+  assign media_end_ready = end_record ? record_end_ready : pad_end_ready;
+
+  // The idle is registered because both writers count their start pulse
+  // from sm_regs as busy. The settle count of sm_regs spans this delay.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_regs_media_idle <= 1'b0;
+    end else begin
+      chunk_regs_media_idle <= record_idle && pad_idle && !media_end_valid;
+    end
+  end
 
   // CHUNK NOTIFICATION RING
   sm_chunk_note u_note (

@@ -35,6 +35,9 @@ module sm_chunk_checker
     input logic                              recover_chunk_offline_valid,
     input logic            [      DIE_W-1:0] recover_chunk_offline_die,
     input logic                              chunk_recover_offline_ready,
+    input logic                              media_end_valid,              // slice output
+    input sm_op_end_t                        media_end,
+    input logic                              media_end_ready,
 
     // pipeline
     input logic                   s0_issue,
@@ -116,6 +119,17 @@ module sm_chunk_checker
       .valid  (chunk_wbuf_attach_valid),
       .ready  (wbuf_chunk_attach_ready),
       .payload(chunk_wbuf_attach)
+  );
+
+  sm_hs_checker #(
+      .WIDTH($bits(sm_op_end_t)),
+      .NAME ("chunk_media_end_slice")
+  ) u_media_end_slice_hs (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (media_end_valid),
+      .ready  (media_end_ready),
+      .payload(media_end)
   );
 
   sm_hs_checker #(
@@ -454,6 +468,9 @@ bind sm_chunk sm_chunk_checker u_chunk_checker (
     .recover_chunk_offline_valid(recover_chunk_offline_valid),
     .recover_chunk_offline_die(recover_chunk_offline_die),
     .chunk_recover_offline_ready(chunk_recover_offline_ready),
+    .media_end_valid(media_end_valid),
+    .media_end(media_end),
+    .media_end_ready(media_end_ready),
     .s0_issue(s0_issue),
     .s0_pu(s0_pu),
     .s0_row(s0_req.chunk[sm_pkg::CHUNK_W-1:0]),
