@@ -1027,6 +1027,69 @@ What the models found, and what the design now does:
   writes reserved it a second time. The chunk now drains instead (see
   `Reservation pointer after a drop`_).
 
+Unit port registers
+-------------------
+
+Each unit is laid out with half the cycle on every port that faces another
+unit (``syn/README.rst``, Constraints), so no combinational path may run
+from an input port of a unit to one of its output ports. Where a ready
+depended on a valid, or a stream passed straight through, the receiving
+side now has a two-entry register slice (``sm_skid``) whose ready is a
+flop, and the top-level glue registers every stream it carries. Each slice
+keeps one beat a cycle and adds one cycle of latency.
+
+=====================================  ============  ==================================
+Path                                   Added cycles  Register
+=====================================  ============  ==================================
+log page beats into ``sm_admin``       1             beat slice ahead of realignment
+starts, ends and codeword status       1             one slice per stream in
+into ``sm_recover``                                  ``sm_recover``
+media op end into ``sm_chunk``         1             end slice
+``chunk_regs_media_idle``              1             output register
+copy destinations, copy failures and   1             three slices in ``sm_dma_copy``
+copy beats through ``sm_dma``
+PRP request into ``sm_dma``            0             one-place request register ahead of
+                                                     the two-cycle setup
+scan and vector ops into ``sm_sched``  1             one slice each
+fills and frees into ``sm_sched``      1             one slice each in ``sm_sched_alloc``
+op offer to a channel                  2             offer register per die
+host writes, copy writes, drops and    1             one slice each in ``sm_wbuf``
+copy requests into ``sm_wbuf``
+DRAM write response ending a fill      1             response register
+free slots into ``sm_vector``          1             two-entry slot FIFO in dispatch
+media starts, ends and frees           1             one slice per stream in
+                                                     ``sm_media_route``
+encoder requests and data              1 each way    request and answer slices in
+                                                     ``sm_enc_source``
+=====================================  ============  ==================================
+
+A few of these need a rule of their own:
+
+- The scheduler offers an op to a die only when the die was ready in the
+  cycle before and holds no offer, and the op then waits in the die's offer
+  register until the channel takes it. A channel holds a die's ready until
+  it accepts an op, so an offer never waits on a die that turned busy. The
+  start reaches ``sm_recover`` when the offer is loaded, a cycle before the
+  channel accepts it.
+- Slots that wait in the FIFO of ``sm_vector`` have left the buffer's free
+  list but belong to no admitted write, so admission counts them as free.
+  The buffer's free count is registered on arrival and can read one slot
+  low for a cycle, never high.
+- ``sm_vector`` takes a scheduler op id only in a cycle in which dispatch
+  uses one, because the scheduler counts an id as allocated once it is
+  taken and would otherwise never report idle.
+- A start held at the port of ``sm_recover`` fills its slice, and a full
+  start slice keeps ends and codeword status out, so a start still reaches
+  the record stage before any end or codeword of its op.
+- A PRP request clears its tag's ready and failed flags when the request
+  register takes it, and walks of an earlier use of the tag are marked
+  stale while it waits.
+
+Every unit and slice reports idle only when its slices are empty. The
+idle-read latency rose from 45 to 47 cycles with the scheduler's offer
+register, and no measured rate changed (``make test-top_perf``,
+``make test-top_rates``, ``make test-top_host_rates``).
+
 Budgets
 -------
 
