@@ -67,9 +67,12 @@ suites that test it are given in parentheses.
   merged), the admin vector never coalesced, and the MSI-X vector masks,
   the function mask (`msix_function_mask`) and the pending bits (`top_irq`,
   `top_irq_mask`, `top_irq_time`).
-- Round-robin and weighted round-robin arbitration over up to 65 queues, SQ
+- Round-robin and weighted round-robin arbitration over up to 65 queues,
+  with weight + 1 commands for each weighted class a round, also with two
+  queues in one class and with a weight below the Arbitration Burst, SQ
   full, CQ full with a slow host, phase wrap, and CQ entries reserved at
-  fetch so that a full CQ never stops other queues (`top_queues`).
+  fetch so that a full CQ never stops other queues (`top_queues`,
+  `top_min`).
 - Vector read, write and chunk reset of 1 to 64 entries over all parallel
   units, with the per-entry bitmap. Reads of unsafe word lines come from the
   DRAM buffer, and reads of safe ones from NAND. Entries pass the check at
@@ -180,7 +183,7 @@ count of the chunk notification log past 16 and 32 bits.
 | decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.63 bytes a cycle | `make test-top_rates` |
 | 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
-| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 45 cycles | `make test-top_perf` |
+| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 47 cycles | `make test-top_perf` |
 | copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,354 cycles (60 in 320,418 before grouping), read 15 in 214,579 | `make test-top_copy_pages` |
 | write data behind a PRP list, 60 entries, host reads answered in 40 cycles | 15.06 bytes a cycle (one idle cycle between bursts) | 15.52 bytes a cycle | `make test-top_host_rates` |
 | write data behind a PRP list, 60 entries, last beat of each host read 575 cycles after its address | 13.7 bytes a cycle (Gen4 x4 over 32 reads in flight) | 14.15 bytes a cycle | `make test-top_host_rates` |
@@ -188,21 +191,21 @@ count of the chunk notification log past 16 and 32 bits.
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 48 ps to spare by the layout estimate (941,616 cells, 141,604 registers, 80 RAM macros), latest path in sm_chunk from the first stage of the table pipeline to the start state of the scan; min build met with 3 ps (521,006 cells, 89,037 registers, 33 RAM macros), latest path in the offline record of sm_chunk from a capture FIFO to the bit-set compare of its read-modify-write; both on commit 1880cb9 | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | every unit met on commit 1880cb9: sm_regs 34 ps, sm_queue 2, sm_admin 108, sm_admin_log 38, sm_dma 5, sm_vector 4, sm_chunk 12, sm_wbuf 8, sm_sched 1, sm_media_route 326, sm_chan 30, sm_bch 14, sm_enc_source 241, sm_recover 3, and the BCH decoder alone (sm_bch_dec) 60 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
-| line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.9% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.6% and 91.9%, sm_wbuf 96.7% and 93.3%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
+| clock, whole top, slow corner | 575 MHz | default build met with 48 ps to spare by the layout estimate (941,616 cells, 141,604 registers, 80 RAM macros), latest path in sm_chunk from the first stage of the table pipeline to the start state of the scan; min build met with 3 ps (521,006 cells, 89,037 registers, 33 RAM macros), latest path in the offline record of sm_chunk from a capture FIFO to the bit-set compare of its read-modify-write; both on commit 1880cb9; not run again on this release's RTL | `make synth`, `make synth SYNTH_BUILD=min` |
+| clock, each unit alone, slow corner | 575 MHz | every unit met on commit 1880cb9: sm_regs 34 ps, sm_queue 2, sm_admin 108, sm_admin_log 38, sm_dma 5, sm_vector 4, sm_chunk 12, sm_wbuf 8, sm_sched 1, sm_media_route 326, sm_chan 30, sm_bch 14, sm_enc_source 241, sm_recover 3, and the BCH decoder alone (sm_bch_dec) 60 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst`; not run again on this release's RTL | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
+| line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.7% and 93.4%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites | `make coverage` |
-| formal proofs | all pass | 21 of 21 tasks in 11 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
+| formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | all thirteen: routed, 0 DRC violations, worst setup +9.9 ps (sm_dma, WC) and hold +14.7 ps (sm_dma, BC); each routed netlist proved equal to its RTL | `make pnr` (one unit: `make pnr-unit UNIT=sm_dma`, and so on, see `pnr/README.rst`) |
-| layout of sm_bch (reduced build) | as above | met as a shell around the two decoders and the encoder, placed as hard macros from the abstracts of their routed layouts: routed, 0 DRC violations, setup +89.7 ps at WC and +663.5 ps at BC, hold +78.9 ps at WC and +31.3 ps at BC, proved equal to its RTL with the three macros compared at their pins; the whole unit as one layout did not finish | `make pnr-unit UNIT=sm_bch` (also in `make pnr`, after its units) |
+| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed: under the budget of half the period on each side of a port between units, the eight units laid out again on commit e5f60a8 (sm_admin, sm_queue, sm_chunk, sm_recover, sm_vector, sm_wbuf, sm_sched, sm_dma) miss setup at both corners, from -157.8 ps (sm_admin) to -448.9 ps (sm_dma) at WC and -103.4 to -280.9 ps at BC, each routed with 0 DRC violations and proved equal to its RTL; the RTL changes that followed are not laid out; under the earlier budget of 30% outside every port all thirteen passed (worst setup +9.9 ps, sm_dma, WC) | `make pnr-unit UNIT=sm_dma`, and so on (see `pnr/README.rst`); `make pnr` not run on this release |
+| layout of sm_bch (reduced build) | as above | under the earlier budget of 30% outside every port, met as a shell around the two decoders and the encoder, placed as hard macros from the abstracts of their routed layouts: routed, 0 DRC violations, setup +89.7 ps at WC and +663.5 ps at BC, hold +78.9 ps at WC and +31.3 ps at BC, proved equal to its RTL with the three macros compared at their pins; the whole unit as one layout did not finish | `make pnr-unit UNIT=sm_bch` (also in `make pnr`, after its units) |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 500,899 cells), from unknown registers in four states with the platform's cell models, in 33 to 52 s and 4.1 to 6.6 GB over four runs; also on the synthesized reduced and min tops of the last release | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed); both passed again on commit 1880cb9, after the Chien term copies and the shell registers, on a gate build of 546,563 cells and 95,112 registers (a whole `make gates` of 28 minutes and 7.1 GB at peak, beside a CI run) | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 80.4 minutes of wall time and 159.0 CPU minutes (9,450 s user and 90 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, on commit 5f1d5fe, while layouts, synthesis and gate-level builds ran on the other six cores (each job took 10% to 30% more CPU than in an earlier two-core run of the same tests, which took 74.2 minutes and 144.8 CPU minutes); 207 tests passed, 0 failed; later commits added tests of about 280 CPU seconds | `make ci` |
-| CI time, `.ci/run` on more cores | none given | 33.2 minutes of wall time and 185.7 CPU minutes (11,137 s user and 106 s system) on six cores (`taskset -c 2-7`, so make ran six jobs), fresh clone, empty HOME, on commit 20e6243, with a gate-level simulation on one of those cores for the first minutes; 210 tests passed, 0 failed, 31 mutant rows (28 killed, 2 proved, 1 waived), 21 of 21 proof tasks, coverage ok. Each job takes more CPU when six run at once than on two cores, and every job now waits for the Verilator models; an earlier six-core run of commit 7e9dad7 took 24.6 minutes and 140.6 CPU minutes | `make ci` |
+| CI time, `.ci/run` on all cores | half an hour | missed: 41.2 minutes of wall time and 312.5 CPU minutes (18,560 s user and 188 s system) on all eight cores of the machine, with nothing else running, for `env -i HOME=$(mktemp -d) PATH=$PATH CI=true /usr/bin/time -v bash .ci/run` in a fresh clone of commit ffb2495; 212 tests passed, 0 failed, 31 mutant rows (28 killed, 2 proved, 1 waived), 23 of 23 proof tasks, coverage ok; the Verilator models took the first 12 minutes | `make ci` |
 
 ## Known issues
 
@@ -210,7 +213,15 @@ The items below are missed targets, work not yet done and weaknesses,
 each listed with its best figure. `dv/known_failures.txt`, which
 `make test` and `make coverage` read, lists no failing test.
 
-Missed targets, each after two attempts:
+Missed targets, each after two attempts unless said otherwise:
+
+- CI time on all cores: `.ci/run` of commit ffb2495 took 41.2 minutes of
+  wall time on eight cores against the half hour that the requirements
+  aim at once every unit runs at the top level (`make ci`). That is the
+  first run measured against this target. The best figure on earlier RTL
+  was 24.6 minutes on six cores (commit 7e9dad7). The two-core figure in
+  the table comes from commit 5f1d5fe and was not measured again on this
+  release, which added two tests, one proof and a longer model build.
 
 - Clock margin: the whole default top met 575 MHz with 48 ps by the
   layout estimate and the min top with 3 ps (`make synth` and
@@ -234,6 +245,26 @@ Missed targets, each after two attempts:
 
 Work not yet done:
 
+- Layout under the port budget between units: with half the period on
+  each side of a port between units, the eight units laid out on commit
+  e5f60a8 all missed setup at WC and BC, from -157.8 ps (`sm_admin`) to
+  -448.9 ps (`sm_dma`) at WC (`make pnr-unit`, see `pnr/README.rst`). The
+  RTL has since lost every path from an input port to an output port of a
+  unit or of the top-level glue, but no unit has been laid out again, and
+  paths from deep clock trees through logic to an output port (in
+  `sm_dma`, `sm_sched`, `sm_wbuf` and `sm_recover`) and input paths whose
+  hold delay eats the budget (in `sm_vector`, `sm_dma` and `sm_sched`)
+  are not yet registered. `sm_regs`, `sm_chan`, `sm_admin_log`, the
+  decoder, the encoder and the `sm_bch` shell have not been laid out under
+  this budget. The whole `make pnr` and `make synth` on the release RTL,
+  with the equivalence of every routed netlist, have not been run, so the
+  synthesis and layout figures in the table above come from earlier RTL.
+- Paths between units: no run shows that the assembled paths between
+  units meet 575 MHz at WC and BC. The check meant to cover them is each
+  unit's layout under the budget above at both corners, with a top-level
+  clock tree that keeps the skew between unit clock pins within the
+  constraints' margins (`syn/README.rst`, Constraints), and `make synth`,
+  which times them flat at WC with ideal clocks.
 - `make pnr` now lays out the `sm_bch` shell after its decoder and
   encoder and writes their abstracts just before it, but no whole
   `make pnr` run has been made with it. The shell's figures come from
@@ -248,6 +279,22 @@ Work not yet done:
 
 Weaknesses found by review, probes or reasoning, and not yet fixed:
 
+- Weighted round robin keeps the credits of a round in progress across a
+  Set Features Arbitration and a controller reset, so the first round
+  after either can follow the old weights. A new weight applies from the
+  next round, and the tests check only the rounds after the first. When a
+  weighted class runs out of credit while one of its own grants is still in
+  the fetch pipeline, the pick waits about four cycles for a possible
+  refund, at most once a class a round.
+- After a shutdown has completed, clearing CC.EN with CC.SHN left at 01
+  gives SHST 10 during the drain, 00 in the cycle in which RDY falls, and
+  10 again from the next cycle. The specification states SHST only from
+  the cycle after a disable ends.
+- The external ports of the top are told from the ports between units by
+  their names (`s_axil_*`, `m_host_*`, `m_dram_*`, `nand_*`,
+  `msix_function_mask`), so a new top port with another prefix would take
+  the budget between units. The 4 fF output load does not model the wire
+  between units.
 - The `sm_bch` shell carries about 19,000 hold buffers on its input
   paths, more than its other cells together, because its clock reaches the
   slice registers about 420 ps after the clock port against a minimum
