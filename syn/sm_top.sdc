@@ -79,3 +79,12 @@ foreach pattern $external_patterns {
 # neighbouring block (4 fF).
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
+
+# RESET
+# rst_n is asynchronous at the top, and the synchronizer alone takes it.
+# Its assertion clears the synchronizer at once, and its release reaches the
+# rest of the design two edges later from the synchronizer's flop, so no
+# check from the port applies.
+if {$design eq "sm_top"} {
+  set_false_path -from [get_ports rst_n]
+}
