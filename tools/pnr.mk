@@ -68,6 +68,65 @@ pnr:
 pnr-table:
 	$(PYTHON) pnr/results.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
 
+# ASSEMBLY
+# The top of the reduced build is timed with every unit as the timing model
+# of its own layout on that build. Units that pnr lays out on the min build
+# are laid out again on the reduced build under $(PNR_DIR)/reduced, and the
+# sm_bch shell stands for its decoders and encoder. A unit whose layout
+# lacks the stage ASSEMBLY_SOURCE is laid out first, and the run fails if
+# it still lacks it. ASSEMBLY_SOURCE_<unit> takes an earlier stage for one
+# unit, for early abstracts.
+ASSEMBLY_UNITS  := sm_regs sm_queue sm_admin sm_admin_log sm_dma sm_vector sm_chunk sm_wbuf \
+                   sm_sched sm_chan sm_bch sm_recover
+ASSEMBLY_DIR    ?= $(PNR_DIR)/assembly
+ASSEMBLY_SOURCE ?= 6_final
+
+assembly_layout = $(if $(filter reduced,$(call pnr_build,$(1))),$(PNR_DIR)/$(1),$(PNR_DIR)/reduced/$(1))
+assembly_source = $(or $(ASSEMBLY_SOURCE_$(1)),$(ASSEMBLY_SOURCE))
+assembly_steps  = $(foreach unit,$(ASSEMBLY_UNITS),$(unit):$(call assembly_layout,$(unit)):$(call assembly_source,$(unit)))
+assembly_done   = test -f $(2)/results/asap7/$(1)/base/$(3).odb
+
+# An abstract is written again unless it was written after its stage, from
+# the same layout and stage.
+assembly_current = { source=$(ASSEMBLY_DIR)/abstract/$(1)/source.txt; \
+  test $$source -nt $(2)/results/asap7/$(1)/base/$(3).odb && \
+  grep -qx "stage $(3)" $$source && grep -qx "layout $$(cd $(2) && pwd)" $$source; }
+
+.PHONY: pnr-assembly pnr-assembly-layout
+
+pnr-assembly:
+	@for step in $(assembly_steps); do \
+	  set -- $$(echo $$step | tr : ' '); unit=$$1; layout=$$2; stage=$$3; \
+	  if ! $(call assembly_done,$$unit,$$layout,$$stage); then \
+	    echo "pnr-assembly: no $$stage of $$unit in $$layout, laying it out"; \
+	    $(MAKE) --no-print-directory pnr-assembly-layout UNIT=$$unit || exit 1; \
+	  fi; \
+	  $(call assembly_done,$$unit,$$layout,$$stage) || \
+	    { echo "pnr-assembly: no $$stage of $$unit in $$layout"; exit 1; }; \
+	  if $(call assembly_current,$$unit,$$layout,$$stage); then \
+	    echo "pnr-assembly: abstract of $$unit is newer than its $$stage"; \
+	  else \
+	    tools/pnr_abstract.sh $(ASSEMBLY_DIR)/abstract/$$unit $$unit $$layout $$stage $(PNR_CONFIG) || exit 1; \
+	  fi; \
+	done; \
+	PNR_CORES=$(PNR_CORES) tools/pnr_assembly.sh $(ASSEMBLY_DIR) pnr/layout_reduced.f $(PNR_CONFIG) $(ASSEMBLY_UNITS)
+
+# A shell's units are laid out when they lack a finished layout, and their
+# abstracts are written again before the shell.
+pnr-assembly-layout:
+	@test -n "$(UNIT)" || { echo "pnr-assembly-layout: set UNIT"; exit 1; }
+ifeq ($(call pnr_build,$(UNIT)),reduced)
+	@for unit in $(PNR_SHELL_UNITS_$(UNIT)); do \
+	  $(call assembly_done,$$unit,$(PNR_DIR)/$$unit,$(ABSTRACT_SOURCE)) || \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || exit 1; \
+	  $(MAKE) --no-print-directory pnr-abstract UNIT=$$unit || exit 1; \
+	done
+	$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT)
+else
+	$(MAKE) --no-print-directory pnr-unit UNIT=$(UNIT) PNR_DIR=$(PNR_DIR)/reduced \
+	  PNR_BUILD_$(UNIT)=reduced ABSTRACT_DIR=$(ABSTRACT_DIR)
+endif
+
 # TILED RAMS
 # The RAM wrappers of the layout build against a shadow array, with the
 # simulation models of the macros.
