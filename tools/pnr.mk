@@ -87,7 +87,8 @@ assembly_steps  = $(foreach unit,$(ASSEMBLY_UNITS),$(unit):$(call assembly_layou
 assembly_done   = test -f $(2)/results/asap7/$(1)/base/$(3).odb
 
 # An abstract is written again unless it was written after its stage, from
-# the same layout and stage.
+# the same layout and stage. A shell's abstract reads the models of its
+# units from ABSTRACT_DIR, as its layout did.
 assembly_current = { source=$(ASSEMBLY_DIR)/abstract/$(1)/source.txt; \
   test $$source -nt $(2)/results/asap7/$(1)/base/$(3).odb && \
   grep -qx "stage $(3)" $$source && grep -qx "layout $$(cd $(2) && pwd)" $$source; }
@@ -106,7 +107,8 @@ pnr-assembly:
 	  if $(call assembly_current,$$unit,$$layout,$$stage); then \
 	    echo "pnr-assembly: abstract of $$unit is newer than its $$stage"; \
 	  else \
-	    tools/pnr_abstract.sh $(ASSEMBLY_DIR)/abstract/$$unit $$unit $$layout $$stage $(PNR_CONFIG) || exit 1; \
+	    PNR_ABSTRACT_DIR=$(abspath $(ABSTRACT_DIR)) \
+	      tools/pnr_abstract.sh $(ASSEMBLY_DIR)/abstract/$$unit $$unit $$layout $$stage $(PNR_CONFIG) || exit 1; \
 	  fi; \
 	done; \
 	PNR_CORES=$(PNR_CORES) tools/pnr_assembly.sh $(ASSEMBLY_DIR) pnr/layout_reduced.f $(PNR_CONFIG) $(ASSEMBLY_UNITS)

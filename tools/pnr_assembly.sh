@@ -29,8 +29,17 @@ for unit in "${units[@]}"; do
     [[ -s $abstract_dir/$unit/$file ]] ||
       { echo "assembly: no $file in $abstract_dir/$unit" >&2; exit 1; }
   done
-  macro_cells+=" $unit"
   macro_libs+=" $abstract_dir/$unit/${unit}_WC.lib"
+done
+
+# A unit that is given a parameter at the top (sm_chan takes CHANNEL) keeps
+# its text in the synthesis read, because gatesyn refuses a parameter on a
+# cell whose module it has not read (SV-001). With the text read, the cell
+# still takes the module's place and the parameter only warns
+# (SV-003/cell-parameter). The other units' texts are left out.
+text_units=${ASSEMBLY_TEXT_UNITS-sm_chan}
+for unit in "${units[@]}"; do
+  [[ " $text_units " == *" $unit "* ]] || macro_cells+=" $unit"
 done
 rm -f "$out_dir/results.txt"
 for unit in "${units[@]}"; do
