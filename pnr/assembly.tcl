@@ -41,18 +41,45 @@ foreach corner $::env(CORNERS) {
 }
 
 # DESIGN
-# The clock stays ideal, so every unit's clock pin sees the edge at the
-# same time and each model adds its own tree. No parasitics are read, so
-# the wires between units have no delay and no load.
+# The top has no clock tree and no parasitics are read, so the wires
+# between units have no delay and no load. The clock is propagated over
+# that bare net, which brings the edge to every unit's clock pin at time 0
+# and leaves each model's arcs, with the unit's own tree, as they are. An
+# ideal clock would instead move each unit's clock pin early by the
+# model's insertion delay, so that its inner registers clock at time 0,
+# and the units' trees would drop out of the check.
 read_verilog $::env(ASSEMBLY_NETLIST)
 link_design sm_top
 read_sdc $::env(SDC_FILE)
+set_propagated_clock [all_clocks]
 
 # UNIT INSTANCES
-# Every unit must be a cell of its own model, with every pin on a net and
-# every pin but the clock on a timed path at both delays. A pin that no
-# path reaches has infinite slack.
-set unit_pins 0
+# Every unit must be a cell of its own model, with every pin on a net. A pin
+# that no path reaches has infinite slack. It passes only where its model
+# has no arc on it (a bit the unit does not use), where every load is such
+# a pin, or where the model of its driver has no arc on that output (a
+# constant, such as a channel number). These pins are listed apart, and
+# any other untimed pin fails the run.
+proc arced_pins { instance } {
+  set pins {}
+  foreach edge [get_timing_edges -of_objects $instance] {
+    foreach end { from_pin to_pin } {
+      set pin [get_property $edge $end]
+      if { ![get_property $pin is_clock] } {
+        dict set pins [get_full_name $pin] 1
+      }
+    }
+  }
+  return $pins
+}
+
+proc net_pins { pin direction } {
+  set net [get_nets -quiet -of_objects $pin]
+  return [get_pins -quiet -of_objects $net -filter "direction == $direction"]
+}
+
+set unit_instances {}
+set arced {}
 foreach unit $units {
   set instances [get_cells -quiet -hierarchical -filter "ref_name == $unit"]
   if { [llength $instances] == 0 } {
@@ -61,57 +88,104 @@ foreach unit $units {
   }
   puts "assembly unit $unit [llength $instances]"
   foreach instance $instances {
-    set name [get_full_name $instance]
     set cell [get_lib_cells -quiet -of_objects $instance]
     if { [llength $cell] == 0 || [get_full_name $cell] ne "${unit}_WC/$unit" } {
-      fail "$name is not the model of $unit"
+      fail "[get_full_name $instance] is not the model of $unit"
       continue
     }
-    foreach pin [get_pins -of_objects $instance] {
-      incr unit_pins
-      set pin_name [get_full_name $pin]
-      set net [get_nets -quiet -of_objects $pin]
-      if { $net eq "" || $net eq "NULL" } {
-        fail "unconnected $pin_name"
-        continue
-      }
-      if { [get_property $pin is_clock] } {
-        continue
-      }
-      foreach property {slack_max slack_min} {
-        if { [get_property $pin $property] eq "INF" } {
-          fail "untimed $pin_name ($property)"
-        }
-      }
+    lappend unit_instances $instance
+    set arced [dict merge $arced [arced_pins $instance]]
+  }
+}
+
+proc has_arc { pin } {
+  global arced
+  return [dict exists $arced [get_full_name $pin]]
+}
+
+proc unit_pin { pin } {
+  global unit_instances
+  set instance [get_cells -quiet -of_objects $pin]
+  return [expr { [llength $instance] > 0 && [lsearch -exact $unit_instances $instance] >= 0 }]
+}
+
+proc constant_net { net } {
+  set drivers [get_pins -quiet -of_objects $net -filter "direction == output"]
+  set timed [lmap driver $drivers { expr { [unit_pin $driver] && ![has_arc $driver] ? 0 : 1 } }]
+  return [expr { [llength $drivers] > 0 && [lsearch $timed 1] < 0 }]
+}
+
+set unit_pins 0
+set clocked 0
+set excused {}
+foreach instance $unit_instances {
+  foreach pin [get_pins -of_objects $instance] {
+    incr unit_pins
+    set name [get_full_name $pin]
+    set net [get_nets -quiet -of_objects $pin]
+    if { $net eq "" || $net eq "NULL" } {
+      fail "unconnected $name"
+      continue
     }
+    if { [get_property $pin is_clock] } {
+      incr clocked
+      continue
+    }
+    if { [get_property $pin slack_max] ne "INF" && [get_property $pin slack_min] ne "INF" } {
+      continue
+    }
+    if { ![has_arc $pin] } {
+      dict set excused $name "not used by the unit"
+      continue
+    }
+    if { [get_property $pin direction] eq "output" } {
+      set used [lmap load [net_pins $pin input] { expr { [unit_pin $load] && ![has_arc $load] ? 0 : 1 } }]
+      if { [lsearch $used 1] < 0 } {
+        dict set excused $name "not used by its loads"
+        continue
+      }
+    } elseif { [constant_net $net] } {
+      dict set excused $name "constant from its driver"
+      continue
+    }
+    fail "untimed $name"
   }
 }
 puts "assembly pins $unit_pins"
-
-# Every unit's clock pin must be on the clock.
-foreach unit $units {
-  foreach instance [get_cells -quiet -hierarchical -filter "ref_name == $unit"] {
-    foreach pin [get_pins -of_objects $instance -filter "direction == input"] {
-      if { [get_property $pin is_clock] } {
-        set clocked($unit) 1
-      }
-    }
-  }
-  if { ![info exists clocked($unit)] } {
-    fail "$unit has no clock pin on the clock"
-  }
+if { $clocked != [llength $unit_instances] } {
+  fail "[expr { [llength $unit_instances] - $clocked }] units with no clock pin on the clock"
 }
-
 # CONSTRAINTS
 # A missing port delay, an unclocked register or an unconstrained endpoint
-# fails the run, because its paths would pass untimed.
+# fails the run, because its paths would pass untimed. Only the unit pins
+# excused above, and ports of the top that a unit drives with a constant,
+# may stand as unconstrained endpoints.
 sta::with_output_to_variable setup_text { check_setup -verbose }
+set warning ""
 foreach line [split $setup_text "\n"] {
   if { [string match "Warning:*" $line] } {
-    fail "constraints: $line"
+    set warning $line
+    puts $line
+  } elseif { [string match "  *" $line] } {
+    set name [string trim $line]
+    set port [get_ports -quiet $name]
+    if { [dict exists $excused $name] } {
+      continue
+    }
+    if { [llength $port] > 0 && [constant_net [get_nets -quiet -of_objects $port]] } {
+      dict set excused $name "constant from its driver"
+      continue
+    }
+    fail "constraints: $name ($warning)"
   }
 }
-puts -nonewline $setup_text
+
+puts "assembly excused [dict size $excused]"
+set excused_file [open $report_dir/untimed_pins.txt w]
+dict for { name reason } $excused {
+  puts $excused_file "$name $reason"
+}
+close $excused_file
 
 # SLACK BY CORNER
 foreach corner $::env(CORNERS) {
