@@ -53,6 +53,16 @@ link_design sm_top
 read_sdc $::env(SDC_FILE)
 set_propagated_clock [all_clocks]
 
+# TOP LEVEL BUFFERS
+# Synthesis leaves a net of high fanout, such as the synchronized reset,
+# on one cell, as it would leave it for the layout's repair. The repair
+# before placement buffers such nets by their fanout and sizes their
+# drivers, so that the check does not fail on what a layout of the top
+# would mend.
+set cells_before [llength [get_cells *]]
+repair_design -pre_placement
+puts "assembly buffers [expr { [llength [get_cells *]] - $cells_before }]"
+
 # UNIT INSTANCES
 # Every unit must be a cell of its own model, with every pin on a net. A pin
 # that no path reaches has infinite slack. It passes only where its model
