@@ -165,6 +165,7 @@ puts "assembly pins $unit_pins"
 if { $clocked != [llength $unit_instances] } {
   fail "[expr { [llength $unit_instances] - $clocked }] units with no clock pin on the clock"
 }
+
 # CONSTRAINTS
 # A missing port delay, an unclocked register or an unconstrained endpoint
 # fails the run, because its paths would pass untimed. Only the unit pins
