@@ -1044,6 +1044,9 @@ Path                                   Added cycles  Register
 log page beats into ``sm_admin``       1             beat slice ahead of realignment
 starts, ends and codeword status       1             one slice per stream in
 into ``sm_recover``                                  ``sm_recover``
+completions out of ``sm_recover``      1             output slice after the completion
+                                                     queue
+copy failures out of ``sm_recover``    1             output slice after the source pick
 media op end into ``sm_chunk``         1             end slice
 ``chunk_regs_media_idle``              1             output register
 copy destinations, copy failures and   1             three slices in ``sm_dma_copy``

@@ -333,6 +333,9 @@ module sm_recover_output
   logic             [SECTORS_PER_PAGE-1:0]                    copy_pick;
   logic             [                 1:0]                    copy_offset;
   logic             [SECTORS_PER_PAGE-1:0][CW_PER_SECTOR-1:0] copy_good_of;
+  sm_copy_fail_t                                              copy_next;
+  logic                                                       copy_next_ready;
+  logic                                                       copy_send;
 
   assign copy_in = '{
           tag: outcome.op.tag,
@@ -367,23 +370,38 @@ module sm_recover_output
     end
   end
 
-  assign copy_valid = copy_head_valid;
-  assign copy_fail = '{
+  assign copy_next = '{
           tag: copy_head.tag,
           entry: copy_head.entry + ENTRY_W'(copy_offset),
           good: copy_good_of[copy_offset]
       };
-  assign copy_pop = copy_valid && copy_ready && (copy_left == copy_pick);
+  assign copy_send = copy_head_valid && copy_next_ready;
+  assign copy_pop = copy_send && (copy_left == copy_pick);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_sent_q <= '0;
     end else if (copy_pop) begin
       copy_sent_q <= '0;
-    end else if (copy_valid && copy_ready) begin
+    end else if (copy_send) begin
       copy_sent_q <= copy_sent_q | copy_pick;
     end
   end
+
+  // The entry pick is a priority search over the queue head, so each notice
+  // goes out through a slice to drive the port from flops.
+  sm_skid #(
+      .WIDTH($bits(sm_copy_fail_t))
+  ) u_copy_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (copy_head_valid),
+      .in_ready (copy_next_ready),
+      .in_data  (copy_next),
+      .out_valid(copy_valid),
+      .out_ready(copy_ready),
+      .out_data (copy_fail)
+  );
 
   always_comb begin
     fullest = tag_count;
@@ -400,6 +418,6 @@ module sm_recover_output
                    && ((held_owed_q + HELD_CNT_W'(in_flight)) < HELD_CNT_W'(HELD_DEPTH));
 
   assign busy = tag_valid || chunk_ev_valid || wbuf_ev_valid
-             || free_valid || retry_valid || offline_valid || copy_valid || (held_owed_q != '0);
+             || free_valid || retry_valid || offline_valid || copy_head_valid || copy_valid || (held_owed_q != '0);
 
 endmodule

@@ -342,6 +342,9 @@ module sm_recover_tag
 
   completion_t                 cqe_in;
   completion_t                 cqe_head;
+  logic                        cqe_head_valid;
+  logic                        cqe_head_ready;
+  completion_t                 cqe_out;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                        cqe_in_ready;
   logic        [CQE_CNT_W-1:0] cqe_count;
@@ -367,13 +370,28 @@ module sm_recover_tag
       .in_valid (complete),
       .in_ready (cqe_in_ready),
       .in_data  (cqe_in),
-      .out_valid(cqe_valid),
-      .out_ready(cqe_ready),
+      .out_valid(cqe_head_valid),
+      .out_ready(cqe_head_ready),
       .out_data (cqe_head),
       .count    (cqe_count)
   );
 
-  assign cqe = cqe_head.cqe;
+  // The completion leaves through a slice, so the queue's ready only reaches
+  // a flop and the completion port is driven from flops.
+  sm_skid #(
+      .WIDTH($bits(completion_t))
+  ) u_cqe_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (cqe_head_valid),
+      .in_ready (cqe_head_ready),
+      .in_data  (cqe_head),
+      .out_valid(cqe_valid),
+      .out_ready(cqe_ready),
+      .out_data (cqe_out)
+  );
+
+  assign cqe = cqe_out.cqe;
 
   // STATISTICS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -386,7 +404,7 @@ module sm_recover_tag
 
   always_ff @(posedge clk) begin
     if (cqe_valid && cqe_ready) begin
-      stat <= cqe_head.stat;
+      stat <= cqe_out.stat;
     end
   end
 
@@ -402,6 +420,6 @@ module sm_recover_tag
   end
 
   assign active = (active_q != '0);
-  assign busy   = cmd_pending || err_pending || done_pending || modify_valid_q || cqe_valid;
+  assign busy   = cmd_pending || err_pending || done_pending || modify_valid_q || cqe_head_valid || cqe_valid;
 
 endmodule
