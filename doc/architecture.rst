@@ -1058,6 +1058,15 @@ fills and frees into ``sm_sched``      1             one slice each in ``sm_sche
 op offer to a channel                  2             offer register per die
 host writes, copy writes, drops and    1             one slice each in ``sm_wbuf``
 copy requests into ``sm_wbuf``
+lookups into ``sm_wbuf``               1             lookup slice ahead of the word-line
+                                                     divide
+buffer reads into ``sm_wbuf``          1             request slice
+buffer read data and codeword data     1             one output slice per stream after
+out of ``sm_wbuf``                                   the read queues
+DRAM read beats into ``sm_wbuf``       1             beat register ahead of the read
+                                                     queues
+free slots and fill ends out of        1             one output slice each
+``sm_wbuf``
 DRAM write response ending a fill      1             response register
 free slots into ``sm_vector``          1             two-entry slot FIFO in dispatch
 media starts, ends and frees           1             one slice per stream in
@@ -1087,6 +1096,12 @@ A few of these need a rule of their own:
 - A PRP request clears its tag's ready and failed flags when the request
   register takes it, and walks of an earlier use of the tag are marked
   stale while it waits.
+- The slot slice of ``sm_wbuf`` holds up to two slots that have left the
+  free list. They stay in the buffer's free count until ``sm_vector`` takes
+  them.
+- The DRAM read beat register of ``sm_wbuf`` has no ready. A burst is
+  requested only when its read queue has room for all of its beats, so a
+  beat that arrives a cycle late still finds room.
 
 Every unit and slice reports idle only when its slices are empty. The
 idle-read latency rose from 45 to 47 cycles with the scheduler's offer

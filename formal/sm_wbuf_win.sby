@@ -12,12 +12,13 @@ cover: depth 12
 smtbmc yices
 
 [script]
-read_slang -DSM_NUM_CHANNELS=2 -DSM_DIES_PER_CHANNEL=1 -DSM_NUM_IO_QUEUES=2 sm_pkg.sv sm_fifo.sv sm_ram_1r1w.sv sm_ram_sp.sv sm_rr_arb.sv sm_wbuf_pkg.sv sm_wbuf_win_seq.sv sm_wbuf_opslot.sv sm_wbuf_win.sv sm_wbuf_win_formal.sv --top sm_wbuf_win_formal
+read_slang -DSM_NUM_CHANNELS=2 -DSM_DIES_PER_CHANNEL=1 -DSM_NUM_IO_QUEUES=2 sm_pkg.sv sm_fifo.sv sm_skid.sv sm_ram_1r1w.sv sm_ram_sp.sv sm_rr_arb.sv sm_wbuf_pkg.sv sm_wbuf_win_seq.sv sm_wbuf_opslot.sv sm_wbuf_win.sv sm_wbuf_win_formal.sv --top sm_wbuf_win_formal
 prep -top sm_wbuf_win_formal
 
 [files]
 ../rtl/sm_pkg.sv
 ../rtl/common/sm_fifo.sv
+../rtl/common/sm_skid.sv
 ../rtl/common/sm_ram_1r1w.sv
 ../rtl/common/sm_ram_sp.sv
 ../rtl/common/sm_rr_arb.sv

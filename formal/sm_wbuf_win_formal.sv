@@ -117,10 +117,13 @@ module sm_wbuf_win_formal
     end
   end
 
-  // Every open lookup sits in the input queue or in one pipeline stage.
+  // Every open lookup sits in the port slice, the input queue or one
+  // pipeline stage.
   logic [OPEN_W-1:0] staged;
 
-  assign staged = OPEN_W'(u_dut.lookup_count)
+  assign staged = OPEN_W'(u_dut.u_lookup_skid.out_valid_q)
+                + OPEN_W'(u_dut.u_lookup_skid.skid_valid_q)
+                + OPEN_W'(u_dut.lookup_count)
                 + OPEN_W'(u_dut.modify_valid_q && (u_dut.modify_q.kind == 3'd0))
                 + OPEN_W'(u_dut.select_valid_q && (u_dut.select_kind_q == 3'd0))
                 + OPEN_W'(lookup_rsp_valid);
@@ -129,6 +132,8 @@ module sm_wbuf_win_formal
     if (rst_n) begin
       assert (open_q == staged);
       assert (u_dut.lookup_count <= 2'd2);
+      assert (!u_dut.u_lookup_skid.skid_valid_q || u_dut.u_lookup_skid.out_valid_q);
+      assert (!u_dut.u_lookup_skid.skid_valid_q || !u_dut.u_lookup_skid.in_ready_q);
     end
   end
 

@@ -317,6 +317,11 @@ module sm_wbuf
   logic                  free_out_valid;
   logic                  free_pop;
   logic [      SLOT_W:0] free_count_q;
+  logic [    SLOT_W-1:0] free_head_slot;
+  logic                  free_head_ready;
+  logic                  slot_given;
+  logic [      SLOT_W:0] free_count_add;
+  logic [      SLOT_W:0] free_count_sub;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [FREE_CNT_W-1:0] free_fifo_count;  // kept in free_count_q as a register
   /* verilator lint_on UNUSEDSIGNAL */
@@ -335,18 +340,38 @@ module sm_wbuf
       .in_data  (free_push_slot),
       .out_valid(free_out_valid),
       .out_ready(free_pop),
-      .out_data (wbuf_vector_slot),
+      .out_data (free_head_slot),
       .count    (free_fifo_count)
   );
 
-  assign wbuf_vector_slot_valid = free_out_valid && !init_active_q;
-  assign free_pop               = wbuf_vector_slot_valid && vector_wbuf_slot_ready;
+  assign free_pop = free_out_valid && !init_active_q && free_head_ready;
+
+  // Free slots leave through a slice, so the ready of sm_vector reaches
+  // neither the free list nor the count adder. The count holds the slots in
+  // the slice too, and both of its next values are formed ahead of the
+  // ready.
+  sm_skid #(
+      .WIDTH(SLOT_W)
+  ) u_slot_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (free_out_valid && !init_active_q),
+      .in_ready (free_head_ready),
+      .in_data  (free_head_slot),
+      .out_valid(wbuf_vector_slot_valid),
+      .out_ready(vector_wbuf_slot_ready),
+      .out_data (wbuf_vector_slot)
+  );
+
+  assign slot_given     = wbuf_vector_slot_valid && vector_wbuf_slot_ready;
+  assign free_count_add = free_count_q + (SLOT_W + 1)'(free_push);
+  assign free_count_sub = free_count_q + (SLOT_W + 1)'(free_push) - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_count_q <= '0;
-    end else if (free_push != free_pop) begin
-      free_count_q <= free_push ? free_count_q + 1'b1 : free_count_q - 1'b1;
+    end else begin
+      free_count_q <= slot_given ? free_count_sub : free_count_add;
     end
   end
 
@@ -424,7 +449,10 @@ module sm_wbuf
   );
 
   // FILL TRACKING
-  logic fill_busy;
+  logic          fill_busy;
+  logic          fill_done_valid;
+  sm_fill_done_t fill_done;
+  logic          fill_done_ready;
 
   sm_wbuf_fill u_fill (
       .clk           (clk),
@@ -439,11 +467,26 @@ module sm_wbuf
       .end_slot      (wr_end_slot),
       .end_cancel    (wr_end_cancel),
       .end_copy      (wr_end_copy),
-      .fill_valid    (wbuf_sched_fill_valid),
-      .fill          (wbuf_sched_fill),
-      .fill_ready    (sched_wbuf_fill_ready),
+      .fill_valid    (fill_done_valid),
+      .fill          (fill_done),
+      .fill_ready    (fill_done_ready),
       .busy          (fill_busy),
       .overflow      (fill_overflow)
+  );
+
+  // Fill ends leave through a slice, so the port to sm_sched is driven from
+  // flops and not through the end queue's read select.
+  sm_skid #(
+      .WIDTH($bits(sm_fill_done_t))
+  ) u_fill_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fill_done_valid),
+      .in_ready (fill_done_ready),
+      .in_data  (fill_done),
+      .out_valid(wbuf_sched_fill_valid),
+      .out_ready(sched_wbuf_fill_ready),
+      .out_data (wbuf_sched_fill)
   );
 
   // DRAM WRITES
@@ -555,27 +598,51 @@ module sm_wbuf
   // back in request order, so a queue of owners routes it.
   localparam int OWNER_DEPTH = 8;
 
-  logic                                        rd_busy;
-  logic                                        dma_rd_ready;
-  logic            [         NUM_ENCODERS-1:0] enc_rd_ready;
-  logic                                        rd_valid;
-  sm_dram_rd_req_t                             rd_req;
-  logic                                        rd_taken;
-  logic                                        rd_data_valid;
-  logic                                        rd_data_ready;
-  logic                                        owner_in_ready;
-  logic                                        owner_valid;
-  logic                                        owner_copy;
+  logic                                               rd_busy;
+  logic                                               dma_rd_ready;
+  logic            [         NUM_ENCODERS-1:0]        enc_rd_ready;
+  logic            [         NUM_ENCODERS-1:0]        enc_beat_valid;
+  logic            [         NUM_ENCODERS-1:0][127:0] enc_beat;
+  logic            [         NUM_ENCODERS-1:0]        enc_beat_last;
+  logic            [         NUM_ENCODERS-1:0]        enc_beat_ready;
+  logic                                               dma_req_in_ready;
+  logic                                               dma_req_valid;
+  logic            [               SLOT_W-1:0]        dma_req_slot;
+  logic                                               dma_req_ready;
+  logic                                               rd_valid;
+  sm_dram_rd_req_t                                    rd_req;
+  logic                                               rd_taken;
+  logic                                               rd_data_valid;
+  logic                                               rd_data_ready;
+  logic                                               owner_in_ready;
+  logic                                               owner_valid;
+  logic                                               owner_copy;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic            [$clog2(OWNER_DEPTH+1)-1:0] owner_count;
+  logic            [$clog2(OWNER_DEPTH+1)-1:0]        owner_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rd_valid = owner_in_ready && !init_active_q && (dma_wbuf_rd_valid || copy_rd_valid);
-  assign rd_req.slot = dma_wbuf_rd_valid ? dma_wbuf_rd.slot : copy_rd_slot;
+  // Buffer read requests enter through a slice, so their ready is a flop
+  // and the choice between them and slot copies starts from flops.
+  sm_skid #(
+      .WIDTH(SLOT_W)
+  ) u_rd_req_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_wbuf_rd_valid && !init_active_q),
+      .in_ready (dma_req_in_ready),
+      .in_data  (dma_wbuf_rd.slot),
+      .out_valid(dma_req_valid),
+      .out_ready(dma_req_ready),
+      .out_data (dma_req_slot)
+  );
+
+  assign wbuf_dma_rd_ready = dma_req_in_ready && !init_active_q;
+  assign rd_valid = owner_in_ready && !init_active_q && (dma_req_valid || copy_rd_valid);
+  assign rd_req.slot = dma_req_valid ? dma_req_slot : copy_rd_slot;
   assign rd_req.ctx = '0;
   assign rd_taken = rd_valid && dma_rd_ready;
-  assign wbuf_dma_rd_ready = dma_rd_ready && owner_in_ready && !init_active_q;
-  assign copy_rd_ready = dma_rd_ready && owner_in_ready && !init_active_q && !dma_wbuf_rd_valid;
+  assign dma_req_ready = dma_rd_ready && owner_in_ready && !init_active_q;
+  assign copy_rd_ready = dma_rd_ready && owner_in_ready && !init_active_q && !dma_req_valid;
   assign wbuf_bch_rd_ready = init_active_q ? '0 : enc_rd_ready;
 
   sm_fifo #(
@@ -586,18 +653,34 @@ module sm_wbuf
       .rst_n    (rst_n),
       .in_valid (rd_taken),
       .in_ready (owner_in_ready),
-      .in_data  (!dma_wbuf_rd_valid),
+      .in_data  (!dma_req_valid),
       .out_valid(owner_valid),
       .out_ready(rd_data_valid && rd_data_ready && rd_data_last),
       .out_data (owner_copy),
       .count    (owner_count)
   );
 
-  assign wbuf_dma_data_valid = rd_data_valid && owner_valid && !owner_copy;
-  assign wbuf_dma_data       = rd_data;
-  assign wbuf_dma_data_last  = rd_data_last;
-  assign copy_data_valid     = rd_data_valid && owner_valid && owner_copy;
-  assign rd_data_ready       = owner_valid && (owner_copy ? copy_data_ready : dma_wbuf_data_ready);
+  logic dma_beat_valid;
+  logic dma_beat_ready;
+
+  assign dma_beat_valid  = rd_data_valid && owner_valid && !owner_copy;
+  assign copy_data_valid = rd_data_valid && owner_valid && owner_copy;
+  assign rd_data_ready   = owner_valid && (owner_copy ? copy_data_ready : dma_beat_ready);
+
+  // Beats to sm_dma leave through a slice, so the data port is driven from
+  // flops rather than through the read queue's output select.
+  sm_skid #(
+      .WIDTH(DRAM_DATA_W + 1)
+  ) u_dma_data_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_beat_valid),
+      .in_ready (dma_beat_ready),
+      .in_data  ({rd_data_last, rd_data}),
+      .out_valid(wbuf_dma_data_valid),
+      .out_ready(dma_wbuf_data_ready),
+      .out_data ({wbuf_dma_data_last, wbuf_dma_data})
+  );
 
   sm_wbuf_rd u_rd (
       .clk           (clk),
@@ -612,10 +695,10 @@ module sm_wbuf
       .enc_rd_valid  (init_active_q ? '0 : bch_wbuf_rd_valid),
       .enc_rd        (bch_wbuf_rd_req),
       .enc_rd_ready  (enc_rd_ready),
-      .enc_data_valid(wbuf_bch_data_valid),
-      .enc_data      (wbuf_bch_data),
-      .enc_data_last (wbuf_bch_data_last),
-      .enc_data_ready(bch_wbuf_data_ready),
+      .enc_data_valid(enc_beat_valid),
+      .enc_data      (enc_beat),
+      .enc_data_last (enc_beat_last),
+      .enc_data_ready(enc_beat_ready),
       .slot_req_valid(enc_slot_valid),
       .slot_req_addr (enc_slot_addr),
       .slot_req_ready(enc_slot_ready),
@@ -636,6 +719,23 @@ module sm_wbuf
       .stray_data    (rd_stray_data)
   );
 
+  // Codeword beats to each encoder leave through a slice of their own, as
+  // the beats to sm_dma do.
+  for (genvar e = 0; e < NUM_ENCODERS; e++) begin : g_enc_skid
+    sm_skid #(
+        .WIDTH(DRAM_DATA_W + 1)
+    ) u_enc_data_skid (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (enc_beat_valid[e]),
+        .in_ready (enc_beat_ready[e]),
+        .in_data  ({enc_beat_last[e], enc_beat[e]}),
+        .out_valid(wbuf_bch_data_valid[e]),
+        .out_ready(bch_wbuf_data_ready[e]),
+        .out_data ({wbuf_bch_data_last[e], wbuf_bch_data[e]})
+    );
+  end
+
   // IDLE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -645,7 +745,8 @@ module sm_wbuf
                      && !copy_busy && !vector_wbuf_copy_valid && !dma_wbuf_copy_wr_valid
                      && !vector_wbuf_lookup_valid && !vector_wbuf_reserve_valid && !dma_wbuf_wr_valid
                      && !dma_wbuf_rd_valid && !dma_wbuf_drop_valid && (bch_wbuf_rd_valid == '0)
-                     && !host_wr_valid && !nand_wr_valid && !dma_drop_valid && !copy_req_valid
+                     && !host_wr_valid && !nand_wr_valid && !dma_drop_valid && !copy_req_valid && !dma_req_valid && !wbuf_dma_data_valid && !wbuf_sched_fill_valid
+                     && (wbuf_bch_data_valid == '0)
                      && !chunk_wbuf_attach_valid && !recover_wbuf_ev_valid;
     end
   end

@@ -344,11 +344,34 @@ module sm_wbuf_rd
     end
   end
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_data
-    assign data_push[s] = m_dram_rvalid && m_dram_rready && (m_dram_rid == DRAM_ID_W'(s));
+  // Read beats are registered at the port before they reach the data
+  // queues. Their RAM inputs sit far from the port, and hold repair on that
+  // wire did not survive routing at BC. The queues keep room for every
+  // promised beat, so the extra cycle needs no ready.
+  logic                   beat_valid_q;
+  logic [  DRAM_ID_W-1:0] beat_id_q;
+  logic [DRAM_DATA_W-1:0] beat_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= m_dram_rvalid && m_dram_rready;
+    end
   end
 
-  assign stray_data = (m_dram_rvalid && m_dram_rready && (m_dram_rid >= DRAM_ID_W'(NUM_STREAMS)))
+  always_ff @(posedge clk) begin
+    if (m_dram_rvalid && m_dram_rready) begin
+      beat_id_q   <= m_dram_rid;
+      beat_data_q <= m_dram_rdata;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_data
+    assign data_push[s] = beat_valid_q && (beat_id_q == DRAM_ID_W'(s));
+  end
+
+  assign stray_data = (beat_valid_q && (beat_id_q >= DRAM_ID_W'(NUM_STREAMS)))
                    || ((data_push & ~data_in_ready) != '0);
 
   // slot data to sm_dma, last on every 256th beat
@@ -366,7 +389,7 @@ module sm_wbuf_rd
       .rst_n    (rst_n),
       .in_valid (data_push[0]),
       .in_ready (data_in_ready[0]),
-      .in_data  (m_dram_rdata),
+      .in_data  (beat_data_q),
       .out_valid(dma_data_valid),
       .out_ready(dma_data_ready),
       .out_data (dma_data),
@@ -396,7 +419,7 @@ module sm_wbuf_rd
         .rst_n    (rst_n),
         .in_valid (data_push[e+1]),
         .in_ready (data_in_ready[e+1]),
-        .in_data  (m_dram_rdata),
+        .in_data  (beat_data_q),
         .out_valid(enc_data_valid[e]),
         .out_ready(enc_data_ready[e]),
         .out_data (enc_data[e]),
@@ -427,6 +450,6 @@ module sm_wbuf_rd
   end
 
   assign busy = dma_head_valid || (enc_head_valid != '0) || (enc_job_valid != '0) || (job_valid_q != '0)
-             || lookup_pending_q || ar_valid_q || !credits_home;
+             || lookup_pending_q || ar_valid_q || beat_valid_q || !credits_home;
 
 endmodule

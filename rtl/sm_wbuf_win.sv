@@ -88,10 +88,30 @@ module sm_wbuf_win
   logic                                         event_pending;
   logic           [SECTOR_W+WL_RECIP_SHIFT-1:0] lookup_product;
 
-  assign lookup_product   = (SECTOR_W + WL_RECIP_SHIFT)'(lookup.sector) * (SECTOR_W + WL_RECIP_SHIFT)'(WL_RECIP);
-  assign lookup_in.window = lookup.window;
-  assign lookup_in.chunk = lookup.chunk;
-  assign lookup_in.sector = lookup.sector;
+  logic                                         lookup_port_valid;
+  sm_lookup_req_t                               lookup_port;
+  logic                                         lookup_port_ready;
+
+  // A lookup is registered at the port, and its word line is divided out a
+  // cycle later, because the multiply would not fit behind the port's half
+  // cycle and the hold delay of the input.
+  sm_skid #(
+      .WIDTH($bits(sm_lookup_req_t))
+  ) u_lookup_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_valid),
+      .in_ready (lookup_ready),
+      .in_data  (lookup),
+      .out_valid(lookup_port_valid),
+      .out_ready(lookup_port_ready),
+      .out_data (lookup_port)
+  );
+
+  assign lookup_product   = (SECTOR_W + WL_RECIP_SHIFT)'(lookup_port.sector) * (SECTOR_W + WL_RECIP_SHIFT)'(WL_RECIP);
+  assign lookup_in.window = lookup_port.window;
+  assign lookup_in.chunk = lookup_port.chunk;
+  assign lookup_in.sector = lookup_port.sector;
   assign lookup_in.wl = WL_W'(lookup_product >> WL_RECIP_SHIFT);
 
   logic       lookup_pop;
@@ -113,8 +133,8 @@ module sm_wbuf_win
   ) u_lookup_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (lookup_valid),
-      .in_ready (lookup_ready),
+      .in_valid (lookup_port_valid),
+      .in_ready (lookup_port_ready),
       .in_data  (lookup_in),
       .out_valid(lookup_pending),
       .out_ready(lookup_pop),
@@ -532,7 +552,7 @@ module sm_wbuf_win
   );
 
   // IDLE
-  assign busy = lookup_pending || attach_pending || event_pending
+  assign busy = lookup_port_valid || lookup_pending || attach_pending || event_pending
              || !seq_idle || modify_valid_q || select_valid_q || ref_valid || lookup_rsp_valid;
 
 endmodule

@@ -160,7 +160,7 @@ bind sm_wbuf sm_wbuf_count_checker u_wbuf_count_checker (
     .free_push       (free_push),
     .free_push_slot  (free_push_slot),
     .free_pop        (free_pop),
-    .free_pop_slot   (wbuf_vector_slot),
+    .free_pop_slot   (free_head_slot),
     .lookup_rsp_valid(wbuf_vector_lookup_rsp_valid),
     .lookup_rsp      (wbuf_vector_lookup_rsp)
 );
