@@ -1050,6 +1050,20 @@ copy destinations, copy failures and   1             three slices in ``sm_dma_co
 copy beats through ``sm_dma``
 PRP request into ``sm_dma``            0             one-place request register ahead of
                                                      the two-cycle setup
+decoded beats into ``sm_dma``          1             one slice per decoder
+queue and vector reads into            1             one slice each, ahead of the
+``sm_dma``                                           request stage
+read data to ``sm_queue`` and          1             one slice each, after the response
+``sm_vector``                                        FIFO
+fills and buffer reads into            1             one slice each
+``sm_dma``
+admin transfers, admin data, buffer    1             one slice each
+data and queue writes into ``sm_dma``
+host data and buffer read requests     0             two-entry slice in place of the
+from ``sm_dma`` to ``sm_wbuf``                       output FIFO, and the read request
+                                                     from the unit register
+transfer ends from ``sm_dma``          0             slice in place of the output
+                                                     register
 scan and vector ops into ``sm_sched``  1             one slice each
 fills and frees into ``sm_sched``      1             one slice each in ``sm_sched_alloc``
 op offer to a channel                  2             offer register per die
@@ -1083,12 +1097,19 @@ A few of these need a rule of their own:
   the record stage before any end or codeword of its op.
 - A PRP request clears its tag's ready and failed flags when the request
   register takes it, and walks of an earlier use of the tag are marked
-  stale while it waits.
+  stale while it waits. The flag registers themselves are cleared a cycle
+  later from the request register, and the flags seen by the rest of
+  ``sm_dma`` mask the waiting tag until then. The PRP request has no slice,
+  because ``sm_vector`` sends fills for the tag as soon as the request is
+  taken.
 
 Every unit and slice reports idle only when its slices are empty. The
 idle-read latency rose from 45 to 47 cycles with the scheduler's offer
 register, and no measured rate changed (``make test-top_perf``,
-``make test-top_rates``, ``make test-top_host_rates``).
+``make test-top_rates``, ``make test-top_host_rates``). The slices of
+``sm_dma`` then raised it to 49 cycles, with the decoded read rate and
+the channel busy share unchanged (``make test-top_perf``,
+``make test-top_rates``).
 
 Budgets
 -------

@@ -144,19 +144,60 @@ module sm_dma
   sm_host_rd_rsp_t [NUM_RD_CLIENTS-1:0] rd_rsp;
   logic                                 rd_idle;
 
-  assign rd_req_valid[RD_QUEUE]  = queue_dma_rd_valid;
-  assign rd_req[RD_QUEUE]        = queue_dma_rd;
-  assign dma_queue_rd_ready      = rd_req_ready[RD_QUEUE];
-  assign dma_queue_rsp_valid     = rd_rsp_valid[RD_QUEUE];
-  assign dma_queue_rsp           = rd_rsp[RD_QUEUE];
-  assign rd_rsp_ready[RD_QUEUE]  = queue_dma_rsp_ready;
+  // Each read request is registered before the engine works out its shape.
+  sm_skid #(
+      .WIDTH($bits(sm_host_rd_req_t))
+  ) u_queue_rd_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_dma_rd_valid),
+      .in_ready (dma_queue_rd_ready),
+      .in_data  (queue_dma_rd),
+      .out_valid(rd_req_valid[RD_QUEUE]),
+      .out_ready(rd_req_ready[RD_QUEUE]),
+      .out_data (rd_req[RD_QUEUE])
+  );
 
-  assign rd_req_valid[RD_VECTOR] = vector_dma_rd_valid;
-  assign rd_req[RD_VECTOR]       = vector_dma_rd;
-  assign dma_vector_rd_ready     = rd_req_ready[RD_VECTOR];
-  assign dma_vector_rsp_valid    = rd_rsp_valid[RD_VECTOR];
-  assign dma_vector_rsp          = rd_rsp[RD_VECTOR];
-  assign rd_rsp_ready[RD_VECTOR] = vector_dma_rsp_ready;
+  sm_skid #(
+      .WIDTH($bits(sm_host_rd_req_t))
+  ) u_vector_rd_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_dma_rd_valid),
+      .in_ready (dma_vector_rd_ready),
+      .in_data  (vector_dma_rd),
+      .out_valid(rd_req_valid[RD_VECTOR]),
+      .out_ready(rd_req_ready[RD_VECTOR]),
+      .out_data (rd_req[RD_VECTOR])
+  );
+
+  // The response FIFOs read through a pointer mux, so each client port
+  // takes its beats from a slice.
+  sm_skid #(
+      .WIDTH($bits(sm_host_rd_rsp_t))
+  ) u_queue_rsp_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_rsp_valid[RD_QUEUE]),
+      .in_ready (rd_rsp_ready[RD_QUEUE]),
+      .in_data  (rd_rsp[RD_QUEUE]),
+      .out_valid(dma_queue_rsp_valid),
+      .out_ready(queue_dma_rsp_ready),
+      .out_data (dma_queue_rsp)
+  );
+
+  sm_skid #(
+      .WIDTH($bits(sm_host_rd_rsp_t))
+  ) u_vector_rsp_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rd_rsp_valid[RD_VECTOR]),
+      .in_ready (rd_rsp_ready[RD_VECTOR]),
+      .in_data  (rd_rsp[RD_VECTOR]),
+      .out_valid(dma_vector_rsp_valid),
+      .out_ready(vector_dma_rsp_ready),
+      .out_data (dma_vector_rsp)
+  );
 
   sm_dma_rd u_rd (
       .clk           (clk),
@@ -227,17 +268,33 @@ module sm_dma
   );
 
   // FILLS
+  logic          fill_valid;
+  logic          fill_ready;
+  sm_fill_req_t  fill;
   logic          fill_report_valid;
   logic          fill_report_ready;
   sm_xfer_done_t fill_report;
   logic          fill_idle;
 
+  sm_skid #(
+      .WIDTH($bits(sm_fill_req_t))
+  ) u_fill_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_dma_fill_valid),
+      .in_ready (dma_vector_fill_ready),
+      .in_data  (vector_dma_fill),
+      .out_valid(fill_valid),
+      .out_ready(fill_ready),
+      .out_data (fill)
+  );
+
   sm_dma_fill u_fill (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .vector_dma_fill_valid(vector_dma_fill_valid),
-      .vector_dma_fill      (vector_dma_fill),
-      .dma_vector_fill_ready(dma_vector_fill_ready),
+      .vector_dma_fill_valid(fill_valid),
+      .vector_dma_fill      (fill),
+      .dma_vector_fill_ready(fill_ready),
       .prp_ready            (prp_ready),
       .prp_failed           (prp_failed),
       .prp_offset           (prp_offset),
@@ -313,12 +370,29 @@ module sm_dma
   );
 
   // COMPLETION ENTRIES AND MESSAGES
+  logic            queue_wr_valid;
+  logic            queue_wr_ready;
+  sm_host_wr_req_t queue_wr;
+
+  sm_skid #(
+      .WIDTH($bits(sm_host_wr_req_t))
+  ) u_queue_wr_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_dma_wr_valid),
+      .in_ready (dma_queue_wr_ready),
+      .in_data  (queue_dma_wr),
+      .out_valid(queue_wr_valid),
+      .out_ready(queue_wr_ready),
+      .out_data (queue_wr)
+  );
+
   sm_dma_qlane u_queue_lane (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .queue_dma_wr_valid    (queue_dma_wr_valid),
-      .queue_dma_wr          (queue_dma_wr),
-      .dma_queue_wr_ready    (dma_queue_wr_ready),
+      .queue_dma_wr_valid    (queue_wr_valid),
+      .queue_dma_wr          (queue_wr),
+      .dma_queue_wr_ready    (queue_wr_ready),
       .dma_queue_wr_ack_valid(dma_queue_wr_ack_valid),
       .dma_queue_wr_ack_error(dma_queue_wr_ack_error),
       .burst_valid           (lane_burst_valid[LANE_QUEUE]),
@@ -333,31 +407,63 @@ module sm_dma
   );
 
   // ADMIN DATA
-  logic                           admin_unit_ready;
-  sm_dma_unit_t                   admin_unit;
-  logic         [PAGE_BASE_W-1:0] admin_page0_q;
-  logic         [PAGE_BASE_W-1:0] admin_page1_q;
-  logic         [            3:0] admin_tail_q;
-  logic                           admin_done_valid;
-  sm_dma_info_t                   admin_done_info;
-  logic                           admin_done_error;
+  logic                             admin_req_valid;
+  logic                             admin_req_ready;
+  sm_admin_xfer_t                   admin_req;
+  logic                             admin_data_valid;
+  logic                             admin_data_ready;
+  logic           [HOST_DATA_W-1:0] admin_data;
+  logic                             admin_unit_ready;
+  sm_dma_unit_t                     admin_unit;
+  logic           [PAGE_BASE_W-1:0] admin_page0_q;
+  logic           [PAGE_BASE_W-1:0] admin_page1_q;
+  logic           [            3:0] admin_tail_q;
+  logic                             admin_done_valid;
+  sm_dma_info_t                     admin_done_info;
+  logic                             admin_done_error;
+
+  sm_skid #(
+      .WIDTH($bits(sm_admin_xfer_t))
+  ) u_admin_req_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (admin_dma_req_valid),
+      .in_ready (dma_admin_req_ready),
+      .in_data  (admin_dma_req),
+      .out_valid(admin_req_valid),
+      .out_ready(admin_req_ready),
+      .out_data (admin_req)
+  );
+
+  sm_skid #(
+      .WIDTH(HOST_DATA_W)
+  ) u_admin_data_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (admin_dma_data_valid),
+      .in_ready (dma_admin_data_ready),
+      .in_data  (admin_dma_data),
+      .out_valid(admin_data_valid),
+      .out_ready(admin_data_ready),
+      .out_data (admin_data)
+  );
 
   // A new transfer waits for the lane to empty, so the page registers never
   // change under bursts still being cut.
-  assign dma_admin_req_ready = live_q && admin_unit_ready && lane_idle[LANE_ADMIN];
+  assign admin_req_ready = live_q && admin_unit_ready && lane_idle[LANE_ADMIN];
   assign admin_unit = '{
           skip: 1'b0,
           tag: '0,
-          offset: VADDR_W'(admin_dma_req.prp1[PAGE_OFS_W-1:0]),
-          beats: UNIT_BEATS_W'((14'(admin_dma_req.nbytes) + 14'd15) >> 4),
+          offset: VADDR_W'(admin_req.prp1[PAGE_OFS_W-1:0]),
+          beats: UNIT_BEATS_W'((14'(admin_req.nbytes) + 14'd15) >> 4),
           info: '0
       };
 
   always_ff @(posedge clk) begin
-    if (admin_dma_req_valid && dma_admin_req_ready) begin
-      admin_page0_q <= admin_dma_req.prp1[HOST_ADDR_W-1:PAGE_OFS_W];
-      admin_page1_q <= admin_dma_req.prp2[HOST_ADDR_W-1:PAGE_OFS_W];
-      admin_tail_q  <= admin_dma_req.nbytes[3:0];
+    if (admin_req_valid && admin_req_ready) begin
+      admin_page0_q <= admin_req.prp1[HOST_ADDR_W-1:PAGE_OFS_W];
+      admin_page1_q <= admin_req.prp2[HOST_ADDR_W-1:PAGE_OFS_W];
+      admin_tail_q  <= admin_req.nbytes[3:0];
     end
   end
 
@@ -370,16 +476,16 @@ module sm_dma
   ) u_admin_lane (
       .clk        (clk),
       .rst_n      (rst_n),
-      .unit_valid (admin_dma_req_valid && dma_admin_req_ready),
+      .unit_valid (admin_req_valid && admin_req_ready),
       .unit_ready (admin_unit_ready),
       .unit       (admin_unit),
       .page0      (admin_page0_q),
       .page1      (admin_page1_q),
       .tail       (admin_tail_q),
       .prp_offset (prp_offset),
-      .data_valid (admin_dma_data_valid),
-      .data_ready (dma_admin_data_ready),
-      .data       (admin_dma_data),
+      .data_valid (admin_data_valid),
+      .data_ready (admin_data_ready),
+      .data       (admin_data),
       .burst_valid(lane_burst_valid[LANE_ADMIN]),
       .burst_ready(lane_burst_ready[LANE_ADMIN]),
       .burst      (lane_burst[LANE_ADMIN]),
@@ -406,6 +512,9 @@ module sm_dma
   end
 
   // BUFFER READS
+  logic          bufrd_valid;
+  logic          bufrd_ready;
+  sm_bufrd_req_t bufrd;
   logic          bufrd_unit_valid;
   logic          bufrd_unit_ready;
   sm_dma_unit_t  bufrd_unit;
@@ -418,12 +527,25 @@ module sm_dma
   sm_xfer_done_t bufrd_report;
   logic          bufrd_idle;
 
+  sm_skid #(
+      .WIDTH($bits(sm_bufrd_req_t))
+  ) u_bufrd_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (vector_dma_bufrd_valid),
+      .in_ready (dma_vector_bufrd_ready),
+      .in_data  (vector_dma_bufrd),
+      .out_valid(bufrd_valid),
+      .out_ready(bufrd_ready),
+      .out_data (bufrd)
+  );
+
   sm_dma_bufrd u_bufrd (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .vector_dma_bufrd_valid(vector_dma_bufrd_valid),
-      .vector_dma_bufrd      (vector_dma_bufrd),
-      .dma_vector_bufrd_ready(dma_vector_bufrd_ready),
+      .vector_dma_bufrd_valid(bufrd_valid),
+      .vector_dma_bufrd      (bufrd),
+      .dma_vector_bufrd_ready(bufrd_ready),
       .prp_ready             (prp_ready),
       .prp_failed            (prp_failed),
       .unit_valid            (bufrd_unit_valid),
@@ -445,6 +567,23 @@ module sm_dma
       .idle                  (bufrd_idle)
   );
 
+  logic                   bufrd_data_valid;
+  logic                   bufrd_data_ready;
+  logic [DRAM_DATA_W-1:0] bufrd_data;
+
+  sm_skid #(
+      .WIDTH(DRAM_DATA_W)
+  ) u_bufrd_data_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (wbuf_dma_data_valid),
+      .in_ready (dma_wbuf_data_ready),
+      .in_data  (wbuf_dma_data),
+      .out_valid(bufrd_data_valid),
+      .out_ready(bufrd_data_ready),
+      .out_data (bufrd_data)
+  );
+
   sm_dma_wlane #(
       .VIRTUAL   (1'b1),
       .UNIT_DEPTH(4),
@@ -461,9 +600,9 @@ module sm_dma
       .page1      ('0),
       .tail       ('0),
       .prp_offset (prp_offset),
-      .data_valid (wbuf_dma_data_valid),
-      .data_ready (dma_wbuf_data_ready),
-      .data       (wbuf_dma_data),
+      .data_valid (bufrd_data_valid),
+      .data_ready (bufrd_data_ready),
+      .data       (bufrd_data),
       .burst_valid(lane_burst_valid[LANE_BUFRD]),
       .burst_ready(lane_burst_ready[LANE_BUFRD]),
       .burst      (lane_burst[LANE_BUFRD]),
@@ -494,24 +633,40 @@ module sm_dma
   logic          [NUM_DECODERS-1:0]                  copy_cw_last;
 
   for (genvar d = 0; d < NUM_DECODERS; d++) begin : g_decoder
-    logic                           unit_valid;
-    logic                           unit_ready;
-    sm_dma_unit_t                   unit;
-    logic                           data_valid;
-    logic                           data_ready;
-    logic         [HOST_DATA_W-1:0] data;
-    sm_dma_info_t                   done_info;
-    logic                           done_error;
-    logic                           front_idle;
+    logic                              beat_valid;
+    logic                              beat_ready;
+    sm_dma_cw_beat_t                   beat;
+    logic                              unit_valid;
+    logic                              unit_ready;
+    sm_dma_unit_t                      unit;
+    logic                              data_valid;
+    logic                              data_ready;
+    logic            [HOST_DATA_W-1:0] data;
+    sm_dma_info_t                      done_info;
+    logic                              done_error;
+    logic                              front_idle;
+
+    sm_skid #(
+        .WIDTH($bits(sm_dma_cw_beat_t))
+    ) u_beat_slice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (bch_dma_valid[d]),
+        .in_ready (dma_bch_ready[d]),
+        .in_data  ({bch_dma_meta[d], bch_dma_last[d], bch_dma_data[d]}),
+        .out_valid(beat_valid),
+        .out_ready(beat_ready),
+        .out_data (beat)
+    );
 
     sm_dma_bch u_front (
         .clk          (clk),
         .rst_n        (rst_n),
-        .bch_dma_valid(bch_dma_valid[d]),
-        .bch_dma_data (bch_dma_data[d]),
-        .bch_dma_last (bch_dma_last[d]),
-        .bch_dma_meta (bch_dma_meta[d]),
-        .dma_bch_ready(dma_bch_ready[d]),
+        .bch_dma_valid(beat_valid),
+        .bch_dma_data (beat.data),
+        .bch_dma_last (beat.last),
+        .bch_dma_meta (beat.meta),
+        .dma_bch_ready(beat_ready),
         .prp_ready    (prp_ready),
         .prp_failed   (prp_failed),
         .unit_valid   (unit_valid),
@@ -569,7 +724,7 @@ module sm_dma
             unit_count: 3'd1,
             error: done_error
         };
-    assign bch_idle[d] = front_idle;
+    assign bch_idle[d] = front_idle && !beat_valid;
     assign fail_valid[2+d] = bch_report_valid[d] && bch_report_ready[d] && done_error;
     assign fail_tag[2+d] = done_info.tag;
 
@@ -621,7 +776,6 @@ module sm_dma
     copy_report_valid, bch_report_valid, bufrd_report_valid, fill_report_valid
   };
   assign report = {copy_report, bch_report, bufrd_report, fill_report};
-  assign report_load = !dma_recover_done_valid || recover_dma_done_ready;
 
   sm_rr_arb #(
       .N(NUM_REPORTS)
@@ -638,25 +792,26 @@ module sm_dma
   assign report_ready = report_grant;
   assign {copy_report_ready, bch_report_ready, bufrd_report_ready, fill_report_ready} = report_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dma_recover_done_valid <= 1'b0;
-    end else if (report_load) begin
-      dma_recover_done_valid <= report_grant_valid;
-    end
-  end
-
   // The grant is always below NUM_REPORTS. Codes past it read the last
   // report, so that the read stays inside the array in every build.
   function automatic logic [REPORT_W-1:0] report_bounded(input logic [REPORT_W-1:0] index);
     return (index >= REPORT_W'(NUM_REPORTS - 1)) ? REPORT_W'(NUM_REPORTS - 1) : index;
   endfunction
 
-  always_ff @(posedge clk) begin
-    if (report_load && report_grant_valid) begin
-      dma_recover_done <= report[report_bounded(report_grant_index)];
-    end
-  end
+  // The hub's ready only reaches the slice, and the arbiter waits on the
+  // slice's registered ready.
+  sm_skid #(
+      .WIDTH($bits(sm_xfer_done_t))
+  ) u_done_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (report_grant_valid),
+      .in_ready (report_load),
+      .in_data  (report[report_bounded(report_grant_index)]),
+      .out_valid(dma_recover_done_valid),
+      .out_ready(recover_dma_done_ready),
+      .out_data (dma_recover_done)
+  );
 
   // IDLE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -664,7 +819,10 @@ module sm_dma
       dma_regs_idle <= 1'b0;
     end else begin
       dma_regs_idle <= rd_idle && prp_idle && fill_idle && wr_idle && bufrd_idle && (lane_idle == '1)
-                    && (bch_idle == '1) && copy_idle && !dma_recover_done_valid && !dma_admin_done_valid;
+                    && (bch_idle == '1) && copy_idle && !dma_recover_done_valid && !dma_admin_done_valid
+                    && !dma_queue_rsp_valid && !dma_vector_rsp_valid && !admin_req_valid && !admin_data_valid
+                    && !bufrd_data_valid && !queue_wr_valid && !fill_valid && !bufrd_valid
+                    && !rd_req_valid[RD_QUEUE] && !rd_req_valid[RD_VECTOR];
     end
   end
 

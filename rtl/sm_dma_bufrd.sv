@@ -52,7 +52,6 @@ module sm_dma_bufrd
   logic                request_room;
   logic                drop_room;
   logic                report_room;
-  logic          [1:0] drop_count;
   logic          [1:0] report_count;
   sm_xfer_done_t       report_in;
 
@@ -103,7 +102,9 @@ module sm_dma_bufrd
   assign head_pop          = (state_q == BR_UNIT && unit_ready && unit.skip)
                           || (state_q == BR_READ && wbuf_dma_rd_ready);
   assign dma_wbuf_rd_valid = (state_q == BR_READ);
-  assign dma_wbuf_rd = '{slot: head.slot, ctx: 16'({head.tag, head.entry})};
+  // The unit register holds the head from BR_HEAD on, so the port reads
+  // flops and not the request FIFO's pointer mux.
+  assign dma_wbuf_rd = '{slot: unit.info.slot, ctx: 16'({unit.info.tag, unit.info.entry})};
 
   // COMPLETION
   assign done_ready = drop_room && report_room;
@@ -114,9 +115,9 @@ module sm_dma_bufrd
           error: done_error
       };
 
-  sm_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(2)
+  // A slice, not a FIFO, so the port is driven from flops.
+  sm_skid #(
+      .WIDTH(SLOT_W)
   ) u_drop (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -125,8 +126,7 @@ module sm_dma_bufrd
       .in_data  (done_info.slot),
       .out_valid(dma_wbuf_drop_valid),
       .out_ready(wbuf_dma_drop_ready),
-      .out_data (dma_wbuf_drop_slot),
-      .count    (drop_count)
+      .out_data (dma_wbuf_drop_slot)
   );
 
   sm_fifo #(
@@ -148,7 +148,7 @@ module sm_dma_bufrd
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{request_count, drop_count, report_count};  // occupancy comes from valid and ready
+  assign unused = ^{request_count, report_count};  // occupancy comes from valid and ready
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

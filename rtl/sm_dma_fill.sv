@@ -183,7 +183,6 @@ module sm_dma_fill
   logic                               out_push;
   sm_dram_wr_t                        out_beat;
   logic             [            2:0] desc_count;
-  logic             [            1:0] out_count;
   logic             [            1:0] report_count;
 
   sm_fifo #(
@@ -254,9 +253,10 @@ module sm_dma_fill
     end
   end
 
-  sm_fifo #(
-      .WIDTH($bits(sm_dram_wr_t)),
-      .DEPTH(2)
+  // A slice, not a FIFO, so the port is driven from flops and not through
+  // a read pointer mux.
+  sm_skid #(
+      .WIDTH($bits(sm_dram_wr_t))
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -265,8 +265,7 @@ module sm_dma_fill
       .in_data  (out_beat),
       .out_valid(dma_wbuf_wr_valid),
       .out_ready(wbuf_dma_wr_ready),
-      .out_data (dma_wbuf_wr),
-      .count    (out_count)
+      .out_data (dma_wbuf_wr)
   );
 
   // FAILED FILL REPORTS
@@ -291,7 +290,7 @@ module sm_dma_fill
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
-  assign unused = ^{desc_count, out_count, report_count, rsp_ctx.reserved};  // occupancy comes from valid and ready
+  assign unused = ^{desc_count, report_count, rsp_ctx.reserved};  // occupancy comes from valid and ready
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign idle = (is_state_q == IS_IDLE) && !desc_valid && !dma_wbuf_wr_valid && !report_valid;

@@ -69,6 +69,13 @@ package sm_dma_pkg;
     logic        fill_last;  // last read of the fill
   } sm_dma_fill_ctx_t;
 
+  // decoded beat held in a decoder's input slice
+  typedef struct packed {
+    sm_cw_meta_t meta;
+    logic        last;
+    logic [63:0] data;
+  } sm_dma_cw_beat_t;
+
   // BYTE LANES
   // byte i moves to lane (i + lanes) % 16
   function automatic logic [HOST_DATA_W-1:0] rotate_up(input logic [HOST_DATA_W-1:0] value,

@@ -90,20 +90,23 @@ module sm_dma_prp
   // keeps the rate. sm_vector goes on as soon as the request is taken,
   // so the old state of its tag is dropped from then on (see TAG FLAGS).
   logic        hold_valid_q;
+  logic        hold_valid_next;
+  logic        request_ready_q;  // a flop of its own, so the port carries no fan-out
   sm_prp_req_t hold_q;
   logic        request_push;
   logic        setup_accept;
 
-  assign dma_vector_prp_ready = live_q && !hold_valid_q;
-  assign request_push = vector_dma_prp_valid && dma_vector_prp_ready;
+  assign dma_vector_prp_ready = request_ready_q;
+  assign request_push = vector_dma_prp_valid && request_ready_q;
+  assign hold_valid_next = request_push || (hold_valid_q && !setup_accept);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_valid_q <= 1'b0;
-    end else if (request_push) begin
-      hold_valid_q <= 1'b1;
-    end else if (setup_accept) begin
-      hold_valid_q <= 1'b0;
+      hold_valid_q    <= 1'b0;
+      request_ready_q <= 1'b0;
+    end else begin
+      hold_valid_q    <= hold_valid_next;
+      request_ready_q <= !hold_valid_next;
     end
   end
 
@@ -464,38 +467,49 @@ module sm_dma_prp
   end
 
   // TAG FLAGS
-  // The flags of a tag are cleared when its request is taken and held clear
-  // until its setup starts, so that an older setup of the tag that ends in
-  // the meantime sets nothing. The clears come last and win.
+  // The flags of a tag read clear from the cycle after its request is taken
+  // and stay clear until its setup starts, so that an older setup of the tag
+  // that ends in the meantime sets nothing. The clears come last and win.
+  // The flag registers are cleared from the request register and not from
+  // the port, to keep the tag decode off the input path, so the outputs
+  // mask the waiting tag for the one cycle in between.
+  logic [NUM_TAGS-1:0] prp_ready_q;
+  logic [NUM_TAGS-1:0] prp_failed_q;
+  logic [NUM_TAGS-1:0] hold_mask;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prp_ready  <= '0;
-      prp_failed <= '0;
+      prp_ready_q  <= '0;
+      prp_failed_q <= '0;
     end else begin
       if (setup_done && !setup_walk) begin
-        prp_ready[set_tag_q] <= 1'b1;
+        prp_ready_q[set_tag_q] <= 1'b1;
       end
       if (parse_finish && !parse_keep && !par_stale) begin
-        prp_ready[par_tag_q] <= 1'b1;
+        prp_ready_q[par_tag_q] <= 1'b1;
         if (par_failed) begin
-          prp_failed[par_tag_q] <= 1'b1;
+          prp_failed_q[par_tag_q] <= 1'b1;
         end
       end
       for (int i = 0; i < NUM_FAILS; i++) begin
         if (fail_valid[i]) begin
-          prp_failed[fail_tag[i]] <= 1'b1;
+          prp_failed_q[fail_tag[i]] <= 1'b1;
         end
       end
       if (hold_valid_q) begin
-        prp_ready[hold_q.tag]  <= 1'b0;
-        prp_failed[hold_q.tag] <= 1'b0;
-      end
-      if (request_push) begin
-        prp_ready[vector_dma_prp.tag]  <= 1'b0;
-        prp_failed[vector_dma_prp.tag] <= 1'b0;
+        prp_ready_q[hold_q.tag]  <= 1'b0;
+        prp_failed_q[hold_q.tag] <= 1'b0;
       end
     end
   end
+
+  always_comb begin
+    hold_mask = '0;
+    hold_mask[hold_q.tag] = hold_valid_q;
+  end
+
+  assign prp_ready  = prp_ready_q & ~hold_mask;
+  assign prp_failed = prp_failed_q & ~hold_mask;
 
   // LOOKUPS
   logic [ NUM_LOOKUPS-1:0] lookup_grant;

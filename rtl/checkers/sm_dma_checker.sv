@@ -97,9 +97,31 @@ module sm_dma_checker
     /* verilator lint_on UNUSEDSIGNAL */
 
     // internal
-    input logic [NUM_RD_CLIENTS-1:0] order_head_valid,
-    input logic [NUM_RD_CLIENTS-1:0] order_queued
+    input logic            [NUM_RD_CLIENTS-1:0] order_head_valid,
+    input logic            [NUM_RD_CLIENTS-1:0] order_queued,
+    // only the queue and vector clients have slices
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic            [NUM_RD_CLIENTS-1:0] rd_req_valid,
+    input logic            [NUM_RD_CLIENTS-1:0] rd_req_ready,
+    input sm_host_rd_req_t [NUM_RD_CLIENTS-1:0] rd_req
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // queue and vector read requests after their slices
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd_req
+    if (c == RD_QUEUE || c == RD_VECTOR) begin : g_sliced
+      sm_hs_checker #(
+          .WIDTH($bits(sm_host_rd_req_t)),
+          .NAME ("read request slice")
+      ) u_hs (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .valid  (rd_req_valid[c]),
+          .ready  (rd_req_ready[c]),
+          .payload(rd_req[c])
+      );
+    end
+  end
 
   // HANDSHAKES
   sm_hs_checker #(
@@ -582,5 +604,75 @@ bind sm_dma sm_dma_checker u_dma_checker (
     .dma_recover_done      (dma_recover_done),
     .recover_dma_done_ready(recover_dma_done_ready),
     .order_head_valid      (u_rd.order_valid),
-    .order_queued          (u_rd.order_queued)
+    .order_queued          (u_rd.order_queued),
+    .rd_req_valid          (rd_req_valid),
+    .rd_req_ready          (rd_req_ready),
+    .rd_req                (rd_req)
+);
+
+// SLICE OUTPUTS INSIDE THE ENGINE
+bind sm_dma sm_hs_checker #(
+    .WIDTH($bits(sm_pkg::sm_admin_xfer_t)),
+    .NAME ("admin request slice")
+) u_admin_req_slice_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (admin_req_valid),
+    .ready  (admin_req_ready),
+    .payload(admin_req)
+);
+
+bind sm_dma_wlane sm_hs_checker #(
+    .WIDTH(sm_pkg::HOST_DATA_W),
+    .NAME ("write lane data")
+) u_data_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (data_valid),
+    .ready  (data_ready),
+    .payload(data)
+);
+
+bind sm_dma_bch sm_hs_checker #(
+    .WIDTH($bits(sm_pkg::sm_cw_meta_t) + 65),
+    .NAME ("decoded beat slice")
+) u_beat_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (bch_dma_valid),
+    .ready  (dma_bch_ready),
+    .payload({bch_dma_meta, bch_dma_last, bch_dma_data})
+);
+
+bind sm_dma_qlane sm_hs_checker #(
+    .WIDTH($bits(sm_pkg::sm_host_wr_req_t)),
+    .NAME ("queue write slice")
+) u_wr_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (queue_dma_wr_valid),
+    .ready  (dma_queue_wr_ready),
+    .payload(queue_dma_wr)
+);
+
+bind sm_dma_fill sm_hs_checker #(
+    .WIDTH($bits(sm_pkg::sm_fill_req_t)),
+    .NAME ("fill request slice")
+) u_fill_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (vector_dma_fill_valid),
+    .ready  (dma_vector_fill_ready),
+    .payload(vector_dma_fill)
+);
+
+bind sm_dma_bufrd sm_hs_checker #(
+    .WIDTH($bits(sm_pkg::sm_bufrd_req_t)),
+    .NAME ("buffer read request slice")
+) u_bufrd_hs (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .valid  (vector_dma_bufrd_valid),
+    .ready  (dma_vector_bufrd_ready),
+    .payload(vector_dma_bufrd)
 );
