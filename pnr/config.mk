@@ -36,13 +36,14 @@ ifeq ($(DESIGN_NAME),sm_vector)
 export CORE_UTILIZATION = 40
 endif
 
-# sm_dma at 30% had a clock tree of up to 566 ps as well. Its worst path
-# at WC ran from an input port through some 40 hold buffers and missed by
-# 10.7 ps after routing, so it takes the closer core too. The repairs keep
-# 20 ps of setup in hand, because the last one left +16.6 ps on estimated
-# wires before it added more hold buffers, and that was lost by routing.
+# sm_dma at 30% had a clock tree of up to 566 ps, which every output path
+# pays for and every input path pays again in hold buffers. At 40% global
+# routing did not close near the PRP table macros. At 35% it routes, with a
+# tree of 349 to 364 ps. The repairs keep 20 ps of setup in hand, because a
+# repair that ended at +16.6 ps on estimated wires once lost it all in
+# routing.
 ifeq ($(DESIGN_NAME),sm_dma)
-export CORE_UTILIZATION   = 40
+export CORE_UTILIZATION   = 35
 export SETUP_SLACK_MARGIN = 20
 endif
 export CORE_ASPECT_RATIO = 1
