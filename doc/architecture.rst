@@ -1053,6 +1053,8 @@ PRP request into ``sm_dma``            0             one-place request register 
 scan and vector ops into ``sm_sched``  1             one slice each
 fills and frees into ``sm_sched``      1             one slice each in ``sm_sched_alloc``
 op offer to a channel                  2             offer register per die
+op ends from ``sm_sched``              1             slice behind the end FIFO of
+                                                     ``sm_sched_report``
 host writes, copy writes, drops and    1             one slice each in ``sm_wbuf``
 copy requests into ``sm_wbuf``
 DRAM write response ending a fill      1             response register

@@ -146,7 +146,10 @@ module sm_sched_report
   logic fifo_in_ready;  // room is checked before a report enters the stage
   /* verilator lint_on UNUSEDSIGNAL */
   logic [END_CNT_W-1:0] fifo_count;
+  logic fifo_out_valid;
+  logic fifo_out_ready;
   logic [END_W-1:0] fifo_out;
+  logic [END_W-1:0] end_out;
 
   always_comb begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
@@ -258,14 +261,28 @@ module sm_sched_report
       .in_valid (stage_valid_q),
       .in_ready (fifo_in_ready),
       .in_data  (stage_end),
-      .out_valid(sched_recover_end_valid),
-      .out_ready(recover_sched_end_ready),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
       .out_data (fifo_out),
       .count    (fifo_count)
   );
 
-  assign sched_recover_end = fifo_out;
+  // The FIFO's read mux stays inside the unit, behind an output slice.
+  sm_skid #(
+      .WIDTH(END_W)
+  ) u_end_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fifo_out_valid),
+      .in_ready (fifo_out_ready),
+      .in_data  (fifo_out),
+      .out_valid(sched_recover_end_valid),
+      .out_ready(recover_sched_end_ready),
+      .out_data (end_out)
+  );
+
+  assign sched_recover_end = end_out;
   assign idle = (start_request == '0) && !out_valid_q && (held_valid_q == '0) && !stage_valid_q
-              && (fifo_count == '0);
+              && (fifo_count == '0) && !sched_recover_end_valid;
 
 endmodule
