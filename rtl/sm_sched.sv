@@ -146,7 +146,8 @@ module sm_sched
 
   // RETRY INPUT
   // A retry waits in a register, so the queue state it depends on is never
-  // on a path from recover's handshake.
+  // on a path from recover's handshake. The empty register takes the retry
+  // bus every cycle, to keep the valid off the wide capture enable.
   logic                   retry_valid_q;
   sm_op_t                 retry_q;
   logic   [DIE_IDX_W-1:0] retry_die_q;
@@ -158,8 +159,8 @@ module sm_sched
     if (!rst_n) begin
       retry_valid_q <= 1'b0;
       retry_die_q   <= '0;
-    end else if (recover_sched_retry_valid && !retry_valid_q) begin
-      retry_valid_q <= 1'b1;
+    end else if (!retry_valid_q) begin
+      retry_valid_q <= recover_sched_retry_valid;
       retry_die_q   <= die_index(recover_sched_retry.die);
     end else if (take_retry) begin
       retry_valid_q <= 1'b0;
@@ -167,7 +168,7 @@ module sm_sched
   end
 
   always_ff @(posedge clk) begin
-    if (recover_sched_retry_valid && !retry_valid_q) begin
+    if (!retry_valid_q) begin
       retry_q <= recover_sched_retry;
     end
   end
@@ -404,7 +405,7 @@ module sm_sched
 
   always_ff @(posedge clk) begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      if (chan_sched_done_valid[ch] && sched_chan_done_ready[ch]) begin
+      if (sched_chan_done_ready[ch]) begin
         done_seen_id_q[ch]     <= chan_sched_done[ch].id;
         done_seen_failed_q[ch] <= (chan_sched_done[ch].status == OPST_FAIL);
       end

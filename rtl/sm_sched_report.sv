@@ -178,9 +178,11 @@ module sm_sched_report
     end
   end
 
+  // An empty register takes the done bus every cycle, so the channel's
+  // valid reaches only held_valid_q and not the wide capture enable.
   always_ff @(posedge clk) begin
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      if (chan_sched_done_valid[ch] && !held_valid_q[ch]) begin
+      if (!held_valid_q[ch]) begin
         held_q[ch] <= chan_sched_done[ch];
       end
     end
