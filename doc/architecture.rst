@@ -1070,6 +1070,8 @@ transfer ends from ``sm_dma``          0             slice in place of the outpu
 scan and vector ops into ``sm_sched``  1             one slice each
 fills and frees into ``sm_sched``      1             one slice each in ``sm_sched_alloc``
 op offer to a channel                  2             offer register per die
+op ends from ``sm_sched``              1             slice behind the end FIFO of
+                                                     ``sm_sched_report``
 host writes, copy writes, drops and    1             one slice each in ``sm_wbuf``
 copy requests into ``sm_wbuf``
 lookups into ``sm_wbuf``               1             lookup slice ahead of the word-line
