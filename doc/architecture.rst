@@ -1061,6 +1061,7 @@ media starts, ends and frees           1             one slice per stream in
                                                      ``sm_media_route``
 encoder requests and data              1 each way    request and answer slices in
                                                      ``sm_enc_source``
+encode request into ``sm_bch_enc``     1 when idle   ready offer register
 =====================================  ============  ==================================
 
 A few of these need a rule of their own:
@@ -1084,6 +1085,11 @@ A few of these need a rule of their own:
 - A PRP request clears its tag's ready and failed flags when the request
   register takes it, and walks of an earlier use of the tag are marked
   stale while it waits.
+- The encoder offers its ready to the request that won arbitration, in the
+  next cycle, and only when its request register will then be free. A
+  request must hold until it is taken, which the request slices of the
+  shell do. Back to back requests lose no cycle, because the offer is made
+  in the cycle that the register empties.
 
 Every unit and slice reports idle only when its slices are empty. The
 idle-read latency rose from 45 to 47 cycles with the scheduler's offer

@@ -39,6 +39,10 @@ module sm_bch_enc
   logic        [  NUM_PORTS-1:0] grant;
   logic        [     PORT_W-1:0] grant_index;
   logic                          grant_valid;
+  logic                          make_offer;
+  logic        [  NUM_PORTS-1:0] offer_q;
+  logic        [     PORT_W-1:0] offer_index_q;
+  logic                          offer_valid_q;
   logic                          take_request;
   logic                          req_valid_q;
   sm_enc_req_t                   req_q;
@@ -79,7 +83,7 @@ module sm_bch_enc
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (chan_enc_valid),
-        .advance    (take_request),
+        .advance    (make_offer),
         .grant      (grant),
         .grant_index(grant_index),
         .grant_valid(grant_valid)
@@ -99,9 +103,29 @@ module sm_bch_enc
     end
   end
 
-  assign take_request   = running_q && grant_valid && !req_valid_q;
-  assign enc_chan_ready = take_request ? grant : '0;
-  assign issue          = req_valid_q && port_fifo_in_ready && wbuf_enc_rd_ready;
+  // The ready of a port is a flop, so no path runs from a request to a
+  // ready. A port is offered the ready in the cycle after it wins, when the
+  // request register will be free, and a request holds until it is taken.
+  assign issue        = req_valid_q && port_fifo_in_ready && wbuf_enc_rd_ready;
+  assign make_offer   = running_q && grant_valid && !offer_valid_q && (!req_valid_q || issue);
+  assign take_request = offer_valid_q && chan_enc_valid[offer_index_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid_q <= 1'b0;
+      offer_q       <= '0;
+      offer_index_q <= '0;
+    end else if (make_offer) begin
+      offer_valid_q <= 1'b1;
+      offer_q       <= grant;
+      offer_index_q <= grant_index;
+    end else if (take_request) begin
+      offer_valid_q <= 1'b0;
+      offer_q       <= '0;
+    end
+  end
+
+  assign enc_chan_ready = offer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,8 +139,8 @@ module sm_bch_enc
 
   always_ff @(posedge clk) begin
     if (take_request) begin
-      req_q      <= chan_enc_req[grant_index];
-      req_port_q <= grant_index;
+      req_q      <= chan_enc_req[offer_index_q];
+      req_port_q <= offer_index_q;
     end
   end
 

@@ -228,7 +228,29 @@ module sm_bch_checker
 
   // ENCODER READS
   for (genvar e = 0; e < NUM_ENCODERS; e++) begin : gen_encoder
+    localparam int FIRST = e * 8;
+    localparam int PORTS = (NUM_CHANNELS - FIRST < 8) ? NUM_CHANNELS - FIRST : 8;
     logic [BEAT_W-1:0] beat_q;
+
+    // The encoder raises a request's ready a cycle after the request wins,
+    // so each request slice must hold its request until it is taken.
+    for (genvar p = 0; p < PORTS; p++) begin : gen_req
+      sm_hs_checker #(
+          .WIDTH($bits(sm_enc_req_t)),
+          .NAME ("enc_req")
+      ) u_req_hs (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .valid  (sm_bch.gen_encoder[e].slice_req_valid[p]),
+          .ready  (sm_bch.gen_encoder[e].enc_req_ready[p]),
+          .payload(sm_bch.gen_encoder[e].slice_req[p])
+      );
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        sm_bch.gen_encoder[e].enc_req_ready
+    ))
+    else $error("encoder %0d: ready offered to more than one port", e);
 
     sm_hs_checker #(
         .WIDTH($bits(sm_enc_req_t)),
