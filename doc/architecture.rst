@@ -1062,6 +1062,10 @@ media starts, ends and frees           1             one slice per stream in
 encoder requests and data              1 each way    request and answer slices in
                                                      ``sm_enc_source``
 encode request into ``sm_bch_enc``     1 when idle   ready offer register
+codeword beats into ``sm_bch_dec``     0             intake ready register, loaded
+                                                     with the next cycle's ready
+decoded beats and status out of        1             beat and status slices in the
+``sm_bch_dec``                                       output stage
 =====================================  ============  ==================================
 
 A few of these need a rule of their own:
@@ -1085,6 +1089,18 @@ A few of these need a rule of their own:
 - A PRP request clears its tag's ready and failed flags when the request
   register takes it, and walks of an earlier use of the tag are marked
   stale while it waits.
+- The decoder's intake ready is a flop whose input is the ready of the next
+  cycle, formed from the next state of the intake and of the first two
+  syndrome stages and from whether Berlekamp-Massey will be idle. It
+  always equals ``receiving_q && advance``, which the bound checker asserts.
+  The beat register of the syndrome stage loads on every advance and is
+  qualified by its valid flag, so the intake valid no longer fans out to
+  its enables.
+- The output stage of the decoder sends a codeword's status only after its
+  beat slice is empty, so the status never passes a beat of its codeword
+  and the meta that travels with each beat stays that of the head record.
+  This adds one cycle to the stage, and a decoder still takes a codeword
+  every 140 cycles (``make test-bch``).
 - The encoder offers its ready to the request that won arbitration, in the
   next cycle, and only when its request register will then be free. A
   request must hold until it is taken, which the request slices of the

@@ -13,6 +13,7 @@ module sm_bch_bm
     // odd syndromes from stage one
     input  logic                                   syn_bm_valid,
     output logic                                   bm_syn_ready,
+    output logic                                   bm_syn_ready_next,
     input  logic        [     BCH_T-1:0][GF_M-1:0] syn_bm_odd,
     input  sm_cw_meta_t                            syn_bm_meta,
     input  logic        [BUF_SLOT_W-1:0]           syn_bm_slot,
@@ -57,8 +58,10 @@ module sm_bch_bm
   logic        [          BCH_T:0][GF_M-1:0] scaled;
   logic        [          BCH_T:0][GF_M-1:0] shifted;
 
-  assign load          = (state_q == BM_IDLE) && syn_bm_valid;
-  assign bm_syn_ready  = (state_q == BM_IDLE);
+  assign load = (state_q == BM_IDLE) && syn_bm_valid;
+  assign bm_syn_ready = (state_q == BM_IDLE);
+  assign bm_syn_ready_next = ((state_q == BM_IDLE) && !syn_bm_valid)
+                             || ((state_q == BM_DONE) && chien_bm_ready);
   assign length_change = (delta_q != '0) && (degree_q <= DEGREE_W'(iteration_q));
 
   // ALL SYNDROMES FROM THE ODD ONES

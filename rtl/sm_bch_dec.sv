@@ -48,6 +48,7 @@ module sm_bch_dec
   // SYNDROMES TO BERLEKAMP-MASSEY
   logic                                    syn_bm_valid;
   logic                                    bm_syn_ready;
+  logic                                    bm_syn_ready_next;
   logic        [      BCH_T-1:0][GF_M-1:0] syn_bm_odd;
   sm_cw_meta_t                             syn_bm_meta;
   logic        [ BUF_SLOT_W-1:0]           syn_bm_slot;
@@ -106,6 +107,7 @@ module sm_bch_dec
       .out_syn_slot_release(out_syn_slot_release),
       .syn_bm_valid        (syn_bm_valid),
       .bm_syn_ready        (bm_syn_ready),
+      .bm_syn_ready_next   (bm_syn_ready_next),
       .syn_bm_odd          (syn_bm_odd),
       .syn_bm_meta         (syn_bm_meta),
       .syn_bm_slot         (syn_bm_slot)
@@ -114,19 +116,20 @@ module sm_bch_dec
   sm_bch_bm #(
       .DATA_SLOTS(DATA_SLOTS)
   ) u_bm (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .syn_bm_valid    (syn_bm_valid),
-      .bm_syn_ready    (bm_syn_ready),
-      .syn_bm_odd      (syn_bm_odd),
-      .syn_bm_meta     (syn_bm_meta),
-      .syn_bm_slot     (syn_bm_slot),
-      .bm_chien_valid  (bm_chien_valid),
-      .chien_bm_ready  (chien_bm_ready),
-      .bm_chien_locator(bm_chien_locator),
-      .bm_chien_degree (bm_chien_degree),
-      .bm_chien_meta   (bm_chien_meta),
-      .bm_chien_slot   (bm_chien_slot)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .syn_bm_valid     (syn_bm_valid),
+      .bm_syn_ready     (bm_syn_ready),
+      .bm_syn_ready_next(bm_syn_ready_next),
+      .syn_bm_odd       (syn_bm_odd),
+      .syn_bm_meta      (syn_bm_meta),
+      .syn_bm_slot      (syn_bm_slot),
+      .bm_chien_valid   (bm_chien_valid),
+      .chien_bm_ready   (chien_bm_ready),
+      .bm_chien_locator (bm_chien_locator),
+      .bm_chien_degree  (bm_chien_degree),
+      .bm_chien_meta    (bm_chien_meta),
+      .bm_chien_slot    (bm_chien_slot)
   );
 
   sm_bch_chien #(

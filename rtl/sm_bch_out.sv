@@ -62,25 +62,30 @@ module sm_bch_out
     logic        last;
   } out_beat_t;
 
-  out_state_e                      state_q;
-  logic       [   DATA_BEAT_W-1:0] read_beat_q;
-  logic                            inflight_q;
-  logic                            inflight_last_q;
-  logic                            issue;
-  logic                            status_taken;
+  out_state_e                         state_q;
+  logic          [   DATA_BEAT_W-1:0] read_beat_q;
+  logic                               inflight_q;
+  logic                               inflight_last_q;
+  logic                               issue;
+  logic                               status_taken;
 
-  out_beat_t                       stream_in;
-  out_beat_t                       stream_out;
+  out_beat_t                          stream_in;
+  out_beat_t                          stream_out;
+  logic                               stream_valid;
+  logic                               stream_ready;
+  out_beat_t                          dma_beat;
+  logic                               status_slice_ready;
+  sm_cw_status_t                      status_record;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            stream_in_ready;  // room is checked before each read
+  logic                               stream_in_ready;  // room is checked before each read
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [STREAM_COUNT_W-1:0] stream_count;
+  logic          [STREAM_COUNT_W-1:0] stream_count;
 
   // Reads go out only while the stream FIFO has room for every beat in flight.
   assign issue = (state_q == OUT_STREAM)
                  && ((STREAM_COUNT_W + 1)'(stream_count) + (STREAM_COUNT_W + 1)'(inflight_q)
                      < (STREAM_COUNT_W + 1)'(STREAM_DEPTH));
-  assign status_taken = (state_q == OUT_STATUS) && status_out_ready;
+  assign status_taken = (state_q == OUT_STATUS) && status_slice_ready;
 
   // SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -104,12 +109,12 @@ module sm_bch_out
           end
         end
         OUT_DRAIN: begin
-          if (!inflight_q && (stream_count == '0)) begin
+          if (!inflight_q && (stream_count == '0) && !out_dma_valid) begin
             state_q <= OUT_STATUS;
           end
         end
         OUT_STATUS: begin
-          if (status_out_ready) begin
+          if (status_slice_ready) begin
             state_q <= OUT_IDLE;
           end
         end
@@ -147,26 +152,53 @@ module sm_bch_out
       .in_valid (inflight_q),
       .in_ready (stream_in_ready),
       .in_data  (stream_in),
-      .out_valid(out_dma_valid),
-      .out_ready(dma_out_ready),
+      .out_valid(stream_valid),
+      .out_ready(stream_ready),
       .out_data (stream_out),
       .count    (stream_count)
   );
 
-  // The record stays at the head until its status leaves, which is after
-  // the stream has drained, so its meta covers every beat in the FIFO.
-  assign out_dma_data             = stream_out.data;
-  assign out_dma_last             = stream_out.last;
-  assign out_dma_meta             = res_out_meta;
+  // OUTPUT SLICES
+  // Beats and the status leave the decoder from flops and not through the
+  // read muxes of the FIFOs. The record stays at the head until its status
+  // is sent, which is after the stream and its slice have drained, so its
+  // meta covers every beat and the status never passes a beat.
+  sm_skid #(
+      .WIDTH($bits(out_beat_t) + $bits(sm_cw_meta_t))
+  ) u_dma_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (stream_valid),
+      .in_ready (stream_ready),
+      .in_data  ({stream_out, res_out_meta}),
+      .out_valid(out_dma_valid),
+      .out_ready(dma_out_ready),
+      .out_data ({dma_beat, out_dma_meta})
+  );
+
+  assign out_dma_data                = dma_beat.data;
+  assign out_dma_last                = dma_beat.last;
 
   // STATUS AND RELEASE
-  assign out_status_valid         = (state_q == OUT_STATUS);
-  assign out_status.meta          = res_out_meta;
-  assign out_status.uncorrectable = res_out_uncorrectable;
-  assign out_status.corrected     = res_out_corrected;
+  assign status_record.meta          = res_out_meta;
+  assign status_record.uncorrectable = res_out_uncorrectable;
+  assign status_record.corrected     = res_out_corrected;
 
-  assign out_res_pop              = status_taken;
-  assign out_syn_slot_release     = status_taken;
-  assign out_chien_mask_release   = status_taken;
+  sm_skid #(
+      .WIDTH($bits(sm_cw_status_t))
+  ) u_status_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (state_q == OUT_STATUS),
+      .in_ready (status_slice_ready),
+      .in_data  (status_record),
+      .out_valid(out_status_valid),
+      .out_ready(status_out_ready),
+      .out_data (out_status)
+  );
+
+  assign out_res_pop            = status_taken;
+  assign out_syn_slot_release   = status_taken;
+  assign out_chien_mask_release = status_taken;
 
 endmodule

@@ -28,6 +28,7 @@ module sm_bch_syndrome
     // odd syndromes, each multiplied by alpha^(16 i)
     output logic                                   syn_bm_valid,
     input  logic                                   bm_syn_ready,
+    input  logic                                   bm_syn_ready_next,
     output logic        [     BCH_T-1:0][GF_M-1:0] syn_bm_odd,
     output sm_cw_meta_t                            syn_bm_meta,
     output logic        [BUF_SLOT_W-1:0]           syn_bm_slot
@@ -49,6 +50,12 @@ module sm_bch_syndrome
   logic         [SLOT_COUNT_W-1:0]           slots_used_q;
   logic                                      advance;
   logic                                      accept;
+  logic                                      ready_q;
+  logic                                      receiving_next;
+  logic                                      vec_valid_s2_next;
+  logic                                      vec_last_s2_next;
+  logic                                      raw_valid_next;
+  logic                                      ready_next;
 
   logic                                      beat_valid_s1_q;
   logic         [            63:0]           beat_data_s1_q;
@@ -73,12 +80,34 @@ module sm_bch_syndrome
 
   // The last beat of a codeword waits in stage two while the previous
   // result is still unclaimed, and every stage behind it waits too.
-  assign advance           = !(vec_valid_s2_q && vec_last_s2_q && raw_valid_q && !bm_syn_ready);
-  assign accept            = arb_syn_valid && syn_arb_ready;
+  assign advance = !(vec_valid_s2_q && vec_last_s2_q && raw_valid_q && !bm_syn_ready);
+  assign accept = arb_syn_valid && ready_q;
 
-  assign syn_arb_ready     = receiving_q && advance;
+  assign syn_arb_ready = ready_q;
   assign syn_arb_receiving = receiving_q;
-  assign syn_arb_idle      = !receiving_q && (slots_used_q != SLOT_COUNT_W'(DATA_SLOTS));
+  assign syn_arb_idle = !receiving_q && (slots_used_q != SLOT_COUNT_W'(DATA_SLOTS));
+
+  // INTAKE READY
+  // The ready leaves the decoder from a flop, loaded with the next cycle's
+  // receiving_q && advance, because advance is the enable of every stage
+  // and far too late for a port.
+  assign receiving_next    = arb_syn_start
+                             || (receiving_q && !(accept && (beat_count_q == LAST_BEAT)));
+  assign vec_valid_s2_next = advance ? beat_valid_s1_q : vec_valid_s2_q;
+  assign vec_last_s2_next = (advance && beat_valid_s1_q) ? beat_last_s1_q : vec_last_s2_q;
+  assign raw_valid_next    = (advance && vec_valid_s2_q && vec_last_s2_q)
+                             || (raw_valid_q && !bm_syn_ready);
+  assign ready_next        = receiving_next
+                             && !(vec_valid_s2_next && vec_last_s2_next && raw_valid_next
+                                  && !bm_syn_ready_next);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_next;
+    end
+  end
 
   // INTAKE CONTROL
   always_ff @(posedge clk or negedge rst_n) begin
@@ -118,8 +147,11 @@ module sm_bch_syndrome
     end
   end
 
+  // The beat fields load on every advance and count only with the valid
+  // flag, so the intake valid drives a few control flops and not the wide
+  // enable of the beat register, which is the late input path.
   always_ff @(posedge clk) begin
-    if (advance && accept) begin
+    if (advance) begin
       beat_data_s1_q         <= arb_syn_data;
       beat_index_s1_q        <= beat_count_q;
       beat_first_s1_q        <= (beat_count_q == '0);

@@ -104,6 +104,13 @@ module sm_bch_checker
     assert property (@(posedge clk) disable iff (!rst_n)
                      gen_decoder[d].u_dec.u_out.inflight_q |-> gen_decoder[d].u_dec.u_out.stream_in_ready)
     else $error("decoder %0d: output FIFO full", d);
+
+    // The intake ready is a flop loaded with the next cycle's value.
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     gen_decoder[d].u_dec.u_syndrome.ready_q
+                     == (gen_decoder[d].u_dec.u_syndrome.receiving_q
+                         && gen_decoder[d].u_dec.u_syndrome.advance))
+    else $error("decoder %0d: registered intake ready differs", d);
   end
 
   // CHANNEL PORTS
