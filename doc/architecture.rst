@@ -541,7 +541,8 @@ the decoder in the cycle after its start.
 ==================================  ==============  ============================
 Path                                Added cycles    Register
 ==================================  ==============  ============================
-channel beat to a decoder           1               input slice of the decoder
+channel beat to a decoder           2               slice of the channel, input
+                                                    slice of the decoder
 decoder idle to the next start      2               idle flag, start
 decoded beat to ``bch_dma_*``       1               output slice of the decoder
 status to ``bch_recover_*``         1               status slice of the decoder
@@ -555,7 +556,10 @@ A codeword therefore reaches ``sm_dma`` two cycles later than before, and a
 decoder that takes codewords back to back now spends 140 cycles on each in
 place of 138 (137 beats and the start). That is still within the 140 cycles
 of its slowest stage, and it gives 1,024 bytes in 140 cycles, 7.3 bytes a
-cycle. No credit or queue depth outside ``sm_bch`` depends on these
+cycle. Each channel's stream also passes a slice of its own ahead of the
+channel select, so that the ready seen by a channel is a flop and no logic
+follows an input port of the shell. That slice adds one more cycle of
+latency and nothing to the 140 cycles. No credit or queue depth outside ``sm_bch`` depends on these
 latencies. The encoder's read credits in ``sm_wbuf`` are returned on its own
 queue's pops, which the slice only makes earlier, and the channels' read
 and program buffers wait on the handshakes alone.
@@ -1066,6 +1070,9 @@ codeword beats into ``sm_bch_dec``     0             intake ready register, load
                                                      with the next cycle's ready
 decoded beats and status out of        1             beat and status slices in the
 ``sm_bch_dec``                                       output stage
+channel beats into ``sm_bch``          1             one slice per channel
+codeword status out of ``sm_bch``      0             status slice in place of the
+                                                     merge register
 =====================================  ============  ==================================
 
 A few of these need a rule of their own:

@@ -114,20 +114,43 @@ module sm_bch
   logic [NUM_DECODERS-1:0]               slice_dec_valid;
   logic [NUM_DECODERS-1:0][DEC_IN_W-1:0] slice_dec_data;
 
+  // channel input slices
+  logic [NUM_CHANNELS-1:0]               chan_valid;
+  logic [NUM_CHANNELS-1:0]               chan_ready;
+  logic [NUM_CHANNELS-1:0][DEC_IN_W-1:0] chan_data;
+
+  // CHANNEL INPUT SLICES
+  // Each channel's stream enters a slice of its own, so the channel's ready
+  // is a flop and the arbitration and channel select start from registers.
+  for (genvar c = 0; c < NUM_CHANNELS; c++) begin : gen_channel
+    sm_skid #(
+        .WIDTH(DEC_IN_W)
+    ) u_chan_slice (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (chan_bch_dec_valid[c]),
+        .in_ready (bch_chan_dec_ready[c]),
+        .in_data  ({chan_bch_dec_data[c], chan_bch_dec_meta[c]}),
+        .out_valid(chan_valid[c]),
+        .out_ready(chan_ready[c]),
+        .out_data (chan_data[c])
+    );
+  end
+
   // The idle flag arrives a cycle late, so a decoder that was just started
   // counts as busy from its lock until its own flag drops.
   assign dec_free = dec_idle_q & ~lock_held_q;
 
   always_comb begin
-    channel_locked     = '0;
-    bch_chan_dec_ready = '0;
+    channel_locked = '0;
+    chan_ready     = '0;
     for (int d = 0; d < NUM_DECODERS; d++) begin
       channel_locked[lock_channel_q[d]] |= lock_held_q[d];
-      bch_chan_dec_ready[lock_channel_q[d]] |= lock_held_q[d] && feed_ready[d];
+      chan_ready[lock_channel_q[d]] |= lock_held_q[d] && feed_ready[d];
     end
   end
 
-  assign channel_request = chan_bch_dec_valid & ~channel_locked;
+  assign channel_request = chan_valid & ~channel_locked;
 
   sm_rr_arb #(
       .N(NUM_CHANNELS)
@@ -182,11 +205,9 @@ module sm_bch
   // The lock is set with the start and counts the codeword's beats into the
   // slice. The first beat reaches the decoder a cycle after its start.
   for (genvar d = 0; d < NUM_DECODERS; d++) begin : gen_lock
-    assign feed_valid[d] = lock_held_q[d] && chan_bch_dec_valid[lock_channel_q[d]];
-    assign feed_data[d] = {
-      chan_bch_dec_data[lock_channel_q[d]], chan_bch_dec_meta[lock_channel_q[d]]
-    };
-    assign feed_take[d] = feed_valid[d] && feed_ready[d];
+    assign feed_valid[d] = lock_held_q[d] && chan_valid[lock_channel_q[d]];
+    assign feed_data[d]  = chan_data[lock_channel_q[d]];
+    assign feed_take[d]  = feed_valid[d] && feed_ready[d];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -288,8 +309,8 @@ module sm_bch
   logic          [       DEC_W-1:0] status_grant_index;
   logic                             status_grant_valid;
   logic                             status_load;
-  logic                             status_valid_q;
-  sm_cw_status_t                    status_q;
+  logic                             recover_slice_ready;
+  logic          [ CW_STATUS_W-1:0] recover_slice_data;
   sm_cw_status_t [  (1<<DEC_W)-1:0] status_slots;  // a power of two, so no index passes the end
 
   if (NUM_DECODERS > 1) begin : gen_status_arb
@@ -317,27 +338,25 @@ module sm_bch
     end
   end
 
-  assign status_load        = status_grant_valid && (!status_valid_q || recover_bch_ready);
+  // The merged status leaves through a slice, so recover_bch_ready reaches
+  // only that slice and not the merge.
+  assign status_load        = status_grant_valid && recover_slice_ready;
   assign slice_status_ready = status_load ? status_grant : '0;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status_valid_q <= 1'b0;
-    end else if (status_load) begin
-      status_valid_q <= 1'b1;
-    end else if (recover_bch_ready) begin
-      status_valid_q <= 1'b0;
-    end
-  end
+  sm_skid #(
+      .WIDTH(CW_STATUS_W)
+  ) u_recover_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (status_grant_valid),
+      .in_ready (recover_slice_ready),
+      .in_data  (status_slots[status_grant_index]),
+      .out_valid(bch_recover_valid),
+      .out_ready(recover_bch_ready),
+      .out_data (recover_slice_data)
+  );
 
-  always_ff @(posedge clk) begin
-    if (status_load) begin
-      status_q <= status_slots[status_grant_index];
-    end
-  end
-
-  assign bch_recover_valid  = status_valid_q;
-  assign bch_recover_status = status_q;
+  assign bch_recover_status = recover_slice_data;
 
   // ENCODERS
   // Encoder e serves channels 8e to 8e + 7. Its codeword beats go to one

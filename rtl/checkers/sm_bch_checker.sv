@@ -130,6 +130,18 @@ module sm_bch_checker
         .payload({chan_bch_dec_data[c], chan_bch_dec_last[c], chan_bch_dec_meta[c]})
     );
 
+    // the channel's input slice toward the decoder locks
+    sm_hs_checker #(
+        .WIDTH(64 + $bits(sm_cw_meta_t)),
+        .NAME ("chan_slice")
+    ) u_slice_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (sm_bch.chan_valid[c]),
+        .ready  (sm_bch.chan_ready[c]),
+        .payload(sm_bch.chan_data[c])
+    );
+
     sm_hs_checker #(
         .WIDTH($bits(sm_enc_req_t)),
         .NAME ("chan_bch_enc")
