@@ -118,4 +118,12 @@ export CORE_AREA = 2.052 2.16 $(shell echo $(SHELL_DIE) | awk '{ printf "%.3f %.
 
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))shell_macros.tcl
 export POST_PDN_TCL        = $(dir $(DESIGN_CONFIG))unit_supply.tcl
+
+# The units' timing models carry their own clock trees as insertion delay.
+# The port budget counts from the clock edge at each unit's clock pin, so
+# the shell's tree brings the edge to the macros' pins and to its own
+# registers together and does not balance its registers against the trees
+# inside the units. Balanced, the registers sat 420 to 840 ps down the tree
+# and the shell's own ports were left no time.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
 endif
