@@ -541,7 +541,8 @@ the decoder in the cycle after its start.
 ==================================  ==============  ============================
 Path                                Added cycles    Register
 ==================================  ==============  ============================
-channel beat to a decoder           1               input slice of the decoder
+channel beat to a decoder           2               slice of the channel, input
+                                                    slice of the decoder
 decoder idle to the next start      2               idle flag, start
 decoded beat to ``bch_dma_*``       1               output slice of the decoder
 status to ``bch_recover_*``         1               status slice of the decoder
@@ -555,7 +556,10 @@ A codeword therefore reaches ``sm_dma`` two cycles later than before, and a
 decoder that takes codewords back to back now spends 140 cycles on each in
 place of 138 (137 beats and the start). That is still within the 140 cycles
 of its slowest stage, and it gives 1,024 bytes in 140 cycles, 7.3 bytes a
-cycle. No credit or queue depth outside ``sm_bch`` depends on these
+cycle. Each channel's stream also passes a slice of its own ahead of the
+channel select, so that the ready seen by a channel is a flop and no logic
+follows an input port of the shell. That slice adds one more cycle of
+latency and nothing to the 140 cycles. No credit or queue depth outside ``sm_bch`` depends on these
 latencies. The encoder's read credits in ``sm_wbuf`` are returned on its own
 queue's pops, which the slice only makes earlier, and the channels' read
 and program buffers wait on the handshakes alone.
@@ -1089,6 +1093,14 @@ media starts, ends and frees           1             one slice per stream in
                                                      ``sm_media_route``
 encoder requests and data              1 each way    request and answer slices in
                                                      ``sm_enc_source``
+encode request into ``sm_bch_enc``     1 when idle   ready offer register
+codeword beats into ``sm_bch_dec``     0             intake ready register, loaded
+                                                     with the next cycle's ready
+decoded beats and status out of        1             beat and status slices in the
+``sm_bch_dec``                                       output stage
+channel beats into ``sm_bch``          1             one slice per channel
+codeword status out of ``sm_bch``      0             status slice in place of the
+                                                     merge register
 =====================================  ============  ==================================
 
 A few of these need a rule of their own:
@@ -1122,6 +1134,23 @@ A few of these need a rule of their own:
 - The DRAM read beat register of ``sm_wbuf`` has no ready. A burst is
   requested only when its read queue has room for all of its beats, so a
   beat that arrives a cycle late still finds room.
+- The decoder's intake ready is a flop whose input is the ready of the next
+  cycle, formed from the next state of the intake and of the first two
+  syndrome stages and from whether Berlekamp-Massey will be idle. It
+  always equals ``receiving_q && advance``, which the bound checker asserts.
+  The beat register of the syndrome stage loads on every advance and is
+  qualified by its valid flag, so the intake valid no longer fans out to
+  its enables.
+- The output stage of the decoder sends a codeword's status only after its
+  beat slice is empty, so the status never passes a beat of its codeword
+  and the meta that travels with each beat stays that of the head record.
+  This adds one cycle to the stage, and a decoder still takes a codeword
+  every 140 cycles (``make test-bch``).
+- The encoder offers its ready to the request that won arbitration, in the
+  next cycle, and only when its request register will then be free. A
+  request must hold until it is taken, which the request slices of the
+  shell do. Back to back requests lose no cycle, because the offer is made
+  in the cycle that the register empties.
 
 Every unit and slice reports idle only when its slices are empty. The
 idle-read latency rose from 45 to 47 cycles with the scheduler's offer

@@ -104,6 +104,13 @@ module sm_bch_checker
     assert property (@(posedge clk) disable iff (!rst_n)
                      gen_decoder[d].u_dec.u_out.inflight_q |-> gen_decoder[d].u_dec.u_out.stream_in_ready)
     else $error("decoder %0d: output FIFO full", d);
+
+    // The intake ready is a flop loaded with the next cycle's value.
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     gen_decoder[d].u_dec.u_syndrome.ready_q
+                     == (gen_decoder[d].u_dec.u_syndrome.receiving_q
+                         && gen_decoder[d].u_dec.u_syndrome.advance))
+    else $error("decoder %0d: registered intake ready differs", d);
   end
 
   // CHANNEL PORTS
@@ -121,6 +128,18 @@ module sm_bch_checker
         .valid  (chan_bch_dec_valid[c]),
         .ready  (bch_chan_dec_ready[c]),
         .payload({chan_bch_dec_data[c], chan_bch_dec_last[c], chan_bch_dec_meta[c]})
+    );
+
+    // the channel's input slice toward the decoder locks
+    sm_hs_checker #(
+        .WIDTH(64 + $bits(sm_cw_meta_t)),
+        .NAME ("chan_slice")
+    ) u_slice_hs (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (sm_bch.chan_valid[c]),
+        .ready  (sm_bch.chan_ready[c]),
+        .payload(sm_bch.chan_data[c])
     );
 
     sm_hs_checker #(
@@ -228,7 +247,29 @@ module sm_bch_checker
 
   // ENCODER READS
   for (genvar e = 0; e < NUM_ENCODERS; e++) begin : gen_encoder
+    localparam int FIRST = e * 8;
+    localparam int PORTS = (NUM_CHANNELS - FIRST < 8) ? NUM_CHANNELS - FIRST : 8;
     logic [BEAT_W-1:0] beat_q;
+
+    // The encoder raises a request's ready a cycle after the request wins,
+    // so each request slice must hold its request until it is taken.
+    for (genvar p = 0; p < PORTS; p++) begin : gen_req
+      sm_hs_checker #(
+          .WIDTH($bits(sm_enc_req_t)),
+          .NAME ("enc_req")
+      ) u_req_hs (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .valid  (sm_bch.gen_encoder[e].slice_req_valid[p]),
+          .ready  (sm_bch.gen_encoder[e].enc_req_ready[p]),
+          .payload(sm_bch.gen_encoder[e].slice_req[p])
+      );
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        sm_bch.gen_encoder[e].enc_req_ready
+    ))
+    else $error("encoder %0d: ready offered to more than one port", e);
 
     sm_hs_checker #(
         .WIDTH($bits(sm_enc_req_t)),
