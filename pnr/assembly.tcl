@@ -63,6 +63,15 @@ set cells_before [llength [get_cells *]]
 repair_design -pre_placement
 puts "assembly buffers [expr { [llength [get_cells *]] - $cells_before }]"
 
+# TOP LEVEL HOLD
+# A register of the top level that drives a unit gives no hold time beyond
+# its own clock-to-output delay, while a unit's input counts on its sender
+# holding for 100 ps. The top's layout repairs hold on its own nets, as
+# each unit's layout does, so the check does too, with the units' margin.
+set cells_before [llength [get_cells *]]
+repair_timing -hold -hold_margin $::env(HOLD_SLACK_MARGIN)
+puts "assembly hold buffers [expr { [llength [get_cells *]] - $cells_before }]"
+
 # UNIT INSTANCES
 # Every unit must be a cell of its own model, with every pin on a net. A pin
 # that no path reaches has infinite slack. It passes only where its model
