@@ -1042,6 +1042,11 @@ side now has a two-entry register slice (``sm_skid``) whose ready is a
 flop, and the top-level glue registers every stream it carries. Each slice
 keeps one beat a cycle and adds one cycle of latency.
 
+``sm_queue`` still has three such paths: from ``vector_queue_cmd_ready``
+and ``dma_queue_wr_ack_valid`` to ``queue_regs_fatal`` and
+``queue_dma_rsp_ready``, and from ``regs_queue_msi_valid`` to
+``queue_regs_msi_ready``. Its layout misses the port budget on them.
+
 =====================================  ============  ==================================
 Path                                   Added cycles  Register
 =====================================  ============  ==================================
@@ -1153,12 +1158,8 @@ A few of these need a rule of their own:
   in the cycle that the register empties.
 
 Every unit and slice reports idle only when its slices are empty. The
-idle-read latency rose from 45 to 47 cycles with the scheduler's offer
-register, and no measured rate changed (``make test-top_perf``,
-``make test-top_rates``, ``make test-top_host_rates``). The slices of
-``sm_dma`` then raised it to 49 cycles, with the decoded read rate and
-the channel busy share unchanged (``make test-top_perf``,
-``make test-top_rates``).
+idle-read latency is 49 cycles with every slice in place, against the
+150-cycle bound (``make test-top_perf``).
 
 Budgets
 -------

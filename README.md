@@ -167,6 +167,7 @@ count of the chunk notification log past 16 and 32 bits.
 | `make synth`, `make synth-unit UNIT=sm_xxx`, `make synth-units` | synthesis at the slow corner (outside CI) |
 | `make format-check` | Verible formatting of every RTL file |
 | `make pnr`, `make pnr-unit UNIT=sm_xxx` | synthesis and layout of units at reduced size, with the results table and equivalence of each routed netlist (outside CI, see `pnr/README.rst`) |
+| `make pnr-assembly` | timing of the assembled top at WC and BC, with every unit as the timing model of its layout on the reduced build (outside CI, see `pnr/README.rst`) |
 | `make ram-tiles` | the RAM wrappers tiled from the platform's macros against a shadow array, with the tiling each shape must get (outside CI) |
 | `make ram-arrays` | every array over 4,096 bits of a build (`RAM_ARRAYS_BUILD`, default build unless given) with the macros it tiles from, failing on one left as flops (outside CI) |
 | `make cpu-table` | the CPU and wall seconds of every job of the last run, from the records that each job writes beside its results |
@@ -183,7 +184,7 @@ count of the chunk notification log past 16 and 32 bits.
 | decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.63 bytes a cycle | `make test-top_rates` |
 | 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
-| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 47 cycles | `make test-top_perf` |
+| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 49 cycles | `make test-top_perf` |
 | copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,354 cycles (60 in 320,418 before grouping), read 15 in 214,579 | `make test-top_copy_pages` |
 | write data behind a PRP list, 60 entries, host reads answered in 40 cycles | 15.06 bytes a cycle (one idle cycle between bursts) | 15.52 bytes a cycle | `make test-top_host_rates` |
 | write data behind a PRP list, 60 entries, last beat of each host read 575 cycles after its address | 13.7 bytes a cycle (Gen4 x4 over 32 reads in flight) | 14.15 bytes a cycle | `make test-top_host_rates` |
@@ -191,8 +192,8 @@ count of the chunk notification log past 16 and 32 bits.
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 48 ps to spare by the layout estimate (941,616 cells, 141,604 registers, 80 RAM macros), latest path in sm_chunk from the first stage of the table pipeline to the start state of the scan; min build met with 3 ps (521,006 cells, 89,037 registers, 33 RAM macros), latest path in the offline record of sm_chunk from a capture FIFO to the bit-set compare of its read-modify-write; both on commit 1880cb9; not run again on this release's RTL | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | every unit met on commit 1880cb9: sm_regs 34 ps, sm_queue 2, sm_admin 108, sm_admin_log 38, sm_dma 5, sm_vector 4, sm_chunk 12, sm_wbuf 8, sm_sched 1, sm_media_route 326, sm_chan 30, sm_bch 14, sm_enc_source 241, sm_recover 3, and the BCH decoder alone (sm_bch_dec) 60 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst`; not run again on this release's RTL | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
+| clock, whole top, slow corner | 575 MHz | default build met with 9 ps to spare by the layout estimate (970,027 cells, 152,423 registers, 80 RAM macros) and min build with 41 ps (544,084 cells, 96,063 registers, 33 RAM macros), both with the latest path in the Berlekamp-Massey stage of a decoder, from the error locator to the discrepancy register; commit 67ae624 | `make synth`, `make synth SYNTH_BUILD=min` |
+| clock, each unit alone, slow corner | 575 MHz | missed by sm_queue alone (-97 ps, on a path from an input port to an output port, see Known issues); met by sm_regs 22 ps, sm_admin 19, sm_admin_log 18, sm_dma 13, sm_vector 22, sm_chunk 4, sm_wbuf 0, sm_sched 10, sm_media_route 291, sm_chan 6, sm_bch 24, sm_enc_source 311, sm_recover 1, and the BCH decoder alone (sm_bch_dec) 20 (a met unit shows only a few ps, since synthesis trades spare time for area); commit 67ae624; cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
 | line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.7% and 93.4%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt` | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
@@ -200,8 +201,9 @@ count of the chunk notification log past 16 and 32 bits.
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed: under the budget of half the period on each side of a port between units, the eight units laid out again on commit e5f60a8 (sm_admin, sm_queue, sm_chunk, sm_recover, sm_vector, sm_wbuf, sm_sched, sm_dma) miss setup at both corners, from -157.8 ps (sm_admin) to -448.9 ps (sm_dma) at WC and -103.4 to -280.9 ps at BC, each routed with 0 DRC violations and proved equal to its RTL; the RTL changes that followed are not laid out; under the earlier budget of 30% outside every port all thirteen passed (worst setup +9.9 ps, sm_dma, WC) | `make pnr-unit UNIT=sm_dma`, and so on (see `pnr/README.rst`); `make pnr` not run on this release |
-| layout of sm_bch (reduced build) | as above | under the earlier budget of 30% outside every port, met as a shell around the two decoders and the encoder, placed as hard macros from the abstracts of their routed layouts: routed, 0 DRC violations, setup +89.7 ps at WC and +663.5 ps at BC, hold +78.9 ps at WC and +31.3 ps at BC, proved equal to its RTL with the three macros compared at their pins; the whole unit as one layout did not finish | `make pnr-unit UNIT=sm_bch` (also in `make pnr`, after its units) |
+| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_queue (setup -190.0 ps WC, -117.7 ps BC) and sm_vector (-194.9 ps WC, -121.3 ps BC); the other eleven pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC); every unit routed with 0 DRC violations and proved equal to its RTL; one run of the steps of `make pnr` on commit 67ae624 | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
+| layout of sm_bch (reduced build) | as above | missed: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts above, misses setup at WC by 200.6 ps on input paths into its channel slices (+300.6 ps at BC, hold +72.4 ps WC and +18.2 ps BC), routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; same run | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
+| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; RTL of commit 67ae624, check of commit e8443b1 | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 500,899 cells), from unknown registers in four states with the platform's cell models, in 33 to 52 s and 4.1 to 6.6 GB over four runs; also on the synthesized reduced and min tops of the last release | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed); both passed again on commit 1880cb9, after the Chien term copies and the shell registers, on a gate build of 546,563 cells and 95,112 registers (a whole `make gates` of 28 minutes and 7.1 GB at peak, beside a CI run) | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 80.4 minutes of wall time and 159.0 CPU minutes (9,450 s user and 90 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, on commit 5f1d5fe, while layouts, synthesis and gate-level builds ran on the other six cores (each job took 10% to 30% more CPU than in an earlier two-core run of the same tests, which took 74.2 minutes and 144.8 CPU minutes); 207 tests passed, 0 failed; later commits added tests of about 280 CPU seconds | `make ci` |
@@ -223,53 +225,41 @@ Missed targets, each after two attempts unless said otherwise:
   the table comes from commit 5f1d5fe and was not measured again on this
   release, which added two tests, one proof and a longer model build.
 
-- Clock margin: the whole default top met 575 MHz with 48 ps by the
-  layout estimate and the min top with 3 ps (`make synth` and
-  `make synth SYNTH_BUILD=min` on commit 1880cb9), both short of the
+- Clock margin: the whole default top met 575 MHz with 9 ps by the
+  layout estimate and the min top with 41 ps (`make synth` and
+  `make synth SYNTH_BUILD=min` on commit 67ae624), both short of the
   70 ps by which runs of the same RTL differ. Synthesis spends spare time
   on area, so the latest paths end near zero slack whatever the RTL does.
-  These runs include the copies of the Chien term registers, the
-  registers at the macro pins of the `sm_bch` shell and the one-port
-  record map of `sm_chunk`. The latest paths now run in `sm_chunk`. In
-  the default top the path goes from the first stage of the table
-  pipeline (`s1_valid_q`) to the start state of the scan (48 ps), and in
-  the min top from a capture FIFO of the offline record to the bit-set
-  compare of its read-modify-write (`rmw_changed_q`, 3 ps). `sm_bch`
-  alone keeps its latest path from the locator to the discrepancy of the
-  Berlekamp-Massey stage (14 ps), and the decoder alone meets with 60 ps.
-  With the setup uncertainty raised from 50 to 120 ps the default top once
-  met with 43 ps beyond it, at 0.04% more area, so the margin belongs in
-  the constraints. That run came before the registered Chien sums, the
-  one-port arrays, the Chien copies and the shell registers, and has not
-  been repeated.
+  In both tops the latest path runs in the Berlekamp-Massey stage of a
+  decoder, from the error locator to the discrepancy register. The
+  decoder alone meets with 20 ps. With the setup uncertainty raised from
+  50 to 120 ps the default top once met with 43 ps beyond it, at 0.04%
+  more area, so the margin belongs in the constraints. That run came on
+  much older RTL and has not been repeated.
+- Layout under the port budget between units: `sm_queue` and `sm_vector`
+  miss setup after two attempts, and the `sm_bch` shell after its first
+  on this RTL (`make pnr` steps on commit 67ae624, see
+  `pnr/README.rst`). `sm_queue` misses by 190.0 ps at WC and 117.7 ps at
+  BC on its three paths from an input port to an output port (from
+  `vector_queue_cmd_ready` and `dma_queue_wr_ack_valid` to
+  `queue_regs_fatal` and `queue_dma_rsp_ready`, and from
+  `regs_queue_msi_valid` to `queue_regs_msi_ready`). `sm_vector` misses
+  by 194.9 ps at WC and 121.3 ps at BC, worst on the path from
+  `sched_vector_opid_valid` to `vector_sched_opid_ready`. Registers at
+  these ports met the budget in a trial layout, but they have not passed
+  the top-level suites and are not in this release. The shell misses by
+  200.6 ps at WC on the input paths into its channel slices, where the
+  input valid enables a wide data register behind 32 hold buffers, and by
+  up to 45.8 ps on the encoder data outputs, which run across its
+  1,018 um die from one register.
 
 Work not yet done:
 
-- Layout under the port budget between units: with half the period on
-  each side of a port between units, the eight units laid out on commit
-  e5f60a8 all missed setup at WC and BC, from -157.8 ps (`sm_admin`) to
-  -448.9 ps (`sm_dma`) at WC (`make pnr-unit`, see `pnr/README.rst`). The
-  RTL has since lost every path from an input port to an output port of a
-  unit or of the top-level glue, but no unit has been laid out again, and
-  paths from deep clock trees through logic to an output port (in
-  `sm_dma`, `sm_sched`, `sm_wbuf` and `sm_recover`) and input paths whose
-  hold delay eats the budget (in `sm_vector`, `sm_dma` and `sm_sched`)
-  are not yet registered. `sm_regs`, `sm_chan`, `sm_admin_log`, the
-  decoder, the encoder and the `sm_bch` shell have not been laid out under
-  this budget. The whole `make pnr` and `make synth` on the release RTL,
-  with the equivalence of every routed netlist, have not been run, so the
-  synthesis and layout figures in the table above come from earlier RTL.
-- Paths between units: no run shows that the assembled paths between
-  units meet 575 MHz at WC and BC. The check meant to cover them is each
-  unit's layout under the budget above at both corners, with a top-level
-  clock tree that keeps the skew between unit clock pins within the
-  constraints' margins (`syn/README.rst`, Constraints), and `make synth`,
-  which times them flat at WC with ideal clocks.
-- `make pnr` now lays out the `sm_bch` shell after its decoder and
-  encoder and writes their abstracts just before it, but no whole
-  `make pnr` run has been made with it. The shell's figures come from
-  `make pnr-unit UNIT=sm_bch` on abstracts written from the earlier unit
-  layouts of `pnr/README.rst`.
+- Paths between units: `make pnr-assembly` times the assembled top with
+  every unit as the timing model of its layout, but with no clock tree and
+  no wires at the top level, one model of `sm_chan` for all channels, and
+  every unit on the reduced build. The margin it leaves (+64.6 ps at WC)
+  must cover the top level's clock skew and wires, which no run shows.
 - The gate-level tests run on the gate build alone (the min build with
   64 chunks a unit), from one seed and outside CI. The traffic test runs in
   two states under Verilator, on cell logic written from the Liberty
@@ -295,10 +285,6 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   `msix_function_mask`), so a new top port with another prefix would take
   the budget between units. The 4 fF output load does not model the wire
   between units.
-- The `sm_bch` shell carries about 19,000 hold buffers on its input
-  paths, more than its other cells together, because its clock reaches the
-  slice registers about 420 ps after the clock port against a minimum
-  input delay of 20 ps (`make pnr-unit UNIT=sm_bch`).
 - The supply pins of the laid-out units have ring parts that are joined
   only inside each unit, and the shell's IR analysis warns about them. A
   fresh layout of `sm_chan` passes with other figures than its older row in
@@ -348,13 +334,15 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   DRAM write arbiter's hold on the copy stream, so a cancel between copy
   beats cuts a copy's 16-beat DRAM burst short. This costs write
   efficiency, not data, and no test measures it.
-- After routing, `sm_dma` meets setup at WC by 9.9 ps. Its worst paths
-  run from the read request ports (`queue_dma_rd`, `vector_dma_rd`) into
-  the request stage of `sm_dma_rd` and carry about 1,250 ps of hold
-  buffers, which every input needs against the clock tree. Registering
-  those inputs would give margin. `sm_wbuf` passes with 16.0 ps of WC setup
-  only since its hold margin was raised to 40 ps, after a change of the
-  macro column rule moved its register files and BC hold missed by 15.7 ps.
+- The unit layouts keep little setup margin on a few input paths, where
+  hold buffers for the unit's clock tree take most of the budget:
+  `sm_chunk` +36.0 ps at WC from `regs_all_ctrl` into the padding walk,
+  `sm_wbuf` +31.0 ps, whose near paths change from one synthesis run to
+  the next (`make pnr-unit`).
+- The register slices added at unit ports (`sm_skid`) have no checker of
+  their own. Only the handshake checkers at the unit ports around them
+  cover them, and the slice between the end FIFO and the end port of
+  `sm_sched` has none.
 - Each die keeps four failure marks and overwrites one in turn when a fifth
   is needed. The proofs show that a mark is obeyed at the head of the die
   queue, but that a needed mark is never overwritten rests on rules outside
