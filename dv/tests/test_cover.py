@@ -313,12 +313,19 @@ class TwoPlaneTimeouts(PlaneTest):
 
         # PROGRAM OF WORD LINE 0 ON BOTH PLANES, WORD LINE 1 DROPPED BEHIND IT
         program_die = (build.channels - 1, build.dies - 1)
+        erase_die = (build.channels - 2, build.dies - 1)
+        erase_nand = env.nand.die(*erase_die)
+        records_before = self.record_programs(erase_nand)
         write = await self.stuck_pair(program_die, "program",
                                       lambda: self.write(pair_lbas(env, *program_die, PAIR_BLOCK, 2), wait=False))
         self.expect_entries(write, list(range(4 * WL)), ST_WRITE_FAULT)
 
         # ERASE OF BOTH PLANES
-        erase_die = (build.channels - 2, build.dies - 1)
+        # The timeout above writes the offline record on every other die.
+        # The erase die's record program must start before the die is held,
+        # or the hold takes it for the blocking program.
+        await self.wait_until(lambda: self.record_programs(erase_nand) > records_before, REACH_LIMIT,
+                              f"the record write of the first timeout never reached die {erase_nand.name}")
         lbas = [build.lba(*erase_die, 2 * PAIR_BLOCK + plane, 0) for plane in (0, 1)]
         reset = await self.stuck_pair(erase_die, "erase", lambda: self.chunk_reset(lbas, wait=False))
         self.expect_entries(reset, [0, 1], ST_WRITE_FAULT)
@@ -330,6 +337,11 @@ class TwoPlaneTimeouts(PlaneTest):
         self.delivered.detach()
         # Both dies stay offline until rst_n, so the next test starts afresh.
         await env.finish(reusable=False)
+
+    def record_programs(self, die):
+        record_block = self.env.build.record_block
+        return sum(1 for operation in die.operations
+                   if operation.kind == "program" and operation.targets[0][0] == record_block)
 
     async def stuck_pair(self, die_address, kind, submit):
         """Queue a pair behind a held die, then let the die stay busy on it."""
