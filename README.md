@@ -239,10 +239,10 @@ Missed targets, each after two attempts unless said otherwise:
   more area, so the margin belongs in the constraints. That run came on
   much older RTL and has not been repeated.
 - Layout under the port budget between units: `sm_queue` and `sm_vector`
-  miss setup after two attempts, and the `sm_bch` shell after two on its
-  present RTL, one with a clock tree balanced against the units' trees
-  (stopped in hold repair, its registers 420 to 840 ps down the tree) and
-  one with the tree brought to the units' pins (`make pnr` steps on
+  miss setup after two attempts, and the `sm_bch` shell after two, one with a
+  clock tree balanced against the units' trees (on an early abstract of
+  the decoder, stopped in hold repair, its registers 420 to 840 ps down
+  the tree) and one with the tree brought to the units' pins (`make pnr` steps on
   commit 67ae624, see `pnr/README.rst`). `sm_queue` misses by 190.0 ps at WC and 117.7 ps at
   BC on its three paths from an input port to an output port (from
   `vector_queue_cmd_ready` and `dma_queue_wr_ack_valid` to
