@@ -454,8 +454,12 @@ the queue's wrap and at a 4 KiB page. The high, medium and low classes each
 start a round with a credit of weight + 1 commands. A grant of one of them
 never fetches more entries than its class's credit left, and grants already
 picked count against that credit, so a class receives exactly weight + 1
-commands a round while it has commands ready. I/O queue base addresses are
-taken as 4 KiB aligned. An I/O command is fetched only when a command tag is
+commands a round while it has commands ready. A weight set by Set Features
+Arbitration applies from the next round, so the round in progress keeps the
+credits it started with, and a new Arbitration Burst applies from the next
+grant. A disable ends every round. The first weighted grant after the
+controller is enabled again starts a round with the weights then in force.
+I/O queue base addresses are taken as 4 KiB aligned. An I/O command is fetched only when a command tag is
 free and its completion queue has an entry that no other fetched command has
 been promised.
 Commands in flight from every submission queue sharing that completion queue

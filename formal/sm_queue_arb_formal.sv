@@ -5,6 +5,7 @@ module sm_queue_arb_formal
     input logic clk,
 
     // FREE ENVIRONMENT
+    input logic                       clear,
     input logic [           2:0]      ams,
     input logic [           7:0]      weight_high,
     input logic [           7:0]      weight_medium,
@@ -45,6 +46,7 @@ module sm_queue_arb_formal
   sm_queue_arb u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .clear        (clear),
       .ams          (ams),
       .weight_high  (weight_high),
       .weight_medium(weight_medium),
@@ -81,8 +83,10 @@ module sm_queue_arb_formal
   logic [2:0] refund_count_q;
   logic [2:0] taken_q;
 
+  // The controller is disabled only once the fetch stages are empty.
   always_comb begin
     assume (fetched <= size_grant_q);
+    assume (!clear || (!winner_valid && !grant_pending));
   end
 
   assign retire = advance && size_valid_q;
@@ -134,6 +138,7 @@ module sm_queue_arb_formal
   logic [WEIGHTED-1:0]      passed;  // a lower class is picked
   logic [WEIGHTED-1:0]      retired;
   logic [         2:0]      burst_entries_q;
+  logic                     cleared_q;  // no weighted grant since a clear
 
   always_comb begin
     for (int w = 0; w < WEIGHTED; w++) begin
@@ -158,11 +163,20 @@ module sm_queue_arb_formal
       budget_q        <= '0;
       used_q          <= '0;
       reserved_q      <= '0;
+      cleared_q       <= 1'b0;
     end else begin
       weight_q        <= {weight_low, weight_medium, weight_high};
       burst_entries_q <= (burst >= 3'd2) ? 3'd4 : (3'd1 << burst);
+      if (clear) begin
+        cleared_q <= 1'b1;
+      end else if (|picked) begin
+        cleared_q <= 1'b0;
+      end
       for (int w = 0; w < WEIGHTED; w++) begin
-        if (u_dut.take && u_dut.credit_reload) begin
+        if (clear) begin
+          budget_q[w] <= '0;
+          used_q[w]   <= '0;
+        end else if (u_dut.take && u_dut.credit_reload) begin
           budget_q[w] <= 9'(weight_q[w]) + 1'b1;
           used_q[w]   <= '0;
         end else if (retired[w]) begin
@@ -180,9 +194,16 @@ module sm_queue_arb_formal
   // more than weight + 1 entries in a round, and a ready class is passed over
   // only with no credit left and none to come back. The stage sums and
   // counts and the settings registers are helpers that let the induction
-  // close.
+  // close. After a clear, no credit is left and the first weighted grant
+  // starts a round.
   always_comb begin
     if (rst_n) begin
+      if (cleared_q) begin
+        assert ((u_dut.credit_q == '0) && (u_dut.flight_q == '0));
+        if (|picked) begin
+          assert (u_dut.credit_reload);
+        end
+      end
       assert (u_dut.burst_limit_q == burst_entries_q);
       for (int w = 0; w < WEIGHTED; w++) begin
         assert (u_dut.round_credit_q[w] == 9'(weight_q[w]) + 1'b1);
@@ -228,6 +249,7 @@ module sm_queue_arb_formal
   always_comb begin
     if (rst_n) begin
       cover (refunded_q && u_dut.take && u_dut.credit_reload && (budget_q[0] != '0));
+      cover (cleared_q && picked[0] && (weight_q[0] != '0));
     end
   end
 `endif

@@ -130,6 +130,7 @@ module sm_queue
   logic enabled_q;
   logic admin_load;
   logic clear;
+  logic arb_clear;  // arbiter rounds held at reset
   logic fatal_q;
   logic fetch_enable;
   logic admin_pending_q;
@@ -220,6 +221,7 @@ module sm_queue
   // queue is forgotten when the disable drain is over.
   assign admin_load = regs_all_ctrl.enabled && !enabled_q;
   assign clear      = regs_all_ctrl.queues_clear;
+  assign arb_clear  = !enabled_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,6 +290,7 @@ module sm_queue
   sm_queue_arb u_arb (
       .clk          (clk),
       .rst_n        (rst_n),
+      .clear        (arb_clear),
       .ams          (regs_all_admin_cfg.ams),
       .weight_high  (admin_queue_arb.weight_high),
       .weight_medium(admin_queue_arb.weight_medium),

@@ -4,6 +4,7 @@ module sm_queue_arb
 (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       clear,          // controller disabled: rounds start afresh
     input  logic [           2:0]      ams,            // CC.AMS
     input  logic [           7:0]      weight_high,    // zero based
     input  logic [           7:0]      weight_medium,
@@ -163,6 +164,8 @@ module sm_queue_arb
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight_q <= '0;
+    end else if (clear) begin
+      flight_q <= '0;
     end else begin
       for (int w = 0; w < WEIGHTED; w++) begin
         if (flight_up[w] && !flight_down[w]) begin
@@ -252,7 +255,7 @@ module sm_queue_arb
     end
   end
 
-  assign take = advance && pick_valid && grant_enable;
+  assign take = advance && pick_valid && grant_enable && !clear;
 
   // WINNER
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,6 +264,9 @@ module sm_queue_arb
       winner_index_q <= '0;
       winner_class_q <= CLASS_ALL;
       winner_limit_q <= '0;
+      last_q         <= '0;
+    end else if (clear) begin
+      winner_valid_q <= 1'b0;
       last_q         <= '0;
     end else if (advance) begin
       winner_valid_q <= take;
@@ -282,6 +288,10 @@ module sm_queue_arb
   // The pick charges its class the whole grant. The fetch stage refunds what
   // the grant could not take (tags, CQ room, SQ entries) before the round
   // can end, so a class never fetches more than its weight + 1 in a round.
+  // A disabled controller holds every credit and grant count at zero, so the
+  // first weighted grant after the enable starts a round at the weights then
+  // in force. The fetch pipeline drains before the disable ends, and a refund
+  // that still arrived while disabled would be dropped.
   always_comb begin
     for (int w = 0; w < WEIGHTED; w++) begin
       refund[w] = (refund_valid && (refund_class == CLASS_HIGH + 3'(w))) ? refund_count : '0;
@@ -300,6 +310,8 @@ module sm_queue_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      credit_q <= '0;
+    end else if (clear) begin
       credit_q <= '0;
     end else begin
       for (int w = 0; w < WEIGHTED; w++) begin

@@ -104,6 +104,7 @@ module sm_queue_checker
     input logic [   STATUS_W-1:0]      cqe_error_status,
 
     // ARBITRATION
+    input logic            arb_clear,     // controller disabled
     input logic            arb_take,      // a grant is picked
     input logic            arb_reload,    // and starts a round
     input logic [2:0]      arb_class,
@@ -638,7 +639,8 @@ module sm_queue_checker
   // A round starts at a credit reload with weight + 1 entries for each of
   // the high, medium and low classes. Entries fetched in the round, entries
   // reserved by grants still in the pipeline and the credit left must add up
-  // to that budget at every cycle.
+  // to that budget at every cycle. A disable ends the round with no grant in
+  // the pipeline.
   localparam logic [2:0] CLASS_HIGH = 3'd2;
   localparam logic [2:0] CLASS_LOW = 3'd4;
   localparam int WEIGHTED = 3;
@@ -669,7 +671,10 @@ module sm_queue_checker
       weight_q        <= arb_weight;
       burst_entries_q <= (arb_burst >= 3'd2) ? 3'd4 : (3'd1 << arb_burst);
       for (int w = 0; w < WEIGHTED; w++) begin
-        if (arb_take && arb_reload) begin
+        if (arb_clear) begin
+          budget_q[w] <= '0;
+          used_q[w]   <= '0;
+        end else if (arb_take && arb_reload) begin
           budget_q[w] <= 9'(weight_q[w]) + 1'b1;
           used_q[w]   <= '0;
         end else if (retired[w] && issued_valid) begin
@@ -726,6 +731,9 @@ module sm_queue_checker
     assert property (@(posedge clk) disable iff (!rst_n)
                      (arb_take && arb_reload) |-> (reserved_q[w] == '0) && !retired[w])
     else $error("queue: round reloaded with a grant of class %0d in the pipeline", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n) arb_clear |-> (reserved_q[w] == '0) && !retired[w])
+    else $error("queue: controller disabled with a grant of class %0d in the pipeline", w);
 
     // A lower class is served only once a ready class can get no credit back
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -843,6 +851,7 @@ bind sm_queue sm_queue_checker u_queue_checker (
     .coal_ticks                (u_irq.ticks_q),
     .queue_log_cqe_error_valid (queue_log_cqe_error_valid),
     .cqe_error_status          (queue_log_cqe_error.status),
+    .arb_clear                 (u_arb.clear),
     .arb_take                  (u_arb.take),
     .arb_reload                (u_arb.credit_reload),
     .arb_class                 (u_arb.class_pick),
