@@ -157,18 +157,20 @@ and the command's completion agree.
 Weighted round robin
 --------------------
 
-Two tests hold the weighted round robin to the interface specification's
+Three tests hold the weighted round robin to the interface specification's
 rule of weight + 1 commands a round for each class, counted in SQE entries
 fetched.
 
-=================================  ==========  ===================================
-Test                               Suite       Queues and Arbitration feature
-=================================  ==========  ===================================
-``WeightedRoundRobinClassCredit``  top_queues  SQ 1 and 4 high, SQ 2 medium, SQ 3
-                                               low, HPW 5, MPW 2, LPW 0, AB 0
-``WeightedRoundRobinBurstCredit``  top_min     SQ 1 high, SQ 2 low, HPW 7, LPW 1,
-                                               AB 2
-=================================  ==========  ===================================
+==================================  ==========  ===================================
+Test                                Suite       Queues and Arbitration feature
+==================================  ==========  ===================================
+``WeightedRoundRobinClassCredit``   top_queues  SQ 1 and 4 high, SQ 2 medium, SQ 3
+                                                low, HPW 5, MPW 2, LPW 0, AB 0
+``WeightedRoundRobinBurstCredit``   top_min     SQ 1 high, SQ 2 low, HPW 7, LPW 1,
+                                                AB 2
+``WeightedRoundRobinAfterDisable``  top_min     SQ 1 high, SQ 2 low, the default
+                                                0 after a disable from HPW 200
+==================================  ==========  ===================================
 
 The host holds ARREADY low while the commands are placed and every doorbell
 is rung, so that all classes have work when the first SQE read is accepted.
@@ -184,7 +186,17 @@ every later round that ends with work left in every class:
 - in a class with several queues, each run of as many grants as it has queues
   takes every queue once.
 
-The class credit test needs five such rounds and the burst credit test four,
+The after-disable test checks that no credit outlives a controller reset. It
+sets HPW 200 and lets two reads of SQ 1 open a high round, then clears CC.EN,
+enables again with CC.AMS = 001 and reads Arbitration back as 0. The queues
+are created anew, and 12 reads are placed in each. With every weight 0 a
+round holds one high and one low entry, so beside the later rounds we check
+the first one, whose two entries must come from SQ 1 and then SQ 2. The
+doorbell of SQ 1 is rung first, so this also assumes that the second grant
+is picked after the doorbell of SQ 2, which comes a few cycles later while
+the first read is still held.
+
+The class credit test needs five such rounds and the other two need four,
 and each fails with fewer.
 
 Reports
