@@ -848,6 +848,18 @@ apart from their writers.
        The record unit reports busy until the new retirement has marked the
        other units pending, so SHST reads 10 only after their writes.
      - ``top_record::ShutdownPaddingOnTimedOutDie`` (failed before the fix)
+   * - F12
+     - medium
+     - Set Features Arbitration gives HPW 200, and two high reads open a
+       round of 201 high commands. CC.EN is cleared and set again, so every
+       weight reads 0. The arbiter kept its credits and grant counts through
+       the disable, so the next 12 high reads were all fetched before any of
+       12 waiting low reads, where each round must hold one of each.
+     - A disabled controller holds the arbiter's credits, grant counts and
+       round-robin pointers at their reset values, and the first weighted
+       grant after the enable starts a round.
+     - ``top_min::WeightedRoundRobinAfterDisable`` (failed before the fix),
+       the queue checker, the weighted round robin proof
 
 LBA list store
 --------------

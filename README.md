@@ -68,11 +68,11 @@ suites that test it are given in parentheses.
   the function mask (`msix_function_mask`) and the pending bits (`top_irq`,
   `top_irq_mask`, `top_irq_time`).
 - Round-robin and weighted round-robin arbitration over up to 65 queues,
-  with weight + 1 commands for each weighted class a round, also with two
-  queues in one class and with a weight below the Arbitration Burst, SQ
-  full, CQ full with a slow host, phase wrap, and CQ entries reserved at
-  fetch so that a full CQ never stops other queues (`top_queues`,
-  `top_min`).
+  with weight + 1 commands for each weighted class a round, a new round at
+  the first grant after a disable, also with two queues in one class and
+  with a weight below the Arbitration Burst, SQ full, CQ full with a slow
+  host, phase wrap, and CQ entries reserved at fetch so that a full CQ
+  never stops other queues (`top_queues`, `top_min`).
 - Vector read, write and chunk reset of 1 to 64 entries over all parallel
   units, with the per-entry bitmap. Reads of unsafe word lines come from the
   DRAM buffer, and reads of safe ones from NAND. Entries pass the check at
@@ -277,13 +277,12 @@ Work not yet done:
 
 Weaknesses found by review, probes or reasoning, and not yet fixed:
 
-- Weighted round robin keeps the credits of a round in progress across a
-  Set Features Arbitration and a controller reset, so the first round
-  after either can follow the old weights. A new weight applies from the
-  next round, and the tests check only the rounds after the first. When a
-  weighted class runs out of credit while one of its own grants is still in
-  the fetch pipeline, the pick waits about four cycles for a possible
-  refund, at most once a class a round.
+- A weight set by Set Features Arbitration applies from the next round, so
+  the round in progress keeps the credits it started with, and the tests of
+  a new weight check only the rounds after the first. When a weighted class
+  runs out of credit while one of its own grants is still in the fetch
+  pipeline, the pick waits about four cycles for a possible refund, at most
+  once a class a round.
 - After a shutdown has completed, clearing CC.EN with CC.SHN left at 01
   gives SHST 10 during the drain, 00 in the cycle in which RDY falls, and
   10 again from the next cycle. The specification states SHST only from
