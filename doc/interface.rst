@@ -459,9 +459,9 @@ Arbitration applies from the next round, so the round in progress keeps the
 credits it started with, and a new Arbitration Burst applies from the next
 grant. A disable ends every round. The first weighted grant after the
 controller is enabled again starts a round with the weights then in force.
-I/O queue base addresses are taken as 4 KiB aligned. An I/O command is fetched only when a command tag is
-free and its completion queue has an entry that no other fetched command has
-been promised.
+I/O queue base addresses are taken as 4 KiB aligned. An I/O command is
+fetched only when a command tag is free and its completion queue has an
+entry that no other fetched command has been promised.
 Commands in flight from every submission queue sharing that completion queue
 count against it. A full completion queue therefore never stops the fetch of
 queues bound to other completion queues.
