@@ -157,20 +157,22 @@ and the command's completion agree.
 Weighted round robin
 --------------------
 
-Three tests hold the weighted round robin to the interface specification's
+Four tests hold the weighted round robin to the interface specification's
 rule of weight + 1 commands a round for each class, counted in SQE entries
 fetched.
 
-==================================  ==========  ===================================
-Test                                Suite       Queues and Arbitration feature
-==================================  ==========  ===================================
-``WeightedRoundRobinClassCredit``   top_queues  SQ 1 and 4 high, SQ 2 medium, SQ 3
-                                                low, HPW 5, MPW 2, LPW 0, AB 0
-``WeightedRoundRobinBurstCredit``   top_min     SQ 1 high, SQ 2 low, HPW 7, LPW 1,
-                                                AB 2
-``WeightedRoundRobinAfterDisable``  top_min     SQ 1 high, SQ 2 low, the default
-                                                0 after a disable from HPW 200
-==================================  ==========  ===================================
+========================================  ==========  ===================================
+Test                                      Suite       Queues and Arbitration feature
+========================================  ==========  ===================================
+``WeightedRoundRobinClassCredit``         top_queues  SQ 1 and 4 high, SQ 2 medium, SQ 3
+                                                      low, HPW 5, MPW 2, LPW 0, AB 0
+``WeightedRoundRobinBurstCredit``         top_min     SQ 1 high, SQ 2 low, HPW 7, LPW 1,
+                                                      AB 2
+``WeightedRoundRobinAfterDisable``        top_min     SQ 1 high, SQ 2 low, the default
+                                                      0 after a disable from HPW 200
+``WeightedRoundRobinDisableUnderFetch``   top_min     as above, the disable from HPW 200
+                                                      and AB 2 with SQE reads in flight
+========================================  ==========  ===================================
 
 The host holds ARREADY low while the commands are placed and every doorbell
 is rung, so that all classes have work when the first SQE read is accepted.
@@ -196,7 +198,20 @@ doorbell of SQ 1 is rung first, so this also assumes that the second grant
 is picked after the doorbell of SQ 2, which comes a few cycles later while
 the first read is still held.
 
-The class credit test needs five such rounds and the other two need four,
+The under-fetch test clears CC.EN in the middle of a high round instead. It
+sets HPW 200 and AB 2, places 48 reads in each queue and answers SQE reads
+1,500 cycles late, so bursts of four from SQ 1 are still unanswered when
+CC.EN is cleared. The clear comes once three reads have been answered and at
+least one is outstanding, and ARREADY is held low from just before the clear
+until 200 cycles after it, so that grants wait at the read address channel
+as well. We check that every command whose SQE read was answered before the
+clear gets exactly one completion, with Unwritten or status 0x008, that a
+command whose entry was never read gets none, and that at least one SQE read
+was outstanding at the clear. The enable, the read back of Arbitration and
+the rounds then follow the after-disable test, and the first three entries
+fetched must come from SQ 1, SQ 2 and SQ 1.
+
+The class credit test needs five such rounds and the other three need four,
 and each fails with fewer.
 
 Reports
