@@ -201,9 +201,9 @@ count of the chunk notification log past 16 and 32 bits.
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_queue (setup -190.0 ps WC, -117.7 ps BC) and sm_vector (-194.9 ps WC, -121.3 ps BC); the other eleven pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC); every unit routed with 0 DRC violations and proved equal to its RTL; one run of the steps of `make pnr` on commit 67ae624 | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
-| layout of sm_bch (reduced build) | as above | missed: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts above, misses setup at WC by 200.6 ps on input paths into its channel slices (+300.6 ps at BC, hold +72.4 ps WC and +18.2 ps BC), routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; same run | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
-| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; RTL of commit 67ae624, check of commit e8443b1 | `make pnr-assembly` |
+| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_queue (setup -180.3 ps WC, -114.4 ps BC) and sm_vector (-194.9 ps WC, -121.3 ps BC); the other eleven pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC); every unit routed with 0 DRC violations and proved equal to its RTL; sm_queue on commit 6045d11, the other units on commit 67ae624, whose RTL of them is the same (sm_sched, sm_dma, sm_bch_enc and sm_bch_dec laid out again on 6045d11 gave the same figures) | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
+| layout of sm_bch (reduced build) | as above | missed: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts above, misses setup at WC by 200.6 ps on input paths into its channel slices (+300.6 ps at BC, hold +72.4 ps WC and +18.2 ps BC), routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; commits 67ae624 and 6045d11, the same figures on both | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
+| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; every unit laid out on commit 6045d11 | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 500,899 cells), from unknown registers in four states with the platform's cell models, in 33 to 52 s and 4.1 to 6.6 GB over four runs; also on the synthesized reduced and min tops of the last release | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed); both passed again on commit 1880cb9, after the Chien term copies and the shell registers, on a gate build of 546,563 cells and 95,112 registers (a whole `make gates` of 28 minutes and 7.1 GB at peak, beside a CI run) | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 80.4 minutes of wall time and 159.0 CPU minutes (9,450 s user and 90 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, on commit 5f1d5fe, while layouts, synthesis and gate-level builds ran on the other six cores (each job took 10% to 30% more CPU than in an earlier two-core run of the same tests, which took 74.2 minutes and 144.8 CPU minutes); 207 tests passed, 0 failed; later commits added tests of about 280 CPU seconds | `make ci` |
@@ -242,12 +242,13 @@ Missed targets, each after two attempts unless said otherwise:
   miss setup after two attempts, and the `sm_bch` shell after two, one with a
   clock tree balanced against the units' trees (on an early abstract of
   the decoder, stopped in hold repair, its registers 420 to 840 ps down
-  the tree) and one with the tree brought to the units' pins (`make pnr` steps on
-  commit 67ae624, see `pnr/README.rst`). `sm_queue` misses by 190.0 ps at WC and 117.7 ps at
+  the tree) and one with the tree brought to the units' pins (`make pnr`
+  steps on commit 67ae624, and for `sm_queue` on commit 6045d11, see
+  `pnr/README.rst`). `sm_queue` misses by 180.3 ps at WC and 114.4 ps at
   BC on its three paths from an input port to an output port (from
-  `vector_queue_cmd_ready` and `dma_queue_wr_ack_valid` to
-  `queue_regs_fatal` and `queue_dma_rsp_ready`, and from
-  `regs_queue_msi_valid` to `queue_regs_msi_ready`). `sm_vector` misses
+  `vector_queue_cmd_ready` to `queue_regs_fatal` and
+  `queue_dma_rsp_ready`, and from `regs_queue_msi_valid` to
+  `queue_regs_msi_ready`). `sm_vector` misses
   by 194.9 ps at WC and 121.3 ps at BC, worst on the path from
   `sched_vector_opid_valid` to `vector_sched_opid_ready`. Registers at
   these ports met the budget in a trial layout, but they have not passed
