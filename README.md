@@ -192,8 +192,8 @@ count of the chunk notification log past 16 and 32 bits.
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 9 ps to spare by the layout estimate (970,027 cells, 152,423 registers, 80 RAM macros) and min build with 41 ps (544,084 cells, 96,063 registers, 33 RAM macros), both with the latest path in the Berlekamp-Massey stage of a decoder, from the error locator to the discrepancy register; commit 67ae624 | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | missed by sm_queue alone (-97 ps, on a path from an input port to an output port, see Known issues); met by sm_regs 22 ps, sm_admin 19, sm_admin_log 18, sm_dma 13, sm_vector 22, sm_chunk 4, sm_wbuf 0, sm_sched 10, sm_media_route 291, sm_chan 6, sm_bch 24, sm_enc_source 311, sm_recover 1, and the BCH decoder alone (sm_bch_dec) 20 (a met unit shows only a few ps, since synthesis trades spare time for area); commit 67ae624; cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
+| clock, whole top, slow corner | 575 MHz | default build met with 22 ps to spare by the layout estimate (967,075 cells, 152,423 registers, 80 RAM macros) and min build with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros), both with the latest path in the Berlekamp-Massey stage of a decoder, from the error locator to the discrepancy register; commit 6045d11 | `make synth`, `make synth SYNTH_BUILD=min` |
+| clock, each unit alone, slow corner | 575 MHz | missed by sm_queue alone (-98 ps, on a path from an input port to an output port, see Known issues); met by sm_regs 22 ps, sm_admin 19, sm_admin_log 18, sm_dma 13, sm_vector 22, sm_chunk 4, sm_wbuf 0, sm_sched 10, sm_media_route 291, sm_chan 6, sm_bch 24, sm_enc_source 311, sm_recover 1, and the BCH decoder alone (sm_bch_dec) 20 (a met unit shows only a few ps, since synthesis trades spare time for area); commit 6045d11; cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
 | line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.7% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 67ae624 | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
@@ -204,8 +204,8 @@ count of the chunk notification log past 16 and 32 bits.
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_queue (setup -180.3 ps WC, -114.4 ps BC) and sm_vector (-194.9 ps WC, -121.3 ps BC); the other eleven pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC); every unit routed with 0 DRC violations and proved equal to its RTL; sm_queue on commit 6045d11, the other units on commit 67ae624, whose RTL of them is the same (sm_sched, sm_dma, sm_bch_enc and sm_bch_dec laid out again on 6045d11 gave the same figures) | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
 | layout of sm_bch (reduced build) | as above | missed: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts above, misses setup at WC by 200.6 ps on input paths into its channel slices (+300.6 ps at BC, hold +72.4 ps WC and +18.2 ps BC), routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; commits 67ae624 and 6045d11, the same figures on both | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
 | paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; every unit laid out on commit 6045d11 | `make pnr-assembly` |
-| gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 500,899 cells), from unknown registers in four states with the platform's cell models, in 33 to 52 s and 4.1 to 6.6 GB over four runs; also on the synthesized reduced and min tops of the last release | `make gates` (`make gates-reset`) |
-| gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 194,888 cycles in 287 s under Verilator; the model of the flat netlist took 7 minutes and 4.4 GB in Verilator and 11 minutes of C++ compile on two jobs, and the whole `make gates` 24 minutes of wall time (2 passed, 0 failed); both passed again on commit 1880cb9, after the Chien term copies and the shell registers, on a gate build of 546,563 cells and 95,112 registers (a whole `make gates` of 28 minutes and 7.1 GB at peak, beside a CI run) | `make gates` (`make gates-traffic`) |
+| gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
+| gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 195,027 cycles in 963 s under Verilator; the model of the flat netlist took 10 minutes and 5.0 GB in Verilator and 31 minutes of C++ compile on two jobs (up to 9.0 GB for the two), and the whole `make gates` 62 minutes of wall time and 7.4 GB at peak in one process (2 passed, 0 failed), beside layouts and a CI run; commit 6045d11 | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 80.4 minutes of wall time and 159.0 CPU minutes (9,450 s user and 90 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, on commit 5f1d5fe, while layouts, synthesis and gate-level builds ran on the other six cores (each job took 10% to 30% more CPU than in an earlier two-core run of the same tests, which took 74.2 minutes and 144.8 CPU minutes); 207 tests passed, 0 failed; later commits added tests of about 280 CPU seconds | `make ci` |
 | CI time, `.ci/run` on all cores | half an hour | missed: 41.2 minutes of wall time and 312.5 CPU minutes on all eight cores with nothing else running, in a fresh clone of commit ffb2495 with an empty HOME (212 tests passed, 0 failed); the `.ci/run` of commit 67ae624 took 73.7 minutes of wall time and 355 CPU minutes while layouts, synthesis and a gate-level build shared the machine for its first 53 minutes, so its wall time measures nothing; in that run 211 tests passed and 1 failed (`top_cover::TwoPlaneTimeouts`, a test fault fixed in commit 1f5ab16: it held a die that the record write of its first timeout could still reach), mutants 31 rows (28 killed, 2 proved, 1 waived), 23 of 23 proof tasks passed and coverage 97.5% of lines and 95.7% of branches | `make ci` |
 
@@ -227,9 +227,9 @@ Missed targets, each after two attempts unless said otherwise:
   measured again on this release, which added register slices to the RTL,
   two tests, one proof and a longer model build.
 
-- Clock margin: the whole default top met 575 MHz with 9 ps by the
-  layout estimate and the min top with 41 ps (`make synth` and
-  `make synth SYNTH_BUILD=min` on commit 67ae624), both short of the
+- Clock margin: the whole default top met 575 MHz with 22 ps by the
+  layout estimate and the min top with 18 ps (`make synth` and
+  `make synth SYNTH_BUILD=min` on commit 6045d11), both short of the
   70 ps by which runs of the same RTL differ. Synthesis spends spare time
   on area, so the latest paths end near zero slack whatever the RTL does.
   In both tops the latest path runs in the Berlekamp-Massey stage of a
@@ -269,12 +269,8 @@ Work not yet done:
   64 chunks a unit), from one seed and outside CI. The traffic test runs in
   two states under Verilator, on cell logic written from the Liberty
   functions, so only the reset test sees unknown values, and neither has
-  timing. A whole `make gates` took 24 minutes on six shared cores, most
-  of it the Verilator build of the model (`make gates`). The gate-level
-  tests last passed on commit 1880cb9 and have not been run on the RTL of
-  this release, whose unit port registers came after it. A run on commit
-  67ae624 was stopped during the model's compile to leave the machine to
-  the CI run.
+  timing. A whole `make gates` took 62 minutes on a loaded machine, most
+  of it the Verilator build and C++ compile of the model (`make gates`).
 
 Weaknesses found by review, probes or reasoning, and not yet fixed:
 
