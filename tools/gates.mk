@@ -36,8 +36,8 @@ GATES_CXX_FLAGS       ?= OPT_FAST=-O1 OPT_SLOW=-O0
 
 .PHONY: gates gates-synth gates-reset gates-traffic
 
-# The reset run takes up to 6.5 GB and Verilator 4.4 GB, so the two never
-# run at once.
+# The reset run and the Verilator build of the model each take 5 to 9 GB,
+# so the two never run at once.
 .NOTPARALLEL: gates
 
 gates: gates-reset gates-traffic
