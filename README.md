@@ -194,8 +194,8 @@ count of the chunk notification log past 16 and 32 bits.
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
 | clock, whole top, slow corner | 575 MHz | default build met with 22 ps to spare by the layout estimate (967,075 cells, 152,423 registers, 80 RAM macros) and min build with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros), both with the latest path in the Berlekamp-Massey stage of a decoder, from the error locator to the discrepancy register; commit 6045d11 | `make synth`, `make synth SYNTH_BUILD=min` |
 | clock, each unit alone, slow corner | 575 MHz | missed by sm_queue alone (-98 ps, on a path from an input port to an output port, see Known issues); met by sm_regs 22 ps, sm_admin 19, sm_admin_log 18, sm_dma 13, sm_vector 22, sm_chunk 4, sm_wbuf 0, sm_sched 10, sm_media_route 291, sm_chan 6, sm_bch 24, sm_enc_source 311, sm_recover 1, and the BCH decoder alone (sm_bch_dec) 20 (a met unit shows only a few ps, since synthesis trades spare time for area); commit 6045d11; cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
-| line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.7% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 67ae624 | `make coverage` |
-| cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites | `make coverage` |
+| line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 0572b4d | `make coverage` |
+| cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites; `.ci/run` of commit 0572b4d | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
@@ -207,7 +207,7 @@ count of the chunk notification log past 16 and 32 bits.
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 195,027 cycles in 963 s under Verilator; the model of the flat netlist took 10 minutes and 5.0 GB in Verilator and 31 minutes of C++ compile on two jobs (up to 9.0 GB for the two), and the whole `make gates` 62 minutes of wall time and 7.4 GB at peak in one process (2 passed, 0 failed), beside layouts and a CI run; commit 6045d11 | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 80.4 minutes of wall time and 159.0 CPU minutes (9,450 s user and 90 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, on commit 5f1d5fe, while layouts, synthesis and gate-level builds ran on the other six cores (each job took 10% to 30% more CPU than in an earlier two-core run of the same tests, which took 74.2 minutes and 144.8 CPU minutes); 207 tests passed, 0 failed; later commits added tests of about 280 CPU seconds | `make ci` |
-| CI time, `.ci/run` on all cores | half an hour | missed: 41.2 minutes of wall time and 312.5 CPU minutes on all eight cores with nothing else running, in a fresh clone of commit ffb2495 with an empty HOME (212 tests passed, 0 failed); the `.ci/run` of commit 67ae624 took 73.7 minutes of wall time and 355 CPU minutes while layouts, synthesis and a gate-level build shared the machine for its first 53 minutes, so its wall time measures nothing; in that run 211 tests passed and 1 failed (`top_cover::TwoPlaneTimeouts`, a test fault fixed in commit 1f5ab16: it held a die that the record write of its first timeout could still reach), mutants 31 rows (28 killed, 2 proved, 1 waived), 23 of 23 proof tasks passed and coverage 97.5% of lines and 95.7% of branches | `make ci` |
+| CI time, `.ci/run` on all cores | half an hour | missed: 41.2 minutes of wall time and 312.5 CPU minutes on all eight cores with nothing else running, in a fresh clone of commit ffb2495 with an empty HOME (212 tests passed, 0 failed); the `.ci/run` of commit 0572b4d, which holds the RTL of this release with its tests, took 54.9 minutes of wall time and 365.6 CPU minutes while the gate-level build and synthesis shared the machine for its first 36 minutes, so its wall time measures nothing; in that run 214 tests passed and 0 failed, mutants 31 rows (28 killed, 2 proved, 1 waived), 23 of 23 proof tasks passed, coverage 97.5% of lines and 95.8% of branches and 19 of 19 cover points | `make ci` |
 
 ## Known issues
 
@@ -221,11 +221,8 @@ Missed targets, each after two attempts unless said otherwise:
   wall time on eight cores with nothing else running, against the half
   hour that the requirements aim at once every unit runs at the top level
   (`make ci`). The best figure on earlier RTL was 24.6 minutes on six
-  cores (commit 7e9dad7). The run of this release's RTL (commit 67ae624)
-  shared the machine with layouts and synthesis and gives no figure. The
-  two-core figure in the table comes from commit 5f1d5fe and was not
-  measured again on this release, which added register slices to the RTL,
-  two tests, one proof and a longer model build.
+  cores (commit 7e9dad7). The run of this release (commit 0572b4d)
+  shared the machine with the gate-level build and gives no figure.
 
 - Clock margin: the whole default top met 575 MHz with 22 ps by the
   layout estimate and the min top with 18 ps (`make synth` and
