@@ -206,7 +206,7 @@ count of the chunk notification log past 16 and 32 bits.
 | paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; every unit laid out on commit 6045d11 | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 195,027 cycles in 963 s under Verilator; the model of the flat netlist took 10 minutes and 5.0 GB in Verilator and 31 minutes of C++ compile on two jobs (up to 9.0 GB for the two), and the whole `make gates` 62 minutes of wall time and 7.4 GB at peak in one process (2 passed, 0 failed), beside layouts and a CI run; commit 6045d11 | `make gates` (`make gates-traffic`) |
-| CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | 80.4 minutes of wall time and 159.0 CPU minutes (9,450 s user and 90 s system) for `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone with an empty HOME, on commit 5f1d5fe, while layouts, synthesis and gate-level builds ran on the other six cores (each job took 10% to 30% more CPU than in an earlier two-core run of the same tests, which took 74.2 minutes and 144.8 CPU minutes); 207 tests passed, 0 failed; later commits added tests of about 280 CPU seconds | `make ci` |
+| CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | missed on this release: `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone of commit 0572b4d with an empty HOME and nothing else running had not finished after 100.5 minutes, with 27 of 53 suites and 35 of 223 jobs done in 196.6 CPU minutes, and was stopped; by the CPU seconds of the remaining jobs in the all-core run it would have taken about 160 minutes; each finished job took about twice the CPU seconds that `dv/ci_seconds.txt` gives; the last passing two-core run, 80.4 minutes and 159.0 CPU minutes on commit 5f1d5fe with 207 tests, came before the unit port registers | `make ci` |
 | CI time, `.ci/run` on all cores | half an hour | missed: 41.2 minutes of wall time and 312.5 CPU minutes on all eight cores with nothing else running, in a fresh clone of commit ffb2495 with an empty HOME (212 tests passed, 0 failed); the `.ci/run` of commit 0572b4d, which holds the RTL of this release with its tests, took 54.9 minutes of wall time and 365.6 CPU minutes while the gate-level build and synthesis shared the machine for its first 36 minutes, so its wall time measures nothing; in that run 214 tests passed and 0 failed, mutants 31 rows (28 killed, 2 proved, 1 waived), 23 of 23 proof tasks passed, coverage 97.5% of lines and 95.8% of branches and 19 of 19 cover points | `make ci` |
 
 ## Known issues
@@ -217,6 +217,13 @@ each listed with its best figure. `dv/known_failures.txt`, which
 
 Missed targets, each after two attempts unless said otherwise:
 
+- CI time on two cores: a pinned two-core `.ci/run` of commit 0572b4d
+  passed 100 minutes of wall time and 180 CPU minutes with half its suites
+  done and was stopped, so this release misses both limits (`make ci`).
+  The finished jobs took about twice the CPU seconds that
+  `dv/ci_seconds.txt` gives for them. The cause (the unit port registers
+  in the simulated model, or a slower machine) has not been found, and no
+  attempt at a cut has been made on this release.
 - CI time on all cores: `.ci/run` of commit ffb2495 took 41.2 minutes of
   wall time on eight cores with nothing else running, against the half
   hour that the requirements aim at once every unit runs at the top level
