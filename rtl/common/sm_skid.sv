@@ -54,8 +54,10 @@ module sm_skid #(
     end
   end
 
+  // The skid entry loads whenever it is free rather than on a push, so the
+  // input valid does not drive the enable of every data bit.
   always_ff @(posedge clk) begin
-    if (push) begin
+    if (in_ready_q) begin
       skid_data_q <= in_data;
     end
   end
