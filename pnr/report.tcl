@@ -29,3 +29,16 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts "result unrouted - $unrouted"
+
+# PATHS
+# For the designer of the unit: the 100 worst endpoints of every check and
+# corner with their slack, then the worst path to each of the first 20.
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set file $::env(WORK_HOME)/paths_${check}_${corner}.txt
+    report_checks -corner $corner -path_delay $delay -group_path_count 60 \
+      -endpoint_path_count 1 -format end > $file
+    report_checks -corner $corner -path_delay $delay -group_path_count 20 \
+      -endpoint_path_count 1 -fields {fanout} -digits 1 >> $file
+  }
+}
