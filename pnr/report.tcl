@@ -31,8 +31,9 @@ foreach net [[ord::get_db_block] getNets] {
 puts "result unrouted - $unrouted"
 
 # PATHS
-# For the designer of the unit: the 100 worst endpoints of every check and
-# corner with their slack, then the worst path to each of the first 20.
+# For the designer of the unit: the 60 worst endpoints of each path group,
+# check and corner with their slack, then the worst path to each of the
+# first 20.
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set file $::env(WORK_HOME)/paths_${check}_${corner}.txt
