@@ -46,6 +46,11 @@ ifeq ($(DESIGN_NAME),sm_dma)
 export CORE_UTILIZATION   = 35
 export SETUP_SLACK_MARGIN = 20
 endif
+# sm_enc_source is small and has some 1,460 ports, which do not fit on the
+# edge of a 30% core.
+ifeq ($(DESIGN_NAME),sm_enc_source)
+export CORE_UTILIZATION = 20
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.50
