@@ -1,7 +1,8 @@
 # LAYOUT
 # Each unit is synthesized alone and then placed and routed by laypnr under
 # the OpenROAD flow scripts, with the settings of pnr/config.mk.
-PNR_UNITS  ?= sm_admin sm_regs sm_chan sm_admin_log sm_recover sm_chunk sm_queue sm_sched sm_bch_enc sm_bch_dec sm_vector sm_wbuf sm_dma sm_bch
+PNR_UNITS  ?= sm_admin sm_regs sm_chan sm_admin_log sm_recover sm_chunk sm_queue sm_sched sm_media_route sm_enc_source \
+              sm_bch_enc sm_bch_dec sm_vector sm_wbuf sm_dma sm_bch
 PNR_DIR    ?= $(BUILD)/pnr
 PNR_CORES  ?= 4
 PNR_CONFIG := pnr/config.mk
