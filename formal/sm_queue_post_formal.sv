@@ -363,13 +363,16 @@ module sm_queue_post_formal
   end
 
 `ifdef SM_FORMAL_PROGRESS
-  logic msi_last_q;
+  logic msi_last_q;  // a message was offered in the cycle before
+  logic msi_write_q;  // a message took the write stage in the cycle before
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      msi_last_q <= 1'b0;
+      msi_last_q  <= 1'b0;
+      msi_write_q <= 1'b0;
     end else begin
-      msi_last_q <= regs_queue_msi_valid;
+      msi_last_q  <= regs_queue_msi_valid;
+      msi_write_q <= u_dut.take_msi;
     end
   end
 
@@ -571,12 +574,13 @@ module sm_queue_post_formal
 
 `ifdef SM_FORMAL_PROGRESS
   // PROGRESS
-  // Every cycle without an MSI-X message moves each stage, and a message
-  // takes the write stage at most every other cycle. The watched request
-  // still needs a known number of such moves: one a stage down to the write
-  // stage, and from an input queue the takes of the entries ahead of it, as
-  // the two queues alternate. Twice that number, less one right after a
-  // message, bounds the cycles it has left.
+  // Every cycle without an MSI-X message moves each stage, and a message,
+  // which waits a cycle in its own register, takes the write stage at most
+  // every other cycle. The watched request still needs a known number of
+  // such moves: one a stage down to the write stage, and from an input
+  // queue the takes of the entries ahead of it, as the two queues
+  // alternate. Twice that number, less one right after a message, bounds
+  // the cycles it has left.
   logic [4:0] watch_moves;
   logic [AGE_W:0] watch_budget;
 
@@ -593,7 +597,7 @@ module sm_queue_post_formal
         end
       end
     end
-    watch_budget = (AGE_W + 1)'(watch_age_q) + (AGE_W + 1)'({watch_moves, 1'b0}) - (AGE_W + 1)'(msi_last_q);
+    watch_budget = (AGE_W + 1)'(watch_age_q) + (AGE_W + 1)'({watch_moves, 1'b0}) - (AGE_W + 1)'(msi_write_q);
   end
 
   always_comb begin
@@ -603,8 +607,9 @@ module sm_queue_post_formal
       end
       assert (unacked_q + (SEQ_W + 2)'(u_dut.wr_valid_q) == (SEQ_W + 2)'(u_dut.u_ack.count_q));
       assert (u_dut.u_ack.count_q <= 5'd2);
-      if (msi_last_q) begin
-        assert (u_dut.wr_valid_q && u_dut.wr_q.is_msi);
+      assert (u_dut.msi_valid_q == msi_last_q);
+      if (msi_write_q) begin
+        assert (u_dut.wr_valid_q && u_dut.wr_q.is_msi && !u_dut.msi_valid_q);
       end
       if (watch_armed_q && !watch_done_q) begin
         assert (watch_age_q <= AGE_W'(PROGRESS_BOUND));

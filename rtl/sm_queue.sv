@@ -132,6 +132,7 @@ module sm_queue
   logic clear;
   logic arb_clear;  // arbiter rounds held at reset
   logic fatal_q;
+  logic fatal_report_q;
   logic fetch_enable;
   logic admin_pending_q;
   logic [1:0] admin_cool_q;
@@ -227,10 +228,12 @@ module sm_queue
     if (!rst_n) begin
       enabled_q       <= 1'b0;
       fatal_q         <= 1'b0;
+      fatal_report_q  <= 1'b0;
       admin_pending_q <= 1'b0;
       admin_cool_q    <= '0;
     end else begin
-      enabled_q <= regs_all_ctrl.enabled;
+      enabled_q      <= regs_all_ctrl.enabled;
+      fatal_report_q <= receive_fail || write_error;
       if (clear) begin
         fatal_q <= 1'b0;
       end else if (receive_fail || write_error) begin
@@ -676,6 +679,6 @@ module sm_queue
   end
 
   assign queue_regs_idle  = idle_q;
-  assign queue_regs_fatal = receive_fail || write_error;
+  assign queue_regs_fatal = fatal_report_q;
 
 endmodule

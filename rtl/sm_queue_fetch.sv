@@ -346,10 +346,12 @@ module sm_queue_fetch
   // SQE ASSEMBLY
   // Three beats wait in a buffer and the fourth completes the SQE, so the
   // stream only stops while a finished SQE is still waiting to be taken.
+  // The fourth beat waits for the cycle after the take rather than the take
+  // itself, so that the response ready comes from flops alone.
   assign sqe_end = (beat_q == 2'(BEATS_PER_SQE - 1));
   assign sqe_is_admin = (sqe_q.sqid == '0);
   assign sqe_taken = sqe_valid_q && (sqe_is_admin ? admin_queue_cmd_ready : vector_queue_cmd_ready);
-  assign queue_dma_rsp_ready = !(sqe_end && sqe_valid_q && !sqe_taken);
+  assign queue_dma_rsp_ready = !(sqe_end && sqe_valid_q);
   assign rsp_take = dma_queue_rsp_valid && queue_dma_rsp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -115,6 +115,9 @@ module sm_queue_post
   logic            [         31:0] cqe_dw3;
 
   // WRITE STAGE
+  logic                            msi_load;
+  logic                            msi_valid_q;
+  sm_msi_t                         msi_q;
   logic                            wr_valid_q;
   sm_host_wr_req_t                 wr_q;
   logic                            wr_free;
@@ -267,12 +270,33 @@ module sm_queue_post
   assign base_high_next = base_rd_data[BASE_W-1:2] + 1'b1;
   assign cqe_page = {page_low[2] ? base_high_next : base_rd_data[BASE_W-1:2], page_low[1:0]};
 
+  // MSI-X MESSAGE
+  // A message first waits in a register of its own, so that its ready is a
+  // flop and never follows the host port's ready.
+  assign queue_regs_msi_ready = !msi_valid_q;
+  assign msi_load = regs_queue_msi_valid && !msi_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msi_valid_q <= 1'b0;
+    end else if (msi_load) begin
+      msi_valid_q <= 1'b1;
+    end else if (take_msi) begin
+      msi_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (msi_load) begin
+      msi_q <= regs_queue_msi;
+    end
+  end
+
   // HOST WRITE
   // An MSI-X message goes ahead of a waiting CQE. Its data is copied to every
   // dword lane, so the lane of the address carries it whatever the offset.
-  assign wr_free = !wr_valid_q || dma_queue_wr_ready;
-  assign take_msi = regs_queue_msi_valid && wr_free && ack_room;
-  assign queue_regs_msi_ready = take_msi;
+  assign wr_free  = !wr_valid_q || dma_queue_wr_ready;
+  assign take_msi = msi_valid_q && wr_free && ack_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,8 +310,8 @@ module sm_queue_post
 
   always_ff @(posedge clk) begin
     if (take_msi) begin
-      wr_q.addr   <= regs_queue_msi.addr;
-      wr_q.data   <= {4{regs_queue_msi.data}};
+      wr_q.addr   <= msi_q.addr;
+      wr_q.data   <= {4{msi_q.data}};
       wr_q.nbytes <= 5'd4;
       wr_q.is_msi <= 1'b1;
     end else if (build_valid_q && build_move) begin
@@ -376,7 +400,7 @@ module sm_queue_post
     end
   end
 
-  assign idle = !admin_valid && !recover_valid && !req_valid_q && !look_valid_q && !build_valid_q && !wr_valid_q
-             && !ack_pending;
+  assign idle = !admin_valid && !recover_valid && !req_valid_q && !look_valid_q && !build_valid_q && !msi_valid_q
+             && !wr_valid_q && !ack_pending;
 
 endmodule

@@ -66,6 +66,15 @@ module sm_queue_checker
     input logic                           ack_pending,
     input logic                           look_full,
 
+    // PORT REGISTERS
+    input logic msi_held,  // an MSI-X message waits for the write stage
+    input logic msi_write,  // and takes it
+    input logic cqe_load,  // a CQE takes the write stage
+    input logic sqe_held,
+    input logic sqe_end,
+    input logic fatal_event,
+    input logic queue_regs_fatal,
+
     // POSTING FIFOS
     input logic       admin_in_valid,
     input logic       admin_in_ready,
@@ -361,6 +370,27 @@ module sm_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n) !look_full)
   else $error("queue: completion waits on a full CQ");
 
+  // PORT REGISTERS
+  // The MSI-X ready, the SQE response ready and the fatal report come from
+  // flops, so each rule below acts a cycle after the event behind it.
+  assert property (@(posedge clk) disable iff (!rst_n) queue_regs_msi_ready == !msi_held)
+  else $error("queue: MSI-X ready while a message is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (msi_held && !msi_write) |=> msi_held)
+  else $error("queue: held MSI-X message lost before its write");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(msi_held && cqe_load))
+  else $error("queue: CQE written ahead of a held MSI-X message");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (dma_queue_rsp_valid && queue_dma_rsp_ready && sqe_end) |-> !sqe_held)
+  else $error("queue: SQE completed over one still held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_regs_fatal == $past(
+      rst_n && fatal_event
+  ))
+  else $error("queue: fatal report does not follow its host port error");
+
   // CONTROL
   // Idle is registered, so it is checked only once fetching has stopped.
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -432,7 +462,7 @@ module sm_queue_checker
   endfunction
 
   assign stall = (queue_dma_wr_valid && !dma_queue_wr_ready) || !ack_in_ready || look_full
-              || (queue_regs_msi_ready && msi_taken_q);
+              || (msi_write && msi_taken_q);
 
   assign admin_take = admin_queue_cqe_valid && queue_admin_cqe_ready;
   assign recover_take = recover_queue_cqe_valid && queue_recover_cqe_ready;
@@ -483,7 +513,7 @@ module sm_queue_checker
     end else begin
       cycle_q     <= cycle_q + 1'b1;
       stalls_q    <= stalls_q + 32'(stall);
-      msi_taken_q <= queue_regs_msi_ready;
+      msi_taken_q <= msi_write;
 
       for (int q = 0; q < NUM_QUEUES; q++) begin
         record_count_q[q] <= record_count_q[q] + (RECORD_W + 1)'(admin_take && (admin_cq == QID_W'(q)))
@@ -820,6 +850,13 @@ bind sm_queue sm_queue_checker u_queue_checker (
     .post_tail                 (post_tail),
     .ack_pending               (u_post.ack_pending),
     .look_full                 (u_post.look_valid_q && u_post.cq_full),
+    .msi_held                  (u_post.msi_valid_q),
+    .msi_write                 (u_post.take_msi),
+    .cqe_load                  (u_post.build_valid_q && u_post.build_move),
+    .sqe_held                  (u_fetch.sqe_valid_q),
+    .sqe_end                   (u_fetch.sqe_end),
+    .fatal_event               (receive_fail || write_error),
+    .queue_regs_fatal          (queue_regs_fatal),
     .admin_in_valid            (admin_queue_cqe_valid),
     .admin_in_ready            (queue_admin_cqe_ready),
     .admin_out_valid           (u_post.admin_valid),
