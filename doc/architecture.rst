@@ -1042,11 +1042,6 @@ side now has a two-entry register slice (``sm_skid``) whose ready is a
 flop, and the top-level glue registers every stream it carries. Each slice
 keeps one beat a cycle and adds one cycle of latency.
 
-``sm_queue`` still has three such paths: from ``vector_queue_cmd_ready``
-and ``dma_queue_wr_ack_valid`` to ``queue_regs_fatal`` and
-``queue_dma_rsp_ready``, and from ``regs_queue_msi_valid`` to
-``queue_regs_msi_ready``. Its layout misses the port budget on them.
-
 =====================================  ============  ==================================
 Path                                   Added cycles  Register
 =====================================  ============  ==================================
@@ -1106,6 +1101,13 @@ decoded beats and status out of        1             beat and status slices in t
 channel beats into ``sm_bch``          1             one slice per channel
 codeword status out of ``sm_bch``      0             status slice in place of the
                                                      merge register
+MSI-X messages into ``sm_queue``       1             message register ahead of the
+                                                     host write stage
+SQE beats into ``sm_queue``            0             none, the last beat of an SQE
+                                                     waits while the one before is
+                                                     held
+fatal host port errors out of          1             report register
+``sm_queue``
 =====================================  ============  ==================================
 
 A few of these need a rule of their own:
@@ -1151,6 +1153,16 @@ A few of these need a rule of their own:
   and the meta that travels with each beat stays that of the head record.
   This adds one cycle to the stage, and a decoder still takes a codeword
   every 140 cycles (``make test-bch``).
+- The MSI-X ready of ``sm_queue`` is the empty flag of its message
+  register, so a message is taken at most every other cycle. ``sm_regs``
+  sends one at most every fourth cycle, because each message first reads
+  the MSI-X table. A held message takes the host write stage ahead of any
+  waiting CQE, as a message at the port did before.
+- The last beat of an SQE is taken only while no finished SQE is held.
+  When the held SQE leaves in the same cycle, the beat now waits one more
+  cycle. An idle fetch holds no SQE, so its latency does not change.
+- ``queue_regs_fatal`` is a register, so an SQE fetch or CQE write error
+  sets CSTS.CFS one cycle later than before.
 - The encoder offers its ready to the request that won arbitration, in the
   next cycle, and only when its request register will then be free. A
   request must hold until it is taken, which the request slices of the

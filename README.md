@@ -193,7 +193,7 @@ count of the chunk notification log past 16 and 32 bits.
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
 | clock, whole top, slow corner | 575 MHz | default build met with 22 ps to spare by the layout estimate (967,075 cells, 152,423 registers, 80 RAM macros) and min build with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros), both with the latest path in the Berlekamp-Massey stage of a decoder, from the error locator to the discrepancy register; commit 6045d11 | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | missed by sm_queue alone (-98 ps, on a path from an input port to an output port, see Known issues); met by sm_regs 22 ps, sm_admin 19, sm_admin_log 18, sm_dma 13, sm_vector 22, sm_chunk 4, sm_wbuf 0, sm_sched 10, sm_media_route 291, sm_chan 6, sm_bch 24, sm_enc_source 311, sm_recover 1, and the BCH decoder alone (sm_bch_dec) 20 (a met unit shows only a few ps, since synthesis trades spare time for area); commit 6045d11; cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
+| clock, each unit alone, slow corner | 575 MHz | met by every unit: sm_regs 22 ps, sm_queue 3 (commit 648d65d, `make synth-unit UNIT=sm_queue`), sm_admin 19, sm_admin_log 18, sm_dma 13, sm_vector 22, sm_chunk 4, sm_wbuf 0, sm_sched 10, sm_media_route 291, sm_chan 6, sm_bch 24, sm_enc_source 311, sm_recover 1, and the BCH decoder alone (sm_bch_dec) 20 (a met unit shows only a few ps, since synthesis trades spare time for area); the other units on commit 6045d11; cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
 | line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 0572b4d | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites; `.ci/run` of commit 0572b4d | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
@@ -201,7 +201,7 @@ count of the chunk notification log past 16 and 32 bits.
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_queue (setup -180.3 ps WC, -114.4 ps BC) and sm_vector (-194.9 ps WC, -121.3 ps BC); the other eleven pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC); every unit routed with 0 DRC violations and proved equal to its RTL; sm_queue on commit 6045d11, the other units on commit 67ae624, whose RTL of them is the same (sm_sched, sm_dma, sm_bch_enc and sm_bch_dec laid out again on 6045d11 gave the same figures) | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
+| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_vector (-194.9 ps WC, -121.3 ps BC); the other twelve pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC), sm_queue with setup +113.8 ps WC and +500.5 ps BC and hold +36.3 ps WC and +28.6 ps BC; every unit routed with 0 DRC violations and proved equal to its RTL; sm_queue on commit 648d65d (`make pnr-unit UNIT=sm_queue`), the other units on commit 67ae624, whose RTL of them is the same (sm_sched, sm_dma, sm_bch_enc and sm_bch_dec laid out again on 6045d11 gave the same figures) | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
 | layout of sm_bch (reduced build) | as above | missed: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts above, misses setup at WC by 200.6 ps on input paths into its channel slices (+300.6 ps at BC, hold +72.4 ps WC and +18.2 ps BC), routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; commits 67ae624 and 6045d11, the same figures on both | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
 | paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; every unit laid out on commit 6045d11 | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
@@ -242,17 +242,12 @@ Missed targets, each after two attempts unless said otherwise:
   50 to 120 ps the default top once met with 43 ps beyond it, at 0.04%
   more area, so the margin belongs in the constraints. That run came on
   much older RTL and has not been repeated.
-- Layout under the port budget between units: `sm_queue` and `sm_vector`
-  miss setup after two attempts, and the `sm_bch` shell after two, one with a
+- Layout under the port budget between units: `sm_vector` misses setup
+  after two attempts, and the `sm_bch` shell after two, one with a
   clock tree balanced against the units' trees (on an early abstract of
   the decoder, stopped in hold repair, its registers 420 to 840 ps down
   the tree) and one with the tree brought to the units' pins (`make pnr`
-  steps on commit 67ae624, and for `sm_queue` on commit 6045d11, see
-  `pnr/README.rst`). `sm_queue` misses by 180.3 ps at WC and 114.4 ps at
-  BC on its three paths from an input port to an output port (from
-  `vector_queue_cmd_ready` to `queue_regs_fatal` and
-  `queue_dma_rsp_ready`, and from `regs_queue_msi_valid` to
-  `queue_regs_msi_ready`). `sm_vector` misses
+  steps on commit 67ae624, see `pnr/README.rst`). `sm_vector` misses
   by 194.9 ps at WC and 121.3 ps at BC, worst on the path from
   `sched_vector_opid_valid` to `vector_sched_opid_ready`. Registers at
   these ports met the budget in a trial layout, but they have not passed
