@@ -117,8 +117,9 @@ undefine CORE_UTILIZATION
 export DIE_AREA  = 0 0 $(SHELL_DIE)
 export CORE_AREA = 2.052 2.16 $(shell echo $(SHELL_DIE) | awk '{ printf "%.3f %.3f", $$1 - 2, $$2 - 2 }')
 
-export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))shell_macros.tcl
-export POST_PDN_TCL        = $(dir $(DESIGN_CONFIG))unit_supply.tcl
+export MACRO_PLACEMENT_TCL   = $(dir $(DESIGN_CONFIG))shell_macros.tcl
+export POST_PDN_TCL          = $(dir $(DESIGN_CONFIG))unit_supply.tcl
+export PRE_IO_PLACEMENT_TCL  = $(dir $(DESIGN_CONFIG))shell_pins.tcl
 
 # The units' timing models carry their own clock trees as insertion delay.
 # The port budget counts from the clock edge at each unit's clock pin, so

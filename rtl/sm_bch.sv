@@ -359,31 +359,26 @@ module sm_bch
   assign bch_recover_status = recover_slice_data;
 
   // ENCODERS
-  // Encoder e serves channels 8e to 8e + 7. Its codeword beats go to one
-  // port at a time, so one slice carries them with the port as a mask.
+  // Encoder e serves channels 8e to 8e + 7.
   for (genvar e = 0; e < NUM_ENCODERS; e++) begin : gen_encoder
     localparam int FIRST = e * CHANNELS_PER_ENCODER;
     localparam int PORTS = (NUM_CHANNELS - FIRST < CHANNELS_PER_ENCODER)
                            ? NUM_CHANNELS - FIRST : CHANNELS_PER_ENCODER;
-    localparam int ENC_OUT_W = PORTS + 64 + 1;
 
-    logic        [    PORTS-1:0]            slice_req_valid;
-    logic        [    PORTS-1:0][REQ_W-1:0] slice_req;
-    logic        [    PORTS-1:0]            enc_req_ready;
-    logic                                   enc_rd_valid;
-    sm_enc_req_t                            enc_rd_req;
-    logic                                   rd_enc_ready;
-    logic        [    REQ_W-1:0]            slice_rd_req;
-    logic                                   slice_data_valid;
-    logic        [        127:0]            slice_data;
-    logic                                   enc_data_ready;
-    logic        [    PORTS-1:0]            enc_chan_valid;
-    logic        [         63:0]            enc_chan_data;
-    logic                                   enc_chan_last;
-    logic                                   out_enc_ready;
-    logic                                   slice_out_valid;
-    logic        [ENC_OUT_W-1:0]            slice_out;
-    logic        [    PORTS-1:0]            slice_out_port;
+    logic        [PORTS-1:0]            slice_req_valid;
+    logic        [PORTS-1:0][REQ_W-1:0] slice_req;
+    logic        [PORTS-1:0]            enc_req_ready;
+    logic                               enc_rd_valid;
+    sm_enc_req_t                        enc_rd_req;
+    logic                               rd_enc_ready;
+    logic        [REQ_W-1:0]            slice_rd_req;
+    logic                               slice_data_valid;
+    logic        [    127:0]            slice_data;
+    logic                               enc_data_ready;
+    logic        [PORTS-1:0]            enc_chan_valid;
+    logic        [     63:0]            enc_chan_data;
+    logic                               enc_chan_last;
+    logic        [PORTS-1:0]            out_enc_ready;
 
     // encode requests, one slice a channel
     for (genvar p = 0; p < PORTS; p++) begin : gen_req
@@ -418,7 +413,7 @@ module sm_bch
         .enc_chan_valid     (enc_chan_valid),
         .enc_chan_data      (enc_chan_data),
         .enc_chan_last      (enc_chan_last),
-        .chan_enc_ready     ({PORTS{out_enc_ready}})
+        .chan_enc_ready     (out_enc_ready)
     );
 
     // write buffer reads and data
@@ -450,26 +445,28 @@ module sm_bch
         .out_data (slice_data)
     );
 
-    // encoded beats
-    sm_skid #(
-        .WIDTH(ENC_OUT_W)
-    ) u_out_slice (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (|enc_chan_valid),
-        .in_ready (out_enc_ready),
-        .in_data  ({enc_chan_valid, enc_chan_data, enc_chan_last}),
-        .out_valid(slice_out_valid),
-        .out_ready(|(chan_bch_enc_ready[FIRST+:PORTS] & slice_out_port)),
-        .out_data (slice_out)
-    );
-
-    assign slice_out_port = slice_out[ENC_OUT_W-1-:PORTS];
-
+    // encoded beats, one slice a channel
+    // Each port gets a slice of its own, so that its register can be placed
+    // near that port's pins. A single slice drove all ports from one
+    // register, across the whole die.
     for (genvar p = 0; p < PORTS; p++) begin : gen_port
-      assign bch_chan_enc_valid[FIRST+p] = slice_out_valid && slice_out_port[p];
-      assign bch_chan_enc_data[FIRST+p]  = slice_out[64:1];
-      assign bch_chan_enc_last[FIRST+p]  = slice_out[0];
+      logic [64:0] slice_out;
+
+      sm_skid #(
+          .WIDTH(64 + 1)
+      ) u_out_slice (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (enc_chan_valid[p]),
+          .in_ready (out_enc_ready[p]),
+          .in_data  ({enc_chan_data, enc_chan_last}),
+          .out_valid(bch_chan_enc_valid[FIRST+p]),
+          .out_ready(chan_bch_enc_ready[FIRST+p]),
+          .out_data (slice_out)
+      );
+
+      assign bch_chan_enc_data[FIRST+p] = slice_out[64:1];
+      assign bch_chan_enc_last[FIRST+p] = slice_out[0];
     end
   end
 
