@@ -549,7 +549,8 @@ status to ``bch_recover_*``         1               status slice of the decoder
 encode request into an encoder      1               request slice of the channel
 write buffer read request           1               read slice of the encoder
 write buffer data into an encoder   1               data slice of the encoder
-encoded beat to a channel           1               output slice of the encoder
+encoded beat to a channel           1               output slice of the channel
+                                                    port
 ==================================  ==============  ============================
 
 A codeword therefore reaches ``sm_dma`` two cycles later than before, and a
@@ -559,7 +560,9 @@ of its slowest stage, and it gives 1,024 bytes in 140 cycles, 7.3 bytes a
 cycle. Each channel's stream also passes a slice of its own ahead of the
 channel select, so that the ready seen by a channel is a flop and no logic
 follows an input port of the shell. That slice adds one more cycle of
-latency and nothing to the 140 cycles. No credit or queue depth outside ``sm_bch`` depends on these
+latency and nothing to the 140 cycles. The encoded beats leave through an
+output slice for each channel port, which takes only the beats of its
+port, so each port's data are driven from a register near its own pins. No credit or queue depth outside ``sm_bch`` depends on these
 latencies. The encoder's read credits in ``sm_wbuf`` are returned on its own
 queue's pops, which the slice only makes earlier, and the channels' read
 and program buffers wait on the handshakes alone.

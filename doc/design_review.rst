@@ -472,9 +472,9 @@ decoder and encoder macros, both of which showed only after routing.
        the restart of a decoder two, so a decoder takes a codeword every
        140 cycles in place of 138.
      - the ``sm_bch`` row of the layout table (``make pnr-unit
-       UNIT=sm_bch``: +89.7 ps setup at WC), ``bch`` (decoder rate 7.314
-       bytes a cycle) and the start and intake assertions of the sm_bch
-       checker
+       UNIT=sm_bch`` on commit 7f656ce: +140.7 ps setup at WC), ``bch``
+       (decoder rate 7.314 bytes a cycle) and the start and intake
+       assertions of the sm_bch checker
 
 Protocol models
 ---------------

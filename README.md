@@ -202,8 +202,8 @@ count of the chunk notification log past 16 and 32 bits.
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
 | layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_queue (setup -180.3 ps WC, -114.4 ps BC) and sm_vector (-194.9 ps WC, -121.3 ps BC); the other eleven pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC); every unit routed with 0 DRC violations and proved equal to its RTL; sm_queue on commit 6045d11, the other units on commit 67ae624, whose RTL of them is the same (sm_sched, sm_dma, sm_bch_enc and sm_bch_dec laid out again on 6045d11 gave the same figures) | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
-| layout of sm_bch (reduced build) | as above | missed: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts above, misses setup at WC by 200.6 ps on input paths into its channel slices (+300.6 ps at BC, hold +72.4 ps WC and +18.2 ps BC), routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; commits 67ae624 and 6045d11, the same figures on both | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
-| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; every unit laid out on commit 6045d11 | `make pnr-assembly` |
+| layout of sm_bch (reduced build) | as above | met: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts, has setup +140.7 ps at WC and +448.8 ps at BC and hold +49.7 ps at WC and +16.1 ps at BC, routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; commit 7f656ce, on layouts of sm_bch_dec and sm_bch_enc from the RTL of commit 9604473, which gave the figures of their rows; the decoder has not been laid out again since commit 13ec992 changed the register slice of its output stage | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
+| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; every unit laid out on commit 6045d11, not run again with the sm_bch shell of commit 7f656ce | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 195,027 cycles in 963 s under Verilator; the model of the flat netlist took 10 minutes and 5.0 GB in Verilator and 31 minutes of C++ compile on two jobs (up to 9.0 GB for the two), and the whole `make gates` 62 minutes of wall time and 7.4 GB at peak in one process (2 passed, 0 failed), beside layouts and a CI run; commit 6045d11 | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | missed on this release: `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone of commit 0572b4d with an empty HOME and nothing else running had not finished after 100.5 minutes, with 27 of 53 suites and 35 of 223 jobs done in 196.6 CPU minutes, and was stopped; by the CPU seconds of the remaining jobs in the all-core run it would have taken about 160 minutes; each finished job took about twice the CPU seconds that `dv/ci_seconds.txt` gives; the last passing two-core run, 80.4 minutes and 159.0 CPU minutes on commit 5f1d5fe with 207 tests, came before the unit port registers | `make ci` |
@@ -243,24 +243,17 @@ Missed targets, each after two attempts unless said otherwise:
   more area, so the margin belongs in the constraints. That run came on
   much older RTL and has not been repeated.
 - Layout under the port budget between units: `sm_queue` and `sm_vector`
-  miss setup after two attempts, and the `sm_bch` shell after two, one with a
-  clock tree balanced against the units' trees (on an early abstract of
-  the decoder, stopped in hold repair, its registers 420 to 840 ps down
-  the tree) and one with the tree brought to the units' pins (`make pnr`
-  steps on commit 67ae624, and for `sm_queue` on commit 6045d11, see
-  `pnr/README.rst`). `sm_queue` misses by 180.3 ps at WC and 114.4 ps at
-  BC on its three paths from an input port to an output port (from
+  miss setup after two attempts (`make pnr` steps on commit 67ae624, and
+  for `sm_queue` on commit 6045d11, see `pnr/README.rst`). `sm_queue`
+  misses by 180.3 ps at WC and 114.4 ps at BC on its three paths from an
+  input port to an output port (from
   `vector_queue_cmd_ready` to `queue_regs_fatal` and
   `queue_dma_rsp_ready`, and from `regs_queue_msi_valid` to
   `queue_regs_msi_ready`). `sm_vector` misses
   by 194.9 ps at WC and 121.3 ps at BC, worst on the path from
   `sched_vector_opid_valid` to `vector_sched_opid_ready`. Registers at
   these ports met the budget in a trial layout, but they have not passed
-  the top-level suites and are not in this release. The shell misses by
-  200.6 ps at WC on the input paths into its channel slices, where the
-  input valid enables a wide data register behind 32 hold buffers, and by
-  up to 45.8 ps on the encoder data outputs, which run across its
-  1,018 um die from one register.
+  the top-level suites and are not in this release.
 
 Work not yet done:
 
