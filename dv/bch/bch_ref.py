@@ -1,4 +1,5 @@
 import functools
+import inspect
 
 import galois
 import numpy as np
@@ -14,6 +15,9 @@ CW_BYTES = CW_BITS // 8
 CW_BEATS = (CW_BYTES + 7) // 8
 DATA_BEATS = DATA_BYTES // 8
 DRAM_BEATS = DATA_BYTES // 16
+
+# galois 0.5 renamed the keyword that returns the error count of a decode.
+ERRORS_KEYWORD = "return_errors" if "return_errors" in inspect.signature(galois.BCH.decode).parameters else "errors"
 
 
 @functools.lru_cache(maxsize=None)
@@ -77,7 +81,7 @@ def verdict(received):
     padding shows up as a result that is not a codeword.
     """
     word = galois.GF2(np.asarray(received, dtype=np.uint8)[None, :])
-    decoded, corrected = code().decode(word, output="codeword", errors=True)
+    decoded, corrected = code().decode(word, output="codeword", **{ERRORS_KEYWORD: True})
     decoded, corrected = decoded[0], int(corrected[0])
     if corrected < 0 or bool(code().detect(decoded)):
         return None, None
