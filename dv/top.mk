@@ -17,6 +17,7 @@ TOP_DEFAULT_SUITES += top_logs top_smart top_notes top_aer top_aer_smart top_abo
 TOP_DEFAULT_SUITES += top_irq top_irq_mask top_irq_time
 TOP_DEFAULT_SUITES += top_offline top_rates
 TOP_DEFAULT_SUITES += top_chan_limits
+TOP_DEFAULT_SUITES += top_ports
 
 # SUITES IN PARTS
 # A long suite hands some of its tests to a part, a suite of its own over the
@@ -84,6 +85,7 @@ top_irq_time_MODULES := test_irq_time
 top_offline_MODULES  := test_offline test_rebuild_open test_note_events
 top_chan_limits_MODULES := test_chan_settings test_stuck_record
 top_rates_MODULES    := test_rates
+top_ports_MODULES    := test_ports
 top_min_MODULES      := test_builds test_arbitration
 top_max_MODULES      := test_builds
 top_q3_MODULES       := test_builds test_queue_errors test_queue_limits
