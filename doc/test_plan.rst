@@ -214,6 +214,93 @@ fetched must come from SQ 1, SQ 2 and SQ 1.
 The class credit test needs five such rounds and the other three need four,
 and each fails with fewer.
 
+Port handshakes
+---------------
+
+Six tests hold the top-level ports to the interface specification on the
+flows whose units register their port handshakes: SQE fetch into command
+delivery and admission, the fatal status, MSI-X message requests, op ids from
+the scheduler, and the decoder and encoder streams of every channel. A change
+of latency within the specification's bounds passes them. A transfer that is
+lost, doubled or handed to the wrong command, queue, vector, page or die
+fails them.
+
+=================================  =========  ===========================================
+Test                               Suite      Stimulus and checks
+=================================  =========  ===========================================
+``SqeStreamsBehindFullAdmission``  top_ports  Every die holds its first erase while 15
+                                              resets of 64 chunks take the 960 op
+                                              credits, then each of the 16 queues sends
+                                              10 reads of unwritten sectors, a doorbell
+                                              each, with four SQEs a grant (Arbitration
+                                              Burst 2) and SQE and list reads answered
+                                              out of order. While the erases are held no
+                                              command completes and at most 128 I/O
+                                              commands are fetched and not completed.
+                                              Then every command completes once with its
+                                              CID, status and bitmap (neighbours differ in
+                                              entry count), and every reset entry erases
+                                              its chunk exactly once.
+``BackToBackOpIds``                top_ports  Two rounds of reads and resets on four
+                                              queues whose entries each make an op of
+                                              their own, on every unit, with single-entry
+                                              reads and a read of four entries in one
+                                              page between them. Every sector's data,
+                                              exactly one page read for each run of a
+                                              command in one page, every die's reads in
+                                              check order, and one erase a reset entry.
+``DecodeAndEncodeOnEveryChannel``  top_ports  One word line written for each channel
+                                              while a read of two sectors on every unit
+                                              decodes, with up to 40 bit errors on most
+                                              codewords and 41 to 60 on four, paced
+                                              channel reads and DRAM and host
+                                              backpressure. Every programmed byte and
+                                              parity byte against the testbench encoder,
+                                              every byte read, and no data of a flagged
+                                              codeword at the host.
+``MsixUnderHeldHostWrites``        top_ports  Two rounds of 12 completions on each of 16
+                                              queues, each on its own vector, with CQE and
+                                              MSI-X write responses held and the write
+                                              address channel held in stretches. Odd
+                                              vectors have coalescing disabled and even
+                                              ones a threshold of 4. Exactly 12 or 3
+                                              messages a vector a round, each after the
+                                              acknowledgements that owe it.
+``SqeReadErrorUnderLoad``          top_ports  SLVERR on one SQE read while admission is
+                                              full as in the first test and the SQE
+                                              reads of every queue, four SQEs a grant,
+                                              are answered late and out of order, then
+                                              CC.EN cleared.
+``CqeWriteErrorUnderLoad``         top_ports  SLVERR on one CQE write while the CQE writes
+                                              of eight other queues wait for their
+                                              responses, then CC.EN cleared.
+=================================  =========  ===========================================
+
+Every I/O CQE of these tests also has its SQ head checked. It must count the
+command's own entry, and no entry whose SQE read the host had not accepted
+when the CQE was written.
+
+The specification says only that a failed SQE read or CQE write sets CSTS.CFS,
+so the two error tests give CFS 20,000 cycles from the failed response and
+then clear CC.EN, after which the disable rules decide:
+
+- every command whose SQE read was answered before the clear completes
+  exactly once, with its own outcome or status 0x008;
+- the command whose SQE beats failed, and every command whose SQE was never
+  read, has no completion, while the other SQEs of the failed read may
+  complete or not;
+- every reset entry that succeeds has erased its chunk, and no other one has.
+
+The command whose CQE write failed is not followed further, since what
+becomes of it is not specified. ``SqeReadErrorUnderLoad`` fails on the present
+design and is listed in ``dv/known_failures.txt``.
+
+Each test was run once against a fault planted at the ports of a copy of the
+design, and failed: read and write error responses turned to OKAY, a CQE with
+its CID or its SQ head changed, one MSI-X write sent elsewhere, one program data
+bit flipped, one bit of read data to the host flipped, a read sent to another
+page and an erase sent to another block.
+
 Reports
 -------
 
