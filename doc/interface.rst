@@ -1143,8 +1143,17 @@ word lines and every later reserved word line of that chunk are not
 programmed. An error on a data write for a read command may leave the
 command's later entries unsent, and every entry whose data did not fully
 reach the host fails with Data Transfer Error. Every command still gets
-exactly one completion. An error on a submission entry fetch or a completion entry write
-sets CSTS.CFS.
+exactly one completion.
+
+An error on a submission entry fetch or a completion entry write sets
+CSTS.CFS. The entries of one grant are read as one transfer of up to 256
+bytes, which reaches the port as two bursts when it crosses a 256-byte address
+boundary. SLVERR or DECERR on any beat of that transfer drops every entry it
+carries, whichever of the two bursts the beat belongs to. A dropped entry is
+never taken as a command. It has no effect and gets no completion, although
+the SQ head counts it as read. An entry counts as fetched once every beat of
+its transfer has arrived without an error, and the entries of other transfers,
+of the same queue too, are not affected.
 
 Failures
 --------
