@@ -280,20 +280,29 @@ Every I/O CQE of these tests also has its SQ head checked. It must count the
 command's own entry, and no entry whose SQE read the host had not accepted
 when the CQE was written.
 
-The specification says only that a failed SQE read or CQE write sets CSTS.CFS,
-so the two error tests give CFS 20,000 cycles from the failed response and
-then clear CC.EN, after which the disable rules decide:
+A failed SQE read or CQE write sets CSTS.CFS, with no bound given, so the
+two error tests give CFS 20,000 cycles from the failed response and then
+clear CC.EN, after which the disable rules decide:
 
 - every command whose SQE read was answered before the clear completes
   exactly once, with its own outcome or status 0x008;
 - the command whose SQE beats failed, and every command whose SQE was never
-  read, has no completion, while the other SQEs of the failed read may
+  read, has no completion, while the other SQEs of the failed transfer may
   complete or not;
 - every reset entry that succeeds has erased its chunk, and no other one has.
 
+The specification drops every entry of a grant's SQE transfer when any beat
+of it fails, and such a transfer reaches the host port as two bursts when it
+crosses a 256-byte boundary. The test cannot see grants, so it takes a burst
+as part of the failed transfer when it lies beside the failed burst in the
+same queue, across a 256-byte boundary, with at most 256 bytes in the two
+and their addresses accepted at most four cycles apart. The first version of
+the test took the two bursts apart and failed on the present design: SQ 9's
+slot 4 came back intact before the failed read of slots 1 to 3 and got no
+completion. The specification then defined the transfer, and the test
+follows it. Taken apart again on a copy of the test, it fails as before.
 The command whose CQE write failed is not followed further, since what
-becomes of it is not specified. ``SqeReadErrorUnderLoad`` fails on the present
-design and is listed in ``dv/known_failures.txt``.
+becomes of it is not specified.
 
 Each test was run once against a fault planted at the ports of a copy of the
 design, and failed: read and write error responses turned to OKAY, a CQE with

@@ -26,6 +26,8 @@ PAIR_CHUNK = 54                  # chunks 54 and 55 take the erases of the op id
 WRITE_CHUNK = 56
 CSTS_RDY = 1
 CSTS_CFS = 2
+TRANSFER_BYTES = 256             # one grant's SQE read, split in two bursts at this boundary
+TRANSFER_SPLIT_CYCLES = 4        # the two bursts of one split read are accepted this close together
 ARBITRATION_BURST = 2            # four SQEs a grant, so their beats come back to back
 
 ADMISSION_SETTLE = 3_000         # the erases have reached their dies well within this
@@ -188,17 +190,39 @@ class PortTest(SmTest):
                 covering.setdefault((sqid, slot), []).append(burst)
         return covering
 
+    def failed_transfers(self):
+        """Ids of the bursts that failed, or that may share one SQE transfer with a burst that failed."""
+        bursts = [(sqid, burst) for _, sqid, _, _, burst in self.env.host.fetch_log]
+        failed = {id(burst) for _, burst in bursts if any(resp != 0 for resp in burst.resps)}
+        halves = set(failed)
+        for sqid, burst in bursts:
+            if id(burst) not in failed:
+                continue
+            for other_sqid, other in bursts:
+                if other_sqid != sqid or other is burst:
+                    continue
+                low, high = sorted((burst, other), key=lambda item: item.address)
+                boundary = low.address + low.beats * 16
+                if (boundary == high.address and boundary % TRANSFER_BYTES == 0
+                        and (low.beats + high.beats) * 16 <= TRANSFER_BYTES
+                        and abs(low.accept_cycle - high.accept_cycle) <= TRANSFER_SPLIT_CYCLES):
+                    halves.add(id(other))
+        return halves
+
     def settle_after_clear(self, commands, cleared, lost=()):
         """A command whose SQE arrived before the clear has one completion, one never read or lost has none.
 
         The other SQEs of a read that failed on a lost one may have a
-        completion or none, since their own beats arrived. Every command is
-        looked at before the first fault is reported.
+        completion or none, since their own beats arrived. So may the SQEs of
+        the burst beside a failed one when the two can be the halves of one
+        transfer split at a 256-byte boundary, which the specification drops
+        whole. Every command is looked at before the first fault is reported.
         """
         env = self.env
         faults = []
         host = env.host
         covering = self.reads_covering()
+        failed_transfer = self.failed_transfers()
         counts = collections.Counter(id(command) for command in host.completed)
         outcome = collections.Counter()
         for command in commands:
@@ -207,7 +231,7 @@ class PortTest(SmTest):
             burst = bursts[0] if bursts else None
             if counts[id(command)] > 1:
                 faults.append(f"{command}: {counts[id(command)]} completions")
-            failed = burst is not None and any(resp != 0 for resp in burst.resps)
+            failed = burst is not None and id(burst) in failed_transfer
             arrived = burst is not None and not failed and burst.last_cycle and burst.last_cycle < cleared
             if command in lost:
                 if command.completion is not None:
