@@ -311,6 +311,7 @@ module sm_vector_admit
   logic                           write_entry_done_q;
   logic        [             1:0] slot_taken_q;  // pops the free count may not show yet
   logic        [        SLOT_W:0] free_count_q;
+  logic                           sched_credit_q;
   logic                           read_charged;
   logic                           write_charged;
 
@@ -322,8 +323,10 @@ module sm_vector_admit
   logic signed [FILL_SPARE_W-1:0] fill_spare_next;
 
   // Credits come back from the scheduler and from entries that made no op.
-  // The count never passes the op table less the ids kept for media ops.
-  assign credits_sum = CREDIT_SUM_W'(credits_q) + CREDIT_SUM_W'(sched_vector_credit)
+  // The count never passes the op table less the ids kept for media ops. The
+  // scheduler's credit is registered on arrival to keep the port off the
+  // adder.
+  assign credits_sum = CREDIT_SUM_W'(credits_q) + CREDIT_SUM_W'(sched_credit_q)
                      + CREDIT_SUM_W'(credit_return_q) - CREDIT_SUM_W'(charge_q);
   assign credits_next = (credits_sum > CREDIT_SUM_W'(NUM_OPS - MEDIA_OPS)) ? CREDIT_W'(NUM_OPS - MEDIA_OPS)
                                                                            : CREDIT_W'(credits_sum);
@@ -381,6 +384,7 @@ module sm_vector_admit
       write_entry_done_q <= 1'b0;
       slot_taken_q       <= '0;
       free_count_q       <= '0;
+      sched_credit_q     <= 1'b0;
     end else begin
       credits_q <= credits_next;
       slots_promised_q <= slots_promised_next;
@@ -393,6 +397,7 @@ module sm_vector_admit
       write_entry_done_q <= write_entry_done;
       slot_taken_q <= {slot_taken_q[0], slot_taken};
       free_count_q <= wbuf_vector_free_count;
+      sched_credit_q <= sched_vector_credit;
     end
   end
 

@@ -14,9 +14,7 @@ module sm_vector_dispatch
     input logic [SECTOR_W-1:0] entry_sector,
     output logic entry_ready,
     input logic chunk_vector_rsp_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input sm_check_rsp_t chunk_vector_rsp,  // state and WP serve the checker only
-    /* verilator lint_on UNUSEDSIGNAL */
+    input sm_check_rsp_t chunk_vector_rsp,
 
     // BUFFER
     output logic                        vector_wbuf_lookup_valid,
@@ -136,6 +134,31 @@ module sm_vector_dispatch
       .count    (entry_count)
   );
 
+  // ANSWER REGISTERS
+  // The chunk table and the buffer answer without a ready. Their answers are
+  // registered on arrival, so the port valids reach no queue write.
+  logic           answer_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  sm_check_rsp_t  answer_q;  // state and WP serve the checker only
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           hit_valid_q;
+  sm_lookup_rsp_t hit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer_valid_q <= 1'b0;
+      hit_valid_q    <= 1'b0;
+    end else begin
+      answer_valid_q <= chunk_vector_rsp_valid;
+      hit_valid_q    <= wbuf_vector_lookup_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    answer_q <= chunk_vector_rsp;
+    hit_q    <= wbuf_vector_lookup_rsp;
+  end
+
   // CHECK ANSWERS AND LOOKUPS
   check_info_t    info_in;
   check_info_t    info;
@@ -163,14 +186,14 @@ module sm_vector_dispatch
       .in_ready (info_in_ready),
       .in_data  (info_in),
       .out_valid(info_valid),
-      .out_ready(chunk_vector_rsp_valid),
+      .out_ready(answer_valid_q),
       .out_data (info),
       .count    (info_count)
   );
 
-  assign rsp_in.status    = chunk_vector_rsp.status;
-  assign rsp_in.win_valid = chunk_vector_rsp.win_valid;
-  assign rsp_in.window    = chunk_vector_rsp.window;
+  assign rsp_in.status    = answer_q.status;
+  assign rsp_in.win_valid = answer_q.win_valid;
+  assign rsp_in.window    = answer_q.window;
 
   sm_fifo #(
       .WIDTH($bits(check_answer_t)),
@@ -178,7 +201,7 @@ module sm_vector_dispatch
   ) u_rsp (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (chunk_vector_rsp_valid),
+      .in_valid (answer_valid_q),
       .in_ready (rsp_in_ready),
       .in_data  (rsp_in),
       .out_valid(queued_rsp_valid),
@@ -188,11 +211,14 @@ module sm_vector_dispatch
   );
 
   // a read below WP of a chunk with a window may still sit in the buffer
-  assign lookup_push = chunk_vector_rsp_valid && info.read && chunk_vector_rsp.win_valid
-                    && (chunk_vector_rsp.status == ST_SUCCESS);
-  assign lookup_in.window = chunk_vector_rsp.window;
+  assign lookup_push = answer_valid_q && info.read && answer_q.win_valid && (answer_q.status == ST_SUCCESS);
+  assign lookup_in.window = answer_q.window;
   assign lookup_in.chunk = info.chunk;
   assign lookup_in.sector = info.sector;
+
+  logic           lookup_out_valid;
+  logic           lookup_out_ready;
+  sm_lookup_req_t lookup_out;
 
   sm_fifo #(
       .WIDTH($bits(sm_lookup_req_t)),
@@ -203,10 +229,24 @@ module sm_vector_dispatch
       .in_valid (lookup_push),
       .in_ready (lookup_in_ready),
       .in_data  (lookup_in),
+      .out_valid(lookup_out_valid),
+      .out_ready(lookup_out_ready),
+      .out_data (lookup_out),
+      .count    (lookup_count)
+  );
+
+  // lookups leave from flops
+  sm_skid #(
+      .WIDTH($bits(sm_lookup_req_t))
+  ) u_lookup_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lookup_out_valid),
+      .in_ready (lookup_out_ready),
+      .in_data  (lookup_out),
       .out_valid(vector_wbuf_lookup_valid),
       .out_ready(wbuf_vector_lookup_ready),
-      .out_data (vector_wbuf_lookup),
-      .count    (lookup_count)
+      .out_data (vector_wbuf_lookup)
   );
 
   sm_fifo #(
@@ -215,9 +255,9 @@ module sm_vector_dispatch
   ) u_hit (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (wbuf_vector_lookup_rsp_valid),
+      .in_valid (hit_valid_q),
       .in_ready (hit_in_ready),
-      .in_data  (wbuf_vector_lookup_rsp),
+      .in_data  (hit_q),
       .out_valid(queued_hit_valid),
       .out_ready(queued_hit_pop),
       .out_data (queued_hit),
@@ -373,13 +413,9 @@ module sm_vector_dispatch
 
   // SLOT INTAKE
   // Slots wait in a two-entry queue, so the ready returned to the buffer
-  // comes from its count. The op id is taken straight from the scheduler's
-  // port, and its ready says only that dispatch would use an id this cycle,
-  // so neither ready follows the valids.
+  // comes from its count.
   logic [SLOT_W-1:0] slot;
   logic              take_slot;
-
-  assign opid_ok = sched_vector_opid_valid;
 
   sm_fifo #(
       .WIDTH(SLOT_W),
@@ -418,6 +454,40 @@ module sm_vector_dispatch
   assign flush_ready = flush_wanted && op_in_ready;
   assign flush = flush_ready && opid_ok;
 
+  // OP IDS
+  // An op id waits in the id register until its op goes out. The ready to
+  // the scheduler is a flop, raised a cycle after dispatch first wants an id
+  // that it does not hold. A want lasts until an id serves it, so an id is
+  // held only for an op on its way and the scheduler still goes idle.
+  logic            id_valid_q;
+  logic [OP_W-1:0] id_q;
+  logic            id_ready_q;
+  logic            id_take;
+  logic            id_use;
+  logic            id_wanted;
+
+  assign opid_ok = id_valid_q;
+  assign id_take = sched_vector_opid_valid && id_ready_q;
+  assign id_use = flush || (head_pop && needs_opid);
+  assign id_wanted = flush_wanted || (head_valid_q && needs_opid && (!pend_valid_q || copy_merge));
+  assign vector_sched_opid_ready = id_ready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      id_valid_q <= 1'b0;
+      id_ready_q <= 1'b0;
+    end else begin
+      id_valid_q <= id_valid_q ? !id_use : id_take;
+      id_ready_q <= id_wanted && !id_valid_q && !id_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!id_valid_q) begin
+      id_q <= sched_vector_opid;
+    end
+  end
+
   always_comb begin
     // A copy destination that failed drops its source's reader reference,
     // and one that passed reports a failed source.
@@ -435,15 +505,14 @@ module sm_vector_dispatch
     endcase
   end
 
-  // A flush needs a pending read and an id-taking head needs none, so at
-  // most one id is asked for in a cycle.
+  // An id-taking head waits for the pending read to leave unless it joins
+  // it, so a flush and such a head never use an id in the same cycle.
   assign needs_opid = ((route_q == ROUTE_WRITE) && wl_first) || (route_q == ROUTE_ERASE);
   assign go = go_ready && (!needs_opid || opid_ok);
   assign head_pop = head_valid_q && go;
   assign consumes_op = ((route_q == ROUTE_NAND) && !merge) || ((route_q == ROUTE_WRITE) && wl_first)
                     || (route_q == ROUTE_ERASE);
 
-  assign vector_sched_opid_ready = flush_ready || (head_valid_q && go_ready && needs_opid);
   assign take_slot = head_pop && (route_q == ROUTE_WRITE);
 
   // A copy settles its source's credit at the destination, and gives back
@@ -529,7 +598,7 @@ module sm_vector_dispatch
       run_window_q <= rsp_q.window;
     end
     if (head_pop && (route_q == ROUTE_WRITE) && wl_first) begin
-      wl_op_q    <= sched_vector_opid;
+      wl_op_q    <= id_q;
       wl_entry_q <= head_q.entry;
     end
     if (head_pop && (route_q == ROUTE_SOURCE)) begin
@@ -565,7 +634,7 @@ module sm_vector_dispatch
     op      = '0;
     op.dest = DEST_HOST;
     if (flush) begin
-      op.id       = sched_vector_opid;
+      op.id       = id_q;
       op.kind     = OPK_READ;
       op.die      = pend_die_q;
       op.chunk    = pend_chunk_q;
@@ -586,7 +655,7 @@ module sm_vector_dispatch
       op.win_valid = 1'b1;
       op.window    = window;
     end else begin
-      op.id        = sched_vector_opid;
+      op.id        = id_q;
       op.kind      = OPK_ERASE;
       op.die       = head_q.die;
       op.chunk     = head_q.chunk;
@@ -677,7 +746,7 @@ module sm_vector_dispatch
   sm_copy_dest_t copy_dest_in;
   sm_slot_copy_t drop_in;
 
-  assign reserve_in.reserve.op     = wl_first ? sched_vector_opid : wl_op_q;
+  assign reserve_in.reserve.op     = wl_first ? id_q : wl_op_q;
   assign reserve_in.reserve.window = window;
   assign reserve_in.reserve.wl     = head_q.wl;
   assign reserve_in.reserve.index  = {head_q.page, head_q.slice};

@@ -38,23 +38,31 @@ module sm_vector_fill
 
   // RESERVATIONS
   // A slot's fill, host or copy, starts only after sm_wbuf has taken its
-  // reservation, which counts the fill reference.
+  // reservation, which counts the fill reference. Reservations leave from a
+  // register slice. A taken reservation is registered, and its fill or copy
+  // request is queued from that register in the next cycle, so the buffer's
+  // ready reaches no queue write.
   reserve_fill_t                            reserve_out;
   logic                                     reserve_out_valid;
   logic                                     reserve_accept;
-  logic                                     slot_copy_in_ready;
-  logic                                     copy_room;
+  logic                                     reserve_push;
+  logic          [                     1:0] reserve_count_q;
+  logic                                     taken_valid_q;
+  reserve_fill_t                            taken_q;
+  logic                                     out_copy;
+  logic                                     taken_copy;
+  logic                                     copy_room_q;
+  logic          [                     1:0] slot_copy_count;
   sm_fill_req_t                             fill_in;
+  logic                                     fill_push;
   sm_slot_copy_t                            slot_copy_in;
-  logic          [                     1:0] reserve_count;
   logic          [$clog2(FILL_DEPTH+3)-1:0] fill_count;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                     fill_in_ready;  // room was promised at admission
   /* verilator lint_on UNUSEDSIGNAL */
 
-  sm_fifo #(
-      .WIDTH($bits(reserve_fill_t)),
-      .DEPTH(2)
+  sm_skid #(
+      .WIDTH($bits(reserve_fill_t))
   ) u_reserve (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -63,21 +71,47 @@ module sm_vector_fill
       .in_data  (reserve),
       .out_valid(reserve_out_valid),
       .out_ready(reserve_accept),
-      .out_data (reserve_out),
-      .count    (reserve_count)
+      .out_data (reserve_out)
   );
 
-  // A copy request leaves with its reservation, so it needs room first.
-  assign copy_room = ((reserve_out.fill != FILL_SLOT) && (reserve_out.fill != FILL_NONE)) || slot_copy_in_ready;
+  assign reserve_push = reserve_valid && reserve_ready;
+  assign out_copy = (reserve_out.fill == FILL_SLOT) || (reserve_out.fill == FILL_NONE);
+  assign taken_copy = taken_valid_q && ((taken_q.fill == FILL_SLOT) || (taken_q.fill == FILL_NONE));
 
-  assign vector_wbuf_reserve_valid = reserve_out_valid && copy_room;
+  // A copy request leaves with its reservation, so it needs room first. The
+  // room flag counts the request in the taken register and ignores the
+  // copy queue's pops of the last cycle, so it can only be late.
+  assign vector_wbuf_reserve_valid = reserve_out_valid && (!out_copy || copy_room_q);
   assign vector_wbuf_reserve = reserve_out.reserve;
   assign reserve_accept = vector_wbuf_reserve_valid && wbuf_vector_reserve_ready;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_count_q <= '0;
+      taken_valid_q   <= 1'b0;
+      copy_room_q     <= 1'b0;
+    end else begin
+      if (reserve_push != reserve_accept) begin
+        reserve_count_q <= reserve_push ? reserve_count_q + 1'b1 : reserve_count_q - 1'b1;
+      end
+      taken_valid_q <= reserve_accept;
+      copy_room_q <= (3'(slot_copy_count) + 3'(taken_copy) + 3'(reserve_accept && out_copy)) < 3'd2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_q <= reserve_out;
+  end
+
   // HOST FILLS
-  assign fill_in.tag = reserve_out.tag;
-  assign fill_in.entry = reserve_out.entry;
-  assign fill_in.slot = reserve_out.reserve.slot;
+  assign fill_in.tag = taken_q.tag;
+  assign fill_in.entry = taken_q.entry;
+  assign fill_in.slot = taken_q.reserve.slot;
+  assign fill_push = taken_valid_q && (taken_q.fill == FILL_HOST);
+
+  logic         fill_out_valid;
+  logic         fill_out_ready;
+  sm_fill_req_t fill_out;
 
   sm_fifo_ram #(
       .WIDTH($bits(sm_fill_req_t)),
@@ -85,22 +119,36 @@ module sm_vector_fill
   ) u_fills (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (reserve_accept && (reserve_out.fill == FILL_HOST)),
+      .in_valid (fill_push),
       .in_ready (fill_in_ready),
       .in_data  (fill_in),
-      .out_valid(vector_dma_fill_valid),
-      .out_ready(dma_vector_fill_ready),
-      .out_data (vector_dma_fill),
+      .out_valid(fill_out_valid),
+      .out_ready(fill_out_ready),
+      .out_data (fill_out),
       .count    (fill_count)
   );
 
-  assign fill_used = FILL_CNT_W'(fill_count) + FILL_CNT_W'(reserve_count);
+  // The slice keeps sm_dma's ready off the RAM's read enable.
+  sm_skid #(
+      .WIDTH($bits(sm_fill_req_t))
+  ) u_fill_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (fill_out_valid),
+      .in_ready (fill_out_ready),
+      .in_data  (fill_out),
+      .out_valid(vector_dma_fill_valid),
+      .out_ready(dma_vector_fill_ready),
+      .out_data (vector_dma_fill)
+  );
+
+  assign fill_used = FILL_CNT_W'(fill_count) + FILL_CNT_W'(reserve_count_q) + FILL_CNT_W'(fill_push);
 
   // COPY DESTINATIONS READ FROM NAND
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] copy_dest_count;
-  logic [1:0] slot_copy_count;
   logic [1:0] drop_count;
+  logic       slot_copy_in_ready;  // room is kept by the room flag
   /* verilator lint_on UNUSEDSIGNAL */
 
   sm_fifo #(
@@ -124,9 +172,9 @@ module sm_vector_fill
   logic          drop_out_valid;
   sm_slot_copy_t drop_head;
 
-  assign slot_copy_in.kind   = (reserve_out.fill == FILL_SLOT) ? SCOPY_COPY : SCOPY_CANCEL_DEST;
-  assign slot_copy_in.source = reserve_out.source;
-  assign slot_copy_in.dest   = reserve_out.reserve.slot;
+  assign slot_copy_in.kind   = (taken_q.fill == FILL_SLOT) ? SCOPY_COPY : SCOPY_CANCEL_DEST;
+  assign slot_copy_in.source = taken_q.source;
+  assign slot_copy_in.dest   = taken_q.reserve.slot;
 
   sm_fifo #(
       .WIDTH($bits(sm_slot_copy_t)),
@@ -134,7 +182,7 @@ module sm_vector_fill
   ) u_slot_copy (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid (reserve_accept && ((reserve_out.fill == FILL_SLOT) || (reserve_out.fill == FILL_NONE))),
+      .in_valid(taken_copy),
       .in_ready(slot_copy_in_ready),
       .in_data(slot_copy_in),
       .out_valid(slot_copy_valid),

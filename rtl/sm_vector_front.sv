@@ -79,14 +79,48 @@ module sm_vector_front
     logic [TAG_W-1:0]   tag;
   } list_ctx_t;
 
+  // SQE INTAKE REGISTER
+  // The SQE waits in a register ahead of the decode, so the port's valid and
+  // payload reach only this register. It loads whenever it is empty, and its
+  // ready is a flop that is low in reset.
+  logic    sqe_valid_q;
+  logic    sqe_ready_q;
+  logic    sqe_valid_next;
+  sm_sqe_t sqe_q;
+  logic    accept;
+
+  assign vector_queue_cmd_ready = sqe_ready_q;
+  assign sqe_valid_next = sqe_valid_q ? !accept : (queue_vector_cmd_valid && sqe_ready_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqe_valid_q <= 1'b0;
+      sqe_ready_q <= 1'b0;
+    end else begin
+      sqe_valid_q <= sqe_valid_next;
+      sqe_ready_q <= !sqe_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!sqe_valid_q) begin
+      sqe_q <= queue_vector_cmd;
+    end
+  end
+
   // TAGS
   // The lowest free tag is picked from the registered busy set. A command is
   // taken at most every other cycle, so the pick always sees the last one.
+  // A tag freed by sm_queue is registered first and leaves the busy set a
+  // cycle later.
   logic [NUM_TAGS-1:0] busy_q;
+  logic [NUM_TAGS-1:0] busy_next;
   logic [   TAG_W-1:0] lowest_free_index;
   logic                free_tag_valid_q;
   logic [   TAG_W-1:0] free_tag_q;
-  logic                accept;
+  logic                tag_free_valid_q;
+  logic [   TAG_W-1:0] tag_free_q;
+  logic                idle_q;
 
   // The search is a tree over halves, so its depth grows with TAG_W rather
   // than with NUM_TAGS. Each merged group keeps the index of its lower half
@@ -106,27 +140,40 @@ module sm_vector_front
     return index[0];
   endfunction
 
-  assign accept            = queue_vector_cmd_valid && vector_queue_cmd_ready;
   assign lowest_free_index = lowest_free_tag(busy_q);
 
+  always_comb begin
+    busy_next = busy_q;
+    if (accept) begin
+      busy_next[free_tag_q] = 1'b1;
+    end
+    if (tag_free_valid_q) begin
+      busy_next[tag_free_q] = 1'b0;
+    end
+  end
+
+  // Idle is registered from the next busy set, so the port sees a flop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q           <= '0;
       free_tag_valid_q <= 1'b0;
       free_tag_q       <= '0;
+      tag_free_valid_q <= 1'b0;
+      idle_q           <= 1'b1;
     end else begin
-      if (accept) begin
-        busy_q[free_tag_q] <= 1'b1;
-      end
-      if (queue_vector_tag_free_valid) begin
-        busy_q[queue_vector_tag_free] <= 1'b0;
-      end
+      busy_q           <= busy_next;
       free_tag_valid_q <= !(&busy_q) && !accept;
       free_tag_q       <= lowest_free_index;
+      tag_free_valid_q <= queue_vector_tag_free_valid;
+      idle_q           <= !(|busy_next) && !sqe_valid_next;
     end
   end
 
-  assign idle = !(|busy_q);
+  always_ff @(posedge clk) begin
+    tag_free_q <= queue_vector_tag_free;
+  end
+
+  assign idle = idle_q;
 
   logic         [    NUM_TAGS-1:0] copy_q;  // the tag holds a copy
 
@@ -166,14 +213,14 @@ module sm_vector_front
   sm_cmd_kind_e                    sqe_kind;
   logic         [    STATUS_W-1:0] sqe_status;
 
-  assign sqe_opcode = queue_vector_cmd.sqe[7:0];
-  assign sqe_cid = queue_vector_cmd.sqe[31:16];
-  assign sqe_nsid = queue_vector_cmd.sqe[63:32];
-  assign sqe_nlb = queue_vector_cmd.sqe[32*12+ENTRY_W-1-:ENTRY_W];
-  assign sqe_list = queue_vector_cmd.sqe[32*10+63-:64];
+  assign sqe_opcode = sqe_q.sqe[7:0];
+  assign sqe_cid = sqe_q.sqe[31:16];
+  assign sqe_nsid = sqe_q.sqe[63:32];
+  assign sqe_nlb = sqe_q.sqe[32*12+ENTRY_W-1-:ENTRY_W];
+  assign sqe_list = sqe_q.sqe[32*10+63-:64];
   assign sqe_list_bytes = LIST_BYTES_W'({sqe_nlb, 3'b000}) + LIST_BYTES_W'(8);
   assign sqe_list_end = 13'(sqe_list[11:0]) + 13'(sqe_list_bytes);
-  assign sqe_dest_list = queue_vector_cmd.sqe[32*14+63-:64];
+  assign sqe_dest_list = sqe_q.sqe[32*14+63-:64];
   assign sqe_dest_list_end = 13'(sqe_dest_list[11:0]) + 13'(sqe_list_bytes);
   assign sqe_copy = (sqe_opcode == OPC_IO_VEC_COPY);
   assign sqe_list_bad   = (sqe_list[2:0] != 3'b000) || (sqe_list_end > 13'd4096)
@@ -201,7 +248,7 @@ module sm_vector_front
     end
   end
 
-  assign vector_queue_cmd_ready = !a_valid_q && free_tag_valid_q;
+  assign accept = sqe_valid_q && !a_valid_q && free_tag_valid_q;
 
   // list reads go out through a short queue
   logic                  list_req_valid;
@@ -262,14 +309,14 @@ module sm_vector_front
   always_ff @(posedge clk) begin
     if (accept) begin
       a_tag_q    <= free_tag_q;
-      a_sqid_q   <= queue_vector_cmd.sqid;
+      a_sqid_q   <= sqe_q.sqid;
       a_cid_q    <= sqe_cid;
       a_opcode_q <= sqe_opcode;
       a_kind_q   <= sqe_kind;
       a_status_q <= sqe_status;
       a_last_q   <= sqe_nlb;
-      a_prp1_q   <= queue_vector_cmd.sqe[32*6+63 -: 64];
-      a_prp2_q   <= queue_vector_cmd.sqe[32*8+63 -: 64];
+      a_prp1_q   <= sqe_q.sqe[32*6+63 -: 64];
+      a_prp2_q   <= sqe_q.sqe[32*8+63 -: 64];
       a_list_q   <= sqe_list;
       a_dest_list_q <= sqe_dest_list;
       a_copy_q   <= sqe_copy;
@@ -351,39 +398,47 @@ module sm_vector_front
   // LIST RESPONSES
   // A single LBA from the SQE enters the same path as a one-entry list, ahead
   // of any host response that arrives in the same cycle.
-  logic                        l1_valid_q;
-  logic      [HOST_DATA_W-1:0] l1_data_q;
-  logic      [            1:0] l1_lanes_q;  // lanes holding entries of the list
-  logic      [    ENTRY_W-1:0] l1_entry_q;  // entry in lane 0, wraps below entry 0
-  logic      [      TAG_W-1:0] l1_tag_q;
-  logic                        l1_final_q;
-  logic                        l1_error_q;
-  logic                        l1_single_q;  // LBA from the SQE, outside any list in progress
-  logic                        l1_dest_q;  // copy destination list
-  logic                        l1_closes_q;  // the command's last list
-  logic                        l1_part_q;  // second 256-byte piece of a list
-  logic                        l1_end_q;  // last beat of its read
-  logic      [     BEAT_W-1:0] beat_q;
-  list_ctx_t                   rsp_ctx;
-  logic      [    ENTRY_W+1:0] rsp_entry0;
-  logic                        rsp_take;
+  logic                              l1_valid_q;
+  logic            [HOST_DATA_W-1:0] l1_data_q;
+  logic            [            1:0] l1_lanes_q;  // lanes holding entries of the list
+  logic            [    ENTRY_W-1:0] l1_entry_q;  // entry in lane 0, wraps below entry 0
+  logic            [      TAG_W-1:0] l1_tag_q;
+  logic                              l1_final_q;
+  logic                              l1_error_q;
+  logic                              l1_single_q;  // LBA from the SQE, outside any list in progress
+  logic                              l1_dest_q;  // copy destination list
+  logic                              l1_closes_q;  // the command's last list
+  logic                              l1_part_q;  // second 256-byte piece of a list
+  logic                              l1_end_q;  // last beat of its read
+  logic            [     BEAT_W-1:0] beat_q;
+  list_ctx_t                         rsp_ctx;
+  logic            [    ENTRY_W+1:0] rsp_entry0;
+  logic                              rsp_take;
+  logic                              rsp_valid;
+  logic                              rsp_ready;
+  sm_host_rd_rsp_t                   rsp;
 
-  logic                        live_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      live_q <= 1'b0;
-    end else begin
-      live_q <= 1'b1;
-    end
-  end
+  // Beats enter through a register slice, so the port's valid and data reach
+  // no enable and its ready is a flop.
+  sm_skid #(
+      .WIDTH($bits(sm_host_rd_rsp_t))
+  ) u_rsp_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (dma_vector_rsp_valid),
+      .in_ready (vector_dma_rsp_ready),
+      .in_data  (dma_vector_rsp),
+      .out_valid(rsp_valid),
+      .out_ready(rsp_ready),
+      .out_data (rsp)
+  );
 
   // The list store gathers the entries of one read at a time, so a single
   // LBA waits for the end of a read that is partly delivered.
   assign inject_taken = a_valid_q && (a_inject_q != '0) && list_wr_room && (beat_q == '0);
-  assign vector_dma_rsp_ready = live_q && !inject_taken && list_wr_room;
-  assign rsp_take = dma_vector_rsp_valid && vector_dma_rsp_ready;
-  assign rsp_ctx = list_ctx_t'(dma_vector_rsp.ctx[$bits(list_ctx_t)-1:0]);
+  assign rsp_ready = !inject_taken && list_wr_room;
+  assign rsp_take = rsp_valid && rsp_ready;
+  assign rsp_ctx = list_ctx_t'(rsp.ctx[$bits(list_ctx_t)-1:0]);
   assign rsp_entry0 = (ENTRY_W + 2)'({rsp_ctx.part, 5'b00000}) + (ENTRY_W + 2)'({beat_q, 1'b0})
                     - (ENTRY_W + 2)'(rsp_ctx.lane);
 
@@ -394,7 +449,7 @@ module sm_vector_front
     end else begin
       l1_valid_q <= inject_taken || rsp_take;
       if (rsp_take) begin
-        beat_q <= dma_vector_rsp.last ? '0 : beat_q + 1'b1;
+        beat_q <= rsp.last ? '0 : beat_q + 1'b1;
       end
     end
   end
@@ -414,17 +469,17 @@ module sm_vector_front
       l1_end_q <= 1'b1;
     end else if (rsp_take) begin
       l1_single_q <= 1'b0;
-      l1_data_q <= dma_vector_rsp.data;
+      l1_data_q <= rsp.data;
       l1_lanes_q[0] <= !rsp_entry0[ENTRY_W+1] && (rsp_entry0[ENTRY_W:0] <= (ENTRY_W + 1)'(rsp_ctx.last));
       l1_lanes_q[1] <= (rsp_entry0[ENTRY_W:0] + 1'b1) <= (ENTRY_W + 1)'(rsp_ctx.last);
       l1_entry_q <= rsp_entry0[ENTRY_W-1:0];
       l1_tag_q <= rsp_ctx.tag;
-      l1_final_q <= dma_vector_rsp.last && (rsp_ctx.part || (rsp_ctx.last < ENTRY_W'(32)));
-      l1_error_q <= dma_vector_rsp.error;
+      l1_final_q <= rsp.last && (rsp_ctx.part || (rsp_ctx.last < ENTRY_W'(32)));
+      l1_error_q <= rsp.error;
       l1_dest_q <= rsp_ctx.dest;
       l1_closes_q <= rsp_ctx.dest || !copy_q[rsp_ctx.tag];
       l1_part_q <= rsp_ctx.part;
-      l1_end_q <= dma_vector_rsp.last;
+      l1_end_q <= rsp.last;
     end
   end
 
@@ -587,7 +642,7 @@ module sm_vector_front
   end
 
   always_ff @(posedge clk) begin
-    if (admin_vector_abort_valid && vector_admin_abort_ready) begin
+    if (vector_admin_abort_ready) begin
       cmd_abort_q <= admin_vector_abort;
     end
     if (cmd_abort_match_valid_q) begin
@@ -603,6 +658,22 @@ module sm_vector_front
 
   assign vector_admin_abort_done_valid = cmd_abort_done_q;
   assign vector_admin_abort_found      = cmd_abort_found_q;
+
+  // SQ DELETION
+  // An SQE still in the intake register holds no tag, so a deletion of its
+  // queue is kept with it and marks its tag when the SQE is taken.
+  logic sqe_aborted_q;
+  logic sqe_abort;
+
+  assign sqe_abort = sqe_aborted_q || (abort_q && (sqe_q.sqid == abort_sqid_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqe_aborted_q <= 1'b0;
+    end else begin
+      sqe_aborted_q <= sqe_valid_q && !accept && sqe_abort;
+    end
+  end
 
   always_comb begin
     list_ready_next = list_ready_q;
@@ -639,16 +710,14 @@ module sm_vector_front
       requested_q  <= requested_next;
       abort_q      <= queue_vector_abort_sq_valid;
       abort_done_q <= abort_q;
-      if (queue_vector_abort_sq_valid) begin
-        abort_sqid_q <= queue_vector_abort_sq;
-      end
+      abort_sqid_q <= queue_vector_abort_sq;
       if (admitted_valid) begin
         admitted_q[admitted_tag] <= 1'b1;
       end
       if (accept) begin
         list_ready_q[free_tag_q] <= 1'b0;
         list_error_q[free_tag_q] <= 1'b0;
-        aborted_q[free_tag_q]    <= 1'b0;
+        aborted_q[free_tag_q]    <= sqe_abort;
         requested_q[free_tag_q]  <= 1'b0;
         admitted_q[free_tag_q]   <= 1'b0;
       end
@@ -657,7 +726,7 @@ module sm_vector_front
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      sqid_q[free_tag_q] <= queue_vector_cmd.sqid;
+      sqid_q[free_tag_q] <= sqe_q.sqid;
       cid_q[free_tag_q]  <= sqe_cid;
       copy_q[free_tag_q] <= sqe_copy;
     end

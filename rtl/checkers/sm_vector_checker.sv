@@ -82,7 +82,8 @@ module sm_vector_checker
     input logic [  STATUS_W-1:0] taken_status,
     input logic                  taken_reserved,
     input logic [  NUM_TAGS-1:0] tag_requested,
-    input logic                  opid_used,
+    input logic                  id_held,
+    input logic                  id_wanted,
     input logic                  slot_valid,
     input logic [    SLOT_W-1:0] slot,
     input logic                  slot_take
@@ -242,10 +243,18 @@ module sm_vector_checker
       .payload(slot)
   );
 
-  // The op id is asked for only when dispatch would use it.
+  // An op id is taken only for an op that dispatch is forming and holds no
+  // id for, and it is held only while that op still wants it, so none is
+  // held while sm_vector is idle.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sched_vector_opid_valid && vector_sched_opid_ready |-> opid_used)
-  else $error("op id %0d taken and not used", sched_vector_opid);
+                   sched_vector_opid_valid && vector_sched_opid_ready |-> id_wanted && !id_held)
+  else $error("op id %0d taken and not wanted", sched_vector_opid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) id_held |-> id_wanted)
+  else $error("op id held with no op wanting it");
+
+  assert property (@(posedge clk) disable iff (!rst_n) vector_regs_idle |-> !id_held)
+  else $error("op id held while idle");
 
   // TAG LIFE
   // Every message of a tag follows its header, and host transfers follow its PRPs.
@@ -493,15 +502,14 @@ bind sm_vector sm_vector_checker u_vector_checker (
     .vector_admin_abort_found(vector_admin_abort_found),
     .tag_busy(u_front.busy_q),
     .credit_sum(u_admit.credits_sum),
-    .answer_push(chunk_vector_rsp_valid),
+    .answer_push(u_dispatch.answer_valid_q),
     .answer_expected(u_dispatch.info_valid),
     .answer_room(u_dispatch.rsp_in_ready),
-    .hit_push(wbuf_vector_lookup_rsp_valid),
+    .hit_push(u_dispatch.hit_valid_q),
     .hit_room(u_dispatch.hit_in_ready),
     .lookup_push(u_dispatch.lookup_push),
     .lookup_room(u_dispatch.lookup_in_ready),
-    .fill_push                  (u_dispatch.u_fill.reserve_accept
-                                 && (u_dispatch.u_fill.reserve_out.fill == sm_vector_pkg::FILL_HOST)),
+    .fill_push(u_dispatch.u_fill.fill_push),
     .fill_room(u_dispatch.u_fill.fill_in_ready),
     .entries_empty((u_dispatch.entry_count == '0) && !u_dispatch.head_valid_q),
     .read_head_valid(u_admit.read_valid_q),
@@ -517,7 +525,8 @@ bind sm_vector sm_vector_checker u_vector_checker (
     .taken_status(u_admit.take.status),
     .taken_reserved(u_admit.take.reserved),
     .tag_requested(u_front.requested_q),
-    .opid_used(u_dispatch.flush || (u_dispatch.head_pop && u_dispatch.needs_opid)),
+    .id_held(u_dispatch.id_valid_q),
+    .id_wanted(u_dispatch.id_wanted),
     .slot_valid(u_dispatch.slot_ok),
     .slot(u_dispatch.slot),
     .slot_take(u_dispatch.take_slot)
