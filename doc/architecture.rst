@@ -130,10 +130,11 @@ The port is shared by a fixed rule:
 
 A tag is admitted, and its list read, only after the last beat of its list
 has been gathered and queued, so a read never meets a quad still being
-gathered. The write queue holds eight quads. A beat is taken from the host
-port only while the queue has room for the two quads it may add behind those
-of the beat taken a cycle earlier, and otherwise the list client of the port
-waits. The room flag is registered, so the port's ready stays short. Other
+gathered. The write queue holds eight quads. Beats arrive through a
+two-entry slice, and a beat leaves the slice only while the queue has room
+for the two quads it may add behind those of the beat taken a cycle earlier.
+Otherwise the slice fills and the list client of the host port waits. The
+room flag is registered, and the port's ready is the slice's flop. Other
 clients of the host read port are served meanwhile.
 
 =====================  ==========================================  ==========================================
@@ -145,7 +146,7 @@ walk reads             one quad a cycle, at most two cycles        none
                        one-entry copies
 list writes            two quads from one beat (a quad completed   a quad waits at most two cycles at the
                        and the partial last quad of a read), one   head of the queue, and a beat waits at
-                       quad per two beats on a long list           most seven cycles at the host port
+                       quad per two beats on a long list           most seven cycles in the input slice
 =====================  ==========================================  ==========================================
 
 No requester waits without bound. The walk needs a load cycle before each
@@ -1094,6 +1095,19 @@ free slots and fill ends out of        1             one output slice each
 ``sm_wbuf``
 DRAM write response ending a fill      1             response register
 free slots into ``sm_vector``          1             two-entry slot FIFO in dispatch
+SQEs into ``sm_vector``                1             intake register ahead of the decode
+tag frees and op credits into          1             one register each
+``sm_vector``
+list beats into ``sm_vector``          1             beat slice ahead of the gather
+check and lookup answers into          1             one answer register each in
+``sm_vector``                                        dispatch
+lookups out of ``sm_vector``           1             output slice after the lookup FIFO
+reservations out of ``sm_vector``      0             two-entry slice in place of the
+                                                     reservation FIFO
+fills out of ``sm_vector``             2             taken-reservation register ahead of
+                                                     the fill queue, output slice after it
+op ids into ``sm_vector``              2             id register, with a flop ready
+``vector_regs_idle``                   0             registered from the next busy set
 media starts, ends and frees           1             one slice per stream in
                                                      ``sm_media_route``
 encoder requests and data              1 each way    request and answer slices in
@@ -1120,9 +1134,23 @@ A few of these need a rule of their own:
   list but belong to no admitted write, so admission counts them as free.
   The buffer's free count is registered on arrival and can read one slot
   low for a cycle, never high.
-- ``sm_vector`` takes a scheduler op id only in a cycle in which dispatch
-  uses one, because the scheduler counts an id as allocated once it is
-  taken and would otherwise never report idle.
+- ``sm_vector`` takes a scheduler op id only for an op that dispatch is
+  forming and holds no id for, because the scheduler counts an id as
+  allocated once it is taken and would otherwise never report idle. The id
+  waits in an id register until its op goes out. The ready is raised in the
+  cycle after dispatch first wants an id, so an op that needs one leaves two
+  cycles later than with an id taken at the port, and ops that each need a
+  new id leave at most one every three cycles. A want lasts until an id
+  serves it, and the bound checker asserts that no id is held without one.
+- An SQE waits in the intake register of ``sm_vector`` before it has a tag.
+  An SQ deletion that names its queue is kept with it and marks the tag
+  aborted when the SQE takes one, so every SQE that ``sm_queue`` handed on
+  before the deletion completes with 0x008. An Abort does not find such an
+  SQE, as for any command not yet given a tag.
+- A reservation that ``sm_wbuf`` takes is registered, and its host fill or
+  copy request is queued from that register a cycle later. The fill room
+  that admission counts includes that register, and so does the room flag
+  that lets a reservation with a copy request leave.
 - A start held at the port of ``sm_recover`` fills its slice, and a full
   start slice keeps ends and codeword status out, so a start still reaches
   the record stage before any end or codeword of its op.
@@ -1158,8 +1186,9 @@ A few of these need a rule of their own:
   in the cycle that the register empties.
 
 Every unit and slice reports idle only when its slices are empty. The
-idle-read latency is 49 cycles with every slice in place, against the
-150-cycle bound (``make test-top_perf``).
+idle-read latency is 53 cycles with every slice in place, against the
+150-cycle bound (``make test-top_perf``). The registers of ``sm_vector``
+added four of them.
 
 Budgets
 -------

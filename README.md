@@ -184,14 +184,14 @@ count of the chunk notification log past 16 and 32 bits.
 | decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.63 bytes a cycle | `make test-top_rates` |
 | 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
-| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 49 cycles | `make test-top_perf` |
-| copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,354 cycles (60 in 320,418 before grouping), read 15 in 214,579 | `make test-top_copy_pages` |
+| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 53 cycles (commit 72c56e0) | `make test-top_perf` |
+| copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,414 cycles (60 in 320,418 before grouping), read 15 in 214,623 (commit 72c56e0) | `make test-top_copy_pages` |
 | write data behind a PRP list, 60 entries, host reads answered in 40 cycles | 15.06 bytes a cycle (one idle cycle between bursts) | 15.52 bytes a cycle | `make test-top_host_rates` |
 | write data behind a PRP list, 60 entries, last beat of each host read 575 cycles after its address | 13.7 bytes a cycle (Gen4 x4 over 32 reads in flight) | 14.15 bytes a cycle | `make test-top_host_rates` |
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
-| word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
-| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
+| word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.64 bytes a cycle (reduced build, commit 72c56e0) | `make test-top_plane_perf` |
+| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 1.0% (units 4.0 and 5.0): the 31 other units ran from 4.3% faster to 1.0% slower than without the failure (commit 72c56e0) | `make test-top_fail_load` |
 | clock, whole top, slow corner | 575 MHz | default build met with 22 ps to spare by the layout estimate (967,075 cells, 152,423 registers, 80 RAM macros) and min build with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros), both with the latest path in the Berlekamp-Massey stage of a decoder, from the error locator to the discrepancy register; commit 6045d11 | `make synth`, `make synth SYNTH_BUILD=min` |
 | clock, each unit alone, slow corner | 575 MHz | missed by sm_queue alone (-98 ps, on a path from an input port to an output port, see Known issues); met by sm_regs 22 ps, sm_admin 19, sm_admin_log 18, sm_dma 13, sm_vector 22, sm_chunk 4, sm_wbuf 0, sm_sched 10, sm_media_route 291, sm_chan 6, sm_bch 24, sm_enc_source 311, sm_recover 1, and the BCH decoder alone (sm_bch_dec) 20 (a met unit shows only a few ps, since synthesis trades spare time for area); commit 6045d11; cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
 | line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 0572b4d | `make coverage` |
@@ -201,7 +201,7 @@ count of the chunk notification log past 16 and 32 bits.
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_queue (setup -180.3 ps WC, -114.4 ps BC) and sm_vector (-194.9 ps WC, -121.3 ps BC); the other eleven pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC); every unit routed with 0 DRC violations and proved equal to its RTL; sm_queue on commit 6045d11, the other units on commit 67ae624, whose RTL of them is the same (sm_sched, sm_dma, sm_bch_enc and sm_bch_dec laid out again on 6045d11 gave the same figures) | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
+| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_queue (setup -180.3 ps WC, -114.4 ps BC); the other twelve pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC); every unit routed with 0 DRC violations and proved equal to its RTL; sm_queue on commit 6045d11, sm_vector on commit 72c56e0 (setup +160.9 ps WC, +480.0 ps BC, hold +72.7 ps WC, +19.7 ps BC, `make pnr-unit UNIT=sm_vector`), the other units on commit 67ae624, whose RTL of them is the same (sm_sched, sm_dma, sm_bch_enc and sm_bch_dec laid out again on 6045d11 gave the same figures) | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
 | layout of sm_bch (reduced build) | as above | missed: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts above, misses setup at WC by 200.6 ps on input paths into its channel slices (+300.6 ps at BC, hold +72.4 ps WC and +18.2 ps BC), routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; commits 67ae624 and 6045d11, the same figures on both | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
 | paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; every unit laid out on commit 6045d11 | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
@@ -242,8 +242,8 @@ Missed targets, each after two attempts unless said otherwise:
   50 to 120 ps the default top once met with 43 ps beyond it, at 0.04%
   more area, so the margin belongs in the constraints. That run came on
   much older RTL and has not been repeated.
-- Layout under the port budget between units: `sm_queue` and `sm_vector`
-  miss setup after two attempts, and the `sm_bch` shell after two, one with a
+- Layout under the port budget between units: `sm_queue` misses setup
+  after two attempts, and the `sm_bch` shell after two, one with a
   clock tree balanced against the units' trees (on an early abstract of
   the decoder, stopped in hold repair, its registers 420 to 840 ps down
   the tree) and one with the tree brought to the units' pins (`make pnr`
@@ -252,11 +252,9 @@ Missed targets, each after two attempts unless said otherwise:
   BC on its three paths from an input port to an output port (from
   `vector_queue_cmd_ready` to `queue_regs_fatal` and
   `queue_dma_rsp_ready`, and from `regs_queue_msi_valid` to
-  `queue_regs_msi_ready`). `sm_vector` misses
-  by 194.9 ps at WC and 121.3 ps at BC, worst on the path from
-  `sched_vector_opid_valid` to `vector_sched_opid_ready`. Registers at
-  these ports met the budget in a trial layout, but they have not passed
-  the top-level suites and are not in this release. The shell misses by
+  `queue_regs_msi_ready`). Registers at these ports met the budget in a
+  trial layout, but they have not passed the top-level suites and are not
+  in this release. The shell misses by
   200.6 ps at WC on the input paths into its channel slices, where the
   input valid enables a wide data register behind 32 hold buffers, and by
   up to 45.8 ps on the encoder data outputs, which run across its
