@@ -11,7 +11,8 @@ found later by reasoning through a busy timeout after ``rst_n``. A review of
 the window release and mark free paths in the RTL added W1 and W2. A
 timing repair in the RTL was worked through the same way and added T1,
 the routed decoder's missed clock added T2, and the routed BCH shell's
-missed clock added T3.
+missed clock added T3. The port registers of ``sm_queue`` and ``sm_vector``
+and the loading of the register slice's skid entry added T4 to T6.
 
 Where the covering column says *none yet* or *not yet covered*, no test exercises the case in the
 current build. Tests are named ``suite::test`` as ``make test`` runs them.
@@ -475,6 +476,43 @@ decoder and encoder macros, both of which showed only after routing.
        UNIT=sm_bch`` on commit 7f656ce: +140.7 ps setup at WC), ``bch``
        (decoder rate 7.314 bytes a cycle) and the start and intake
        assertions of the sm_bch checker
+   * - T4
+     - medium
+     - ``sm_queue`` missed setup in its layout by 180.3 ps at WC on three
+       paths from an input port to an output port: the SQE response ready
+       followed the command readies of ``sm_vector`` and ``sm_admin``, the
+       fatal report followed the host port's error in the same cycle, and
+       the MSI-X ready followed the message valid.
+     - The last beat of an SQE waits while the SQE before it is held, the
+       fatal report and the MSI-X ready come from registers, and a message
+       waits in a register of its own and still goes ahead of a waiting
+       CQE. CSTS.CFS and an MSI-X write each come a cycle later.
+     - the ``sm_queue`` row of the layout table (``make pnr``),
+       ``top_ports``, ``top_irq_quick`` (message bound), the new port
+       register assertions of the sm_queue checker and the posting progress
+       proof
+   * - T5
+     - high
+     - Registering the SQE intake of ``sm_vector`` opened a window of one
+       cycle in which an SQE waits in the intake register without a tag, so
+       an SQ deletion arriving then would find no tag to mark and the
+       command would run after its queue was deleted.
+     - The deletion is kept with the SQE in the intake register and marks
+       its tag when the SQE takes one, so the command completes with 0x008.
+     - none yet aims at the window; ``top_cover::AbortAndDeletionWhileListsLoad``
+       and ``top_ports`` pass through the registered intake
+   * - T6
+     - none
+     - The register slice (``sm_skid``) now loads its skid entry in every
+       cycle in which the entry is free, rather than on a push. Cases
+       worked through: a push while the output stalls, a push in the cycle
+       the output drains, and the first cycle after reset.
+     - No change needed. The entry is read only while it is valid, it
+       becomes valid only in a cycle that loads it, and it is free exactly
+       when the registered ready is high, so the data it holds when valid is
+       the pushed beat.
+     - every top-level suite through the slices at the unit ports, the
+       handshake checkers at those ports
 
 Protocol models
 ---------------

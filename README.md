@@ -126,7 +126,8 @@ suites that test it are given in parentheses.
   during an op applies from the next op (`top_fail_die`,
   `top_chan_limits`).
 - PRP lists across list pages and SLVERR or DECERR on lists and data
-  (`top_host`).
+  (`top_host`), and on SQE reads and CQE writes under load
+  (`top_ports`).
 - Every array over 4,096 bits of the default, reduced, min and q3 builds
   on the platform's RAM macros in the layout build. The LBA lists, the PRP
   page table, the copy rows and the buffer's reservation records sit on
@@ -166,7 +167,7 @@ count of the chunk notification log past 16 and 32 bits.
 | `make model` | the Murphi models in `model/` (outside CI) |
 | `make synth`, `make synth-unit UNIT=sm_xxx`, `make synth-units` | synthesis at the slow corner (outside CI) |
 | `make format-check` | Verible formatting of every RTL file |
-| `make pnr`, `make pnr-unit UNIT=sm_xxx` | synthesis and layout of units at reduced size, with the results table and equivalence of each routed netlist (outside CI, see `pnr/README.rst`) |
+| `make pnr`, `make pnr-unit UNIT=sm_xxx` | synthesis and layout of every unit of the top in turn, each alone on the min or reduced build because the top is far past 40,000 cells, with the results table and equivalence of each routed netlist; fails when a unit misses (outside CI, see `pnr/README.rst`) |
 | `make pnr-assembly` | timing of the assembled top at WC and BC, with every unit as the timing model of its layout on the reduced build (outside CI, see `pnr/README.rst`) |
 | `make ram-tiles` | the RAM wrappers tiled from the platform's macros against a shadow array, with the tiling each shape must get (outside CI) |
 | `make ram-arrays` | every array over 4,096 bits of a build (`RAM_ARRAYS_BUILD`, default build unless given) with the macros it tiles from, failing on one left as flops (outside CI) |
@@ -184,16 +185,16 @@ count of the chunk notification log past 16 and 32 bits.
 | decoded read data at the host port, all channels reading | 7 bytes a cycle per decoder (14 in all) | 14.63 bytes a cycle | `make test-top_rates` |
 | 2,000 codewords with 0 to 40 errors | every one restored | 2,000 restored | `make test-bch` |
 | 2,000 codewords with 41 to 60 errors | every one flagged | 2,000 flagged, 0 silent miscorrections | `make test-bch` |
-| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 49 cycles | `make test-top_perf` |
-| copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,354 cycles (60 in 320,418 before grouping), read 15 in 214,579 | `make test-top_copy_pages` |
+| doorbell to first NAND command, idle one-sector read, SQE fetch excluded | 150 cycles | 53 cycles (commit 72c56e0) | `make test-top_perf` |
+| copy of 60 sectors in 15 whole pages on one die against a read of them, tR 1,725 | one page read per source page | copy 15 page reads in 241,414 cycles (60 in 320,418 before grouping), read 15 in 214,623 (commit 72c56e0) | `make test-top_copy_pages` |
 | write data behind a PRP list, 60 entries, host reads answered in 40 cycles | 15.06 bytes a cycle (one idle cycle between bursts) | 15.52 bytes a cycle | `make test-top_host_rates` |
 | write data behind a PRP list, 60 entries, last beat of each host read 575 cycles after its address | 13.7 bytes a cycle (Gen4 x4 over 32 reads in flight) | 14.15 bytes a cycle | `make test-top_host_rates` |
 | channel data bus busy, 4 KiB random reads over 32 units, tR 1,725, 200,000 cycles | 85% every channel | 99.2% on every channel | `make test-top_perf` |
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
-| word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.73 bytes a cycle (reduced build) | `make test-top_plane_perf` |
-| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | none: each of the 31 other units ran 0.1% to 6.1% faster than without the failure (least gain unit 7.3) | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 22 ps to spare by the layout estimate (967,075 cells, 152,423 registers, 80 RAM macros) and min build with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros), both with the latest path in the Berlekamp-Massey stage of a decoder, from the error locator to the discrepancy register; commit 6045d11 | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | met by every unit: sm_regs 22 ps, sm_queue 3 (commit 648d65d, `make synth-unit UNIT=sm_queue`), sm_admin 19, sm_admin_log 18, sm_dma 13, sm_vector 22, sm_chunk 4, sm_wbuf 0, sm_sched 10, sm_media_route 291, sm_chan 6, sm_bch 24, sm_enc_source 311, sm_recover 1, and the BCH decoder alone (sm_bch_dec) 20 (a met unit shows only a few ps, since synthesis trades spare time for area); the other units on commit 6045d11; cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
+| word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.64 bytes a cycle (reduced build, commit 72c56e0) | `make test-top_plane_perf` |
+| program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 1.0% (units 4.0 and 5.0): the 31 other units ran from 4.3% faster to 1.0% slower than without the failure (commit 72c56e0) | `make test-top_fail_load` |
+| clock, whole top, slow corner | 575 MHz | default build met with 34 ps to spare by the layout estimate (968,851 cells, 153,277 registers, 80 RAM macros), latest path in the op stage of sm_recover, in a clean checkout of commit this commit in 3.8 minutes; min build met with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros) on commit 6045d11, latest path in the Berlekamp-Massey stage of a decoder, not run again since | `make synth`, `make synth SYNTH_BUILD=min` |
+| clock, each unit alone, slow corner | 575 MHz | met by every unit: sm_regs 22 ps, sm_queue 3, sm_admin 13, sm_admin_log 18, sm_dma 6, sm_vector 7, sm_chunk 6, sm_wbuf 1, sm_sched 15, sm_media_route 24, sm_chan 6, sm_bch 24, sm_enc_source 58, sm_recover 5, on commit this commit, and the BCH decoder alone (sm_bch_dec) 20 on commit 6045d11 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
 | line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 0572b4d | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites; `.ci/run` of commit 0572b4d | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
@@ -201,9 +202,8 @@ count of the chunk notification log past 16 and 32 bits.
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
-| layout of sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf (min build), sm_sched, sm_dma, sm_bch_enc and sm_bch_dec (reduced build), WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | missed by sm_vector (-194.9 ps WC, -121.3 ps BC); the other twelve pass, the least setup margin +31.0 ps (sm_wbuf, WC) and the least hold margin +14.7 ps (sm_dma, BC), sm_queue with setup +113.8 ps WC and +500.5 ps BC and hold +36.3 ps WC and +28.6 ps BC; every unit routed with 0 DRC violations and proved equal to its RTL; sm_queue on commit 648d65d (`make pnr-unit UNIT=sm_queue`), the other units on commit 67ae624, whose RTL of them is the same (sm_sched, sm_dma, sm_bch_enc and sm_bch_dec laid out again on 6045d11 gave the same figures) | `make pnr` (steps run side by side), `make pnr-table`; see `pnr/README.rst` |
-| layout of sm_bch (reduced build) | as above | met: the shell around the two decoders and the encoder, placed as hard macros from the abstracts of their layouts, has setup +140.7 ps at WC and +448.8 ps at BC and hold +49.7 ps at WC and +16.1 ps at BC, routed with 0 DRC violations and proved equal to its RTL with the three macros compared at their pins; commit 7f656ce, on layouts of sm_bch_dec and sm_bch_enc from the RTL of commit 9604473, which gave the figures of their rows; the decoder has not been laid out again since commit 13ec992 changed the register slice of its output stage | `make pnr-unit UNIT=sm_bch` (in `make pnr`, after its units) |
-| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires; every unit laid out on commit 6045d11, not run again with the sm_bch shell of commit 7f656ce | `make pnr-assembly` |
+| layout of every unit that `sm_top` instantiates: sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf on the min build, sm_sched, sm_media_route, sm_enc_source, sm_bch_enc, sm_bch_dec and sm_dma on the reduced build, and the sm_bch shell (reduced build) around its decoders and encoder as hard macros from the abstracts of their layouts; WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | met by all 16: least setup margin +39.0 ps (sm_wbuf, WC), least hold margin +6.6 ps (sm_dma, BC), the shell +105.1 ps setup at WC and +18.1 ps hold at BC; every unit routed with 0 DRC violations and proved equal to its RTL; one plain `make pnr` in a clean checkout of commit this commit, 42 minutes on eight cores; the table is in `pnr/README.rst` | `make pnr`, `make pnr-table` |
+| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met on commit 6045d11 and not run again since: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 195,027 cycles in 963 s under Verilator; the model of the flat netlist took 10 minutes and 5.0 GB in Verilator and 31 minutes of C++ compile on two jobs (up to 9.0 GB for the two), and the whole `make gates` 62 minutes of wall time and 7.4 GB at peak in one process (2 passed, 0 failed), beside layouts and a CI run; commit 6045d11 | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | missed on this release: `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone of commit 0572b4d with an empty HOME and nothing else running had not finished after 100.5 minutes, with 27 of 53 suites and 35 of 223 jobs done in 196.6 CPU minutes, and was stopped; by the CPU seconds of the remaining jobs in the all-core run it would have taken about 160 minutes; each finished job took about twice the CPU seconds that `dv/ci_seconds.txt` gives; the last passing two-core run, 80.4 minutes and 159.0 CPU minutes on commit 5f1d5fe with 207 tests, came before the unit port registers | `make ci` |
@@ -231,24 +231,17 @@ Missed targets, each after two attempts unless said otherwise:
   cores (commit 7e9dad7). The run of this release (commit 0572b4d)
   shared the machine with the gate-level build and gives no figure.
 
-- Clock margin: the whole default top met 575 MHz with 22 ps by the
-  layout estimate and the min top with 18 ps (`make synth` and
-  `make synth SYNTH_BUILD=min` on commit 6045d11), both short of the
-  70 ps by which runs of the same RTL differ. Synthesis spends spare time
-  on area, so the latest paths end near zero slack whatever the RTL does.
-  In both tops the latest path runs in the Berlekamp-Massey stage of a
-  decoder, from the error locator to the discrepancy register. The
-  decoder alone meets with 20 ps. With the setup uncertainty raised from
+- Clock margin: the whole default top met 575 MHz with 34 ps by the
+  layout estimate (`make synth` on commit this commit) and the min top with
+  18 ps (`make synth SYNTH_BUILD=min` on commit 6045d11), both short of
+  the 70 ps by which runs of the same RTL differ. Synthesis spends spare
+  time on area, so the latest paths end near zero slack whatever the RTL
+  does. The latest path of the default top runs in the op stage of
+  `sm_recover`, that of the min top in the Berlekamp-Massey stage of a
+  decoder. With the setup uncertainty raised from
   50 to 120 ps the default top once met with 43 ps beyond it, at 0.04%
   more area, so the margin belongs in the constraints. That run came on
   much older RTL and has not been repeated.
-- Layout under the port budget between units: `sm_vector` misses setup
-  after two attempts (`make pnr` steps on commit 67ae624, see
-  `pnr/README.rst`). `sm_vector` misses
-  by 194.9 ps at WC and 121.3 ps at BC, worst on the path from
-  `sched_vector_opid_valid` to `vector_sched_opid_ready`. Registers at
-  these ports met the budget in a trial layout, but they have not passed
-  the top-level suites and are not in this release.
 
 Work not yet done:
 
@@ -330,11 +323,20 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   DRAM write arbiter's hold on the copy stream, so a cancel between copy
   beats cuts a copy's 16-beat DRAM burst short. This costs write
   efficiency, not data, and no test measures it.
-- The unit layouts keep little setup margin on a few input paths, where
-  hold buffers for the unit's clock tree take most of the budget:
-  `sm_chunk` +36.0 ps at WC from `regs_all_ctrl` into the padding walk,
-  `sm_wbuf` +31.0 ps, whose near paths change from one synthesis run to
-  the next (`make pnr-unit`).
+- The unit layouts keep little margin on a few paths: `sm_wbuf` +39.0 ps
+  of setup at WC into its free count, and `sm_dma` +6.6 ps of hold at BC
+  into a write data pin of a PRP page table register file, below the
+  30 ps that the hold repair aims at (`make pnr`). The paths near the
+  limit change from one synthesis run to the next.
+- An SQ deletion that meets an SQE waiting in the intake register of
+  `sm_vector`, before the SQE has a tag, is kept with the SQE and marks its
+  tag when it takes one, so the command completes with 0x008. No test aims
+  at that one-cycle window.
+- The specification gives no bound for CSTS.CFS after a failed SQE read
+  or CQE write. Fetch stops when the failed entry reaches the fetch unit,
+  which behind other queues' SQEs came about 190 cycles after the failed
+  response in `top_ports::SqeReadErrorUnderLoad`, so SQE reads of other
+  queues can still be issued in between.
 - The register slices added at unit ports (`sm_skid`) have no checker of
   their own. Only the handshake checkers at the unit ports around them
   cover them, and the slice between the end FIFO and the end port of
