@@ -199,7 +199,7 @@ count of the chunk notification log past 16 and 32 bits.
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites; `.ci/run` of commit 0572b4d | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
-| mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 2 proved equal from reset by k-induction (rows 5 and 26), 1 waived (row 15) | `make mutants` |
+| mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 1 proved equal from reset by k-induction (row 5), 2 waived (rows 15 and 26) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
 | layout of every unit that `sm_top` instantiates: sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf on the min build, sm_sched, sm_media_route, sm_enc_source, sm_bch_enc, sm_bch_dec and sm_dma on the reduced build, and the sm_bch shell (reduced build) around its decoders and encoder as hard macros from the abstracts of their layouts; WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | met by all 16: least setup margin +39.0 ps (sm_wbuf, WC), least hold margin +6.6 ps (sm_dma, BC), the shell +105.1 ps setup at WC and +18.1 ps hold at BC; every unit routed with 0 DRC violations and proved equal to its RTL; one plain `make pnr` in a clean checkout of commit this commit, 42 minutes on eight cores; the table is in `pnr/README.rst` | `make pnr`, `make pnr-table` |
