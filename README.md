@@ -193,8 +193,8 @@ count of the chunk notification log past 16 and 32 bits.
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.64 bytes a cycle (reduced build, commit 72c56e0) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 1.0% (units 4.0 and 5.0): the 31 other units ran from 4.3% faster to 1.0% slower than without the failure (commit 72c56e0) | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 34 ps to spare by the layout estimate (968,851 cells, 153,277 registers, 80 RAM macros), latest path in the op stage of sm_recover, in a clean checkout of commit this commit in 3.8 minutes; min build met with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros) on commit 6045d11, latest path in the Berlekamp-Massey stage of a decoder, not run again since | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | met by every unit: sm_regs 22 ps, sm_queue 3, sm_admin 13, sm_admin_log 18, sm_dma 6, sm_vector 7, sm_chunk 6, sm_wbuf 1, sm_sched 15, sm_media_route 24, sm_chan 6, sm_bch 24, sm_enc_source 58, sm_recover 5, on commit this commit, and the BCH decoder alone (sm_bch_dec) 20 on commit 6045d11 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
+| clock, whole top, slow corner | 575 MHz | default build met with 34 ps to spare by the layout estimate (968,851 cells, 153,277 registers, 80 RAM macros), latest path in the op stage of sm_recover, in a clean checkout of commit cf05853 in 4.1 minutes; min build met with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros) on commit 6045d11, latest path in the Berlekamp-Massey stage of a decoder, not run again since | `make synth`, `make synth SYNTH_BUILD=min` |
+| clock, each unit alone, slow corner | 575 MHz | met by every unit: sm_regs 22 ps, sm_queue 3, sm_admin 13, sm_admin_log 18, sm_dma 6, sm_vector 7, sm_chunk 6, sm_wbuf 1, sm_sched 15, sm_media_route 24, sm_chan 6, sm_bch 24, sm_enc_source 58, sm_recover 5, on commit cf05853, and the BCH decoder alone (sm_bch_dec) 20 on commit 6045d11 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
 | line and branch coverage, per unit | 90% of each | every unit met: 97.5% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 0572b4d | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 52 top-level suites; `.ci/run` of commit 0572b4d | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
@@ -202,7 +202,7 @@ count of the chunk notification log past 16 and 32 bits.
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 1 proved equal from reset by k-induction (row 5), 2 waived (rows 15 and 26) | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
-| layout of every unit that `sm_top` instantiates: sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf on the min build, sm_sched, sm_media_route, sm_enc_source, sm_bch_enc, sm_bch_dec and sm_dma on the reduced build, and the sm_bch shell (reduced build) around its decoders and encoder as hard macros from the abstracts of their layouts; WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | met by all 16: least setup margin +39.0 ps (sm_wbuf, WC), least hold margin +6.6 ps (sm_dma, BC), the shell +105.1 ps setup at WC and +18.1 ps hold at BC; every unit routed with 0 DRC violations and proved equal to its RTL; one plain `make pnr` in a clean checkout of commit this commit, 42 minutes on eight cores; the table is in `pnr/README.rst` | `make pnr`, `make pnr-table` |
+| layout of every unit that `sm_top` instantiates: sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf on the min build, sm_sched, sm_media_route, sm_enc_source, sm_bch_enc, sm_bch_dec and sm_dma on the reduced build, and the sm_bch shell (reduced build) around its decoders and encoder as hard macros from the abstracts of their layouts; WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | met by all 16: least setup margin +39.0 ps (sm_wbuf, WC), least hold margin +6.6 ps (sm_dma, BC), the shell +105.1 ps setup at WC and +18.1 ps hold at BC; every unit routed with 0 DRC violations and proved equal to its RTL; one plain `make pnr` after `make synth` in a clean checkout of commit cf05853, 57.5 minutes on eight cores shared with a CI run; the table is in `pnr/README.rst` | `make pnr`, `make pnr-table` |
 | paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met on commit 6045d11 and not run again since: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 195,027 cycles in 963 s under Verilator; the model of the flat netlist took 10 minutes and 5.0 GB in Verilator and 31 minutes of C++ compile on two jobs (up to 9.0 GB for the two), and the whole `make gates` 62 minutes of wall time and 7.4 GB at peak in one process (2 passed, 0 failed), beside layouts and a CI run; commit 6045d11 | `make gates` (`make gates-traffic`) |
@@ -232,7 +232,7 @@ Missed targets, each after two attempts unless said otherwise:
   shared the machine with the gate-level build and gives no figure.
 
 - Clock margin: the whole default top met 575 MHz with 34 ps by the
-  layout estimate (`make synth` on commit this commit) and the min top with
+  layout estimate (`make synth` on commit cf05853) and the min top with
   18 ps (`make synth SYNTH_BUILD=min` on commit 6045d11), both short of
   the 70 ps by which runs of the same RTL differ. Synthesis spends spare
   time on area, so the latest paths end near zero slack whatever the RTL
