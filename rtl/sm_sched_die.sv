@@ -257,7 +257,7 @@ module sm_sched_die
     offer_op         = choose_pe ? pf_op_q[QP] : pf_op_q[QR];
     offer_partner    = pf2_op_q;
     offer_pair.valid = choose_pe && pair_match_q;
-    offer_pair.id    = pf2_op_q.id;
+    offer_pair.id    = pair_match_q ? pf2_op_q.id : '0;  // no unknown id beside a clear valid
     if (choose_pe && pair_match_q && pf_op_q[QP].chunk[0]) begin
       offer_op      = pf2_op_q;
       offer_partner = pf_op_q[QP];
