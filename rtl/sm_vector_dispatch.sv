@@ -604,7 +604,7 @@ module sm_vector_dispatch
     if (head_pop && (route_q == ROUTE_SOURCE)) begin
       source_q.status <= status_q;
       source_q.hit    <= source_hit_q;
-      source_q.slot   <= hit_slot_q;
+      source_q.slot   <= hit_slot_q & {SLOT_W{source_hit_q}};  // known on a miss, which loads no slot
       source_q.credit <= head_q.credit;
       source_q.die    <= head_q.die;
       source_q.chunk  <= head_q.chunk;

@@ -16,11 +16,17 @@ module sm_macro_sp_model #(
   // cycle without ce_in, a write cycle returns the old word at its address,
   // and an unknown address or write enable spoils the whole array. The view
   // ORs a written word into the old one, which we take for a flaw of the
-  // view, so a write here replaces the word.
+  // view, so a write here replaces the word. An unknown ce_in spoils the
+  // array too, since it may be a write.
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
-    if (ce_in) begin
+    if ($isunknown(ce_in)) begin
+      for (int word = 0; word < DEPTH; word++) begin
+        mem[word] <= 'x;
+      end
+      rd_out <= 'x;
+    end else if (ce_in) begin
       if ($isunknown(we_in) || $isunknown(addr_in)) begin
         for (int word = 0; word < DEPTH; word++) begin
           mem[word] <= 'x;
