@@ -145,6 +145,11 @@ $(foreach suite,$(sort $(foreach part,$(TOP_PARTS),$($(part)_FROM))),$(eval \
   $(BUILD)/$(suite)/results.xml: TEST_FILTER = ^(?!.*$(call top_test_names,$(foreach part,$(TOP_PARTS),$(if \
     $(filter $(suite),$($(part)_FROM)),$($(part)_TESTS)))))))
 
+# The max build leaves out the copy after rst_n, whose four-state run is on
+# the min build. A cycle of the max build takes about six times as long, so
+# the test took 129 CPU seconds there against 32 on the min build.
+$(BUILD)/top_max/results.xml: TEST_FILTER = ^(?!.*$(call top_test_names,CopyFirstFromUnwrittenSource))
+
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_DUT := sm_top))
 $(foreach suite,$(TOP_SUITES),$(eval $(suite)_PLUSARGS := $(TOP_PLUSARGS_$($(suite)_BUILD))))
 
