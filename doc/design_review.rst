@@ -12,7 +12,8 @@ the window release and mark free paths in the RTL added W1 and W2. A
 timing repair in the RTL was worked through the same way and added T1,
 the routed decoder's missed clock added T2, and the routed BCH shell's
 missed clock added T3. The port registers of ``sm_queue`` and ``sm_vector``
-and the loading of the register slice's skid entry added T4 to T6.
+and the loading of the register slice's skid entry added T4 to T6. The
+four-state runs on the macro models after those changes added T7 and T8.
 
 Where the covering column says *none yet* or *not yet covered*, no test exercises the case in the
 current build. Tests are named ``suite::test`` as ``make test`` runs them.
@@ -513,6 +514,30 @@ decoder and encoder macros, both of which showed only after routing.
        the pushed beat.
      - every top-level suite through the slices at the unit ports, the
        handshake checkers at those ports
+   * - T7
+     - low
+     - The offer register of each die in ``sm_sched`` took the pair id of
+       an offer without a partner from the empty partner slot, whose data
+       register has no reset. In four states the first scan op after
+       reset reached the channel with a clear pair valid beside an unknown
+       id, which the handshake checker of the op port flags. No channel
+       reads the id of a clear pair, so two-state runs showed nothing.
+     - The pair id is zero unless the partner slot holds a matched
+       partner (a mask by the flop that says so), so no logic level is
+       added to the offer path.
+     - ``top_bringup_macros`` and ``top_min_macros`` in ``make test``
+       (every test failed before the mend)
+   * - T8
+     - low
+     - A copy source entry that did no buffer lookup took the buffer slot
+       of the last lookup, a register without reset. The first copy after
+       reset whose sources fail their check sent ``sm_wbuf`` a cancel
+       with an unknown source slot. ``sm_wbuf`` ignores the slot of a
+       cancel, so only the handshake checker saw it, in four states.
+     - The source slot is masked by the registered hit flag of the entry.
+     - ``top_min_macros::CopyFirstFromUnwrittenSource`` (failed before
+       the mend), ``top_copy_load`` on the macro models in four states
+       (failed before the mend)
 
 Protocol models
 ---------------

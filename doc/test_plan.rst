@@ -310,6 +310,37 @@ its CID or its SQ head changed, one MSI-X write sent elsewhere, one program data
 bit flipped, one bit of read data to the host flipped, a read sent to another
 page and an erase sent to another block.
 
+Four-state runs
+---------------
+
+Every other suite starts its registers at random known values, so an
+unknown can never show there. Two suites also run in ``make test`` on the
+layout builds, whose large arrays are tiled from our models of the
+platform's RAM macros, in four states with every register unknown at the
+start: ``top_bringup_macros`` (the bring-up tests, reduced build) and
+``top_min_macros`` (the min build's tests). The models return unknown read
+data after a cycle without a read, so an unknown from an idle port, a
+register without reset or an unread macro word that reaches a handshake
+between units fails the handshake checker there, which asserts a known
+valid and, while it is high, a known payload.
+
+Registers without reset are unknown only until the first traffic sets
+them, so ``top_min_macros::CopyFirstFromUnwrittenSource`` must stay the
+first test of its module. It issues, as the first I/O after ``rst_n``, a
+copy whose sources all lie in a chunk never written and whose
+destinations pass their check, then a copy whose sources are half
+unwritten and half in the write buffer. It checks both completions, that
+no destination is programmed, the chunk states and write pointers, the
+data of the written chunk, and the error, SMART / Health and notification
+log pages. Before the source slot of a failed copy source was masked
+(Design review, T8) it failed at the handshake checker of the
+copy request, and the suite's other tests did not.
+
+``make test-macros`` runs these two and ``top_io`` and ``top_fail`` on the
+macro models, outside CI. Four-state simulation takes an unknown
+condition of an ``if`` as false, so a decision on an unknown inside a unit
+is seen only when its effect reaches a checked handshake.
+
 Reports
 -------
 
