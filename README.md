@@ -132,9 +132,11 @@ suites that test it are given in parentheses.
   on the platform's RAM macros in the layout build. The LBA lists, the PRP
   page table, the copy rows and the buffer's reservation records sit on
   one-port RAMs with several entries to a word, each with its port rule in
-  `doc/architecture.rst`. Four top-level suites pass on our models of the
-  macros, which follow the platform's views, in four states
-  (`make test-macros`, `make ram-tiles`, `make ram-arrays`).
+  `doc/architecture.rst`. Top-level suites run on our models of the
+  macros, which follow the platform's views, in four states from unknown
+  registers: two of them in `make test` (`top_bringup_macros`,
+  `top_min_macros`) and four in `make test-macros` (`make ram-tiles`,
+  `make ram-arrays`).
 - Builds from 2 channels of 1 die with 2 queue pairs to 16 channels of 8 dies
   with 64 queue pairs (run with 64 chunks per parallel unit), a build of 3
   I/O queues, and a reduced build with 64 chunks per parallel unit
@@ -159,7 +161,7 @@ count of the chunk notification log past 16 and 32 bits.
 | --- | --- |
 | `make ci` | the test command that `.ci/run` calls: `lint`, `test`, `elab`, `coverage`, `mutants` and `formal` |
 | `make lint` | Verilator `-Wall` and slang on the default, reduced, min, max and q3 builds and on the layout builds of the min and reduced file lists |
-| `make test` | the sm_bch and sm_wbuf unit testbenches and the top-level suites, most of them on the reduced build (64 chunks per parallel unit, see `doc/interface.rst`); the reduced-build suites and sm_bch run under Verilator with counting, the others on the team's simulator (see `tools/README.rst`) |
+| `make test` | the sm_bch and sm_wbuf unit testbenches and the top-level suites, most of them on the reduced build (64 chunks per parallel unit, see `doc/interface.rst`); the reduced-build suites and sm_bch run under Verilator with counting, the others on the team's simulator (see `tools/README.rst`); two suites run in four states on the macro models |
 | `make elab` | synthesis reads every shipped build and refuses latches, loops, bad drivers and reads that can pass the end of a table |
 | `make coverage` | line and branch coverage from the counted runs of `make test`, and the cover points of `doc/test_plan.rst` from every top-level suite |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/table.csv`, each row a make target in make's job slots |
@@ -173,7 +175,7 @@ count of the chunk notification log past 16 and 32 bits.
 | `make ram-arrays` | every array over 4,096 bits of a build (`RAM_ARRAYS_BUILD`, default build unless given) with the macros it tiles from, failing on one left as flops (outside CI) |
 | `make cpu-table` | the CPU and wall seconds of every job of the last run, from the records that each job writes beside its results |
 | `make gates` | the gate-level tests of the synthesized top (outside CI) |
-| `make test-macros` | four top-level suites on the layout builds, whose large arrays are tiled from our models of the platform's RAM macros, in four states from unknown registers (outside CI, see `pnr/README.rst`) |
+| `make test-macros` | four top-level suites on the layout builds, whose large arrays are tiled from our models of the platform's RAM macros, in four states from unknown registers; `top_bringup` and `top_min` of them also run in `make test`, the other two only here (see `pnr/README.rst`) |
 
 `.ci/run` installs the system and Python packages it uses and runs `make ci`.
 
@@ -193,15 +195,15 @@ count of the chunk notification log past 16 and 32 bits.
 | check rate, 32 more failed entries of one unit | one entry a cycle (bound 40 cycles) | 33 cycles | `make test-top_rates` |
 | word-line programs that went as two-plane pairs, one lead word line and one ws_opt write per unit over 32 units, tPROG 40,000 | none, reported | 64 of 96, at 6.64 bytes a cycle (reduced build, commit 72c56e0) | `make test-top_plane_perf` |
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 1.0% (units 4.0 and 5.0): the 31 other units ran from 4.3% faster to 1.0% slower than without the failure (commit 72c56e0) | `make test-top_fail_load` |
-| clock, whole top, slow corner | 575 MHz | default build met with 34 ps to spare by the layout estimate (968,851 cells, 153,277 registers, 80 RAM macros), latest path in the op stage of sm_recover, in a clean checkout of commit cf05853 in 4.1 minutes; min build met with 18 ps (544,426 cells, 96,063 registers, 33 RAM macros) on commit 6045d11, latest path in the Berlekamp-Massey stage of a decoder, not run again since | `make synth`, `make synth SYNTH_BUILD=min` |
-| clock, each unit alone, slow corner | 575 MHz | met by every unit: sm_regs 22 ps, sm_queue 3, sm_admin 13, sm_admin_log 18, sm_dma 6, sm_vector 7, sm_chunk 6, sm_wbuf 1, sm_sched 15, sm_media_route 24, sm_chan 6, sm_bch 24, sm_enc_source 58, sm_recover 5, on commit cf05853, and the BCH decoder alone (sm_bch_dec) 20 on commit 6045d11 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
+| clock, whole top, slow corner | 575 MHz | default build met with 38 ps to spare by the layout estimate (968,571 cells, 153,277 registers, 80 RAM macros), latest path into the record map of sm_chunk, in a clean checkout of commit f6382d5 in 4.0 minutes; min build met with 15 ps (550,377 cells, 96,914 registers, 33 RAM macros), latest path on the same register, in a clean checkout of commit 4022723 (same RTL) in 2.5 minutes | `make synth`, `make synth SYNTH_BUILD=min` |
+| clock, each unit alone, slow corner | 575 MHz | met by every unit: sm_regs 22 ps, sm_queue 3, sm_admin 13, sm_admin_log 18, sm_dma 6, sm_vector 8, sm_chunk 6, sm_wbuf 1, sm_sched 2, sm_media_route 24, sm_chan 6, sm_bch 24, sm_enc_source 58, sm_recover 5, and the BCH decoder alone (sm_bch_dec) 24, in a clean checkout of commit 4022723 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
 | line and branch coverage, per unit | 90% of each | every unit met: 97.6% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 0d026dd | `make coverage` |
 | cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 53 top-level suites; `.ci/run` of commit 0d026dd | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
 | mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 1 proved equal from reset by k-induction (row 5), 2 waived (rows 15 and 26); `.ci/run` of commit 0d026dd | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
-| top-level suites on the macro models, four states from unknown registers | pass | 14 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 1 (min layout build) | `make test-macros` |
+| top-level suites on the macro models, four states from unknown registers | pass | 18 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 5 (min layout build), in a clean checkout of commit 4022723 in 11.4 minutes on two jobs; on commit 617c709 all four suites failed on an unknown pair id at a channel's op port, and a run of 34 more reduced-build suites on the models found an unknown copy source slot, both mended (`pnr/README.rst`) | `make test-macros` |
 | layout of every unit that `sm_top` instantiates: sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf on the min build, sm_sched, sm_media_route, sm_enc_source, sm_bch_enc, sm_bch_dec and sm_dma on the reduced build, and the sm_bch shell (reduced build) around its decoders and encoder as hard macros from the abstracts of their layouts; WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | met by all 16: least setup margin +39.0 ps (sm_wbuf, WC), least hold margin +6.6 ps (sm_dma, BC), the shell +105.1 ps setup at WC and +18.1 ps hold at BC; every unit routed with 0 DRC violations and proved equal to its RTL; one plain `make pnr` after `make synth` in a clean checkout of commit cf05853, 57.5 minutes on eight cores shared with a CI run; the table is in `pnr/README.rst` | `make pnr`, `make pnr-table` |
 | paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met on commit 6045d11 and not run again since: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 575,531 cells, 102,066 registers), from unknown registers in four states with the platform's cell models, in 99 s on a loaded machine; commit 6045d11 | `make gates` (`make gates-reset`) |
@@ -231,13 +233,14 @@ Missed targets, each after two attempts unless said otherwise:
   cores (commit 7e9dad7). The run of commit 0d026dd took 36.7 minutes
   with a layout run sharing the machine for its first 16 minutes.
 
-- Clock margin: the whole default top met 575 MHz with 34 ps by the
-  layout estimate (`make synth` on commit cf05853) and the min top with
-  18 ps (`make synth SYNTH_BUILD=min` on commit 6045d11), both short of
+- Clock margin: the whole default top met 575 MHz with 38 ps by the
+  layout estimate (`make synth` on commit f6382d5) and the min top with
+  15 ps (`make synth SYNTH_BUILD=min` on commit 4022723), both short of
   the 70 ps by which runs of the same RTL differ. Synthesis spends spare
   time on area, so the latest paths end near zero slack whatever the RTL
-  does. The latest path of the default top runs in the op stage of
-  `sm_recover`, that of the min top in the Berlekamp-Massey stage of a
+  does. The latest paths of both tops now run into the record map's
+  read-modify-write flag in `sm_chunk`, and on the RTL before they ran in
+  the op stage of `sm_recover` and in the Berlekamp-Massey stage of a
   decoder. With the setup uncertainty raised from
   50 to 120 ps the default top once met with 43 ps beyond it, at 0.04%
   more area, so the margin belongs in the constraints. That run came on
@@ -337,6 +340,10 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   which behind other queues' SQEs came about 190 cycles after the failed
   response in `top_ports::SqeReadErrorUnderLoad`, so SQE reads of other
   queues can still be issued in between.
+- The specification ends a chunk's drain "a few cycles" after its last
+  reserved word line ends and gives no bound, nor whether the drain can
+  outlast the completion of the command whose word line was dropped. The
+  tests write a drained chunk only after reading its chunk log.
 - The register slices added at unit ports (`sm_skid`) have no checker of
   their own. Only the handshake checkers at the unit ports around them
   cover them, and the slice between the end FIFO and the end port of
@@ -359,6 +366,17 @@ Weaknesses found by review, probes or reasoning, and not yet fixed:
   status. Verilator counts no function arm that ends in `return` (about 46
   points, reported missed), and package functions get points only in the
   unit testbenches, which never call them.
+- Four-state runs show an unknown only where it reaches a checked
+  handshake, since the simulator takes an unknown `if` condition as false,
+  and registers without reset stay unknown only until the first traffic
+  sets them. Only `top_min_macros::CopyFirstFromUnwrittenSource` is kept
+  first in its module for that reason. A reading review of the registers
+  that load whenever they are free found no unknown that reaches a
+  decision, but it did not read the internals of `sm_chan`, `sm_bch`,
+  `sm_admin` and parts of `sm_dma`, `sm_wbuf`, `sm_recover` and
+  `sm_chunk`. The flop model of a 1R1W array whose depth is not a power of
+  two keeps its old word on an unknown read address instead of returning
+  an unknown.
 - The one-port RAM models return the old word on a write cycle, as the
   platform's views say, rather than unknown data. Two flaws of the views
   are not copied: they OR a written word into the old one, and the
