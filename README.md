@@ -197,11 +197,11 @@ count of the chunk notification log past 16 and 32 bits.
 | program failure under full load, largest throughput loss of another unit (32 units, one write and eight reads each) | under 5% | 1.0% (units 4.0 and 5.0): the 31 other units ran from 4.3% faster to 1.0% slower than without the failure (commit 72c56e0) | `make test-top_fail_load` |
 | clock, whole top, slow corner | 575 MHz | default build met with 38 ps to spare by the layout estimate (968,571 cells, 153,277 registers, 80 RAM macros), latest path into the record map of sm_chunk, in a clean checkout of commit f6382d5 in 4.0 minutes; min build met with 15 ps (550,377 cells, 96,914 registers, 33 RAM macros), latest path on the same register, in a clean checkout of commit 4022723 (same RTL) in 2.5 minutes | `make synth`, `make synth SYNTH_BUILD=min` |
 | clock, each unit alone, slow corner | 575 MHz | met by every unit: sm_regs 22 ps, sm_queue 3, sm_admin 13, sm_admin_log 18, sm_dma 6, sm_vector 8, sm_chunk 6, sm_wbuf 1, sm_sched 2, sm_media_route 24, sm_chan 6, sm_bch 24, sm_enc_source 58, sm_recover 5, and the BCH decoder alone (sm_bch_dec) 24, in a clean checkout of commit 4022723 (a met unit shows only a few ps, since synthesis trades spare time for area); cells, registers and macros of each unit are in `syn/README.rst` | `make synth-units`, `make synth-unit UNIT=sm_bch_dec SYNTH_UNITS=sm_bch_dec` |
-| line and branch coverage, per unit | 90% of each | every unit met: 97.6% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit 0d026dd | `make coverage` |
-| cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 53 top-level suites; `.ci/run` of commit 0d026dd | `make coverage` |
+| line and branch coverage, per unit | 90% of each | every unit met: 97.6% of lines and 95.8% of branches overall; lowest sm_admin 94.7% and 90.7%, sm_chunk 93.3% and 91.4%, sm_wbuf 96.8% and 93.8%; every top-level suite of the reduced build and the sm_bch testbench (45 suites) counted under Verilator, three exclusions in `dv/coverage_exclusions.txt`; `.ci/run` of commit bd6e37c | `make coverage` |
+| cover points of the test plan | every bin hit | 19 of 19 points with every bin hit, from the 53 top-level suites; `.ci/run` of commit bd6e37c | `make coverage` |
 | formal proofs | all pass | 23 of 23 tasks in 12 proofs pass, every proof unbounded by k-induction: the write pointer rule of the chunk table, the MSI-X mask rules, the weighted round robin credits of the SQ arbiter, the SMART / Health counters and the busy minute, the error count, the notification log's sequence numbers and lost count, and the failure marks at each die queue's head | `make formal` |
 | Murphi models | no error, under 5 minutes each | no error; chunk pipeline 1,353,984 states in 188 s, sector life 5,774,436 states in 259 s, count pipeline 20,791 states in 1 s, on a loaded machine | `make model` |
-| mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 1 proved equal from reset by k-induction (row 5), 2 waived (rows 15 and 26); `.ci/run` of commit 0d026dd | `make mutants` |
+| mutants | every row killed, proved or waived, at most two waived | 31 rows: 28 killed, 1 proved equal from reset by k-induction (row 5), 2 waived (rows 15 and 26); `.ci/run` of commit bd6e37c | `make mutants` |
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 18 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 5 (min layout build), in a clean checkout of commit 4022723 in 11.4 minutes on two jobs; on commit 617c709 all four suites failed on an unknown pair id at a channel's op port, and a run of 34 more reduced-build suites on the models found an unknown copy source slot, both mended (`pnr/README.rst`) | `make test-macros` |
 | layout of every unit that `sm_top` instantiates: sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf on the min build, sm_sched, sm_media_route, sm_enc_source, sm_bch_enc, sm_bch_dec and sm_dma on the reduced build, and the sm_bch shell (reduced build) around its decoders and encoder as hard macros from the abstracts of their layouts; WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | met by all 16: least setup margin +39.0 ps (sm_wbuf, WC), least hold margin +6.6 ps (sm_dma, BC), the shell +105.1 ps setup at WC and +18.1 ps hold at BC; every unit routed with 0 DRC violations and proved equal to its RTL; one plain `make pnr` after `make synth` in a clean checkout of commit f6382d5, 55.9 minutes on eight cores shared with a CI run and other jobs; the table is in `pnr/README.rst` | `make pnr`, `make pnr-table` |
@@ -209,7 +209,7 @@ count of the chunk notification log past 16 and 32 bits.
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 582,300 cells, 102,916 registers), from unknown registers in four states with the platform's cell models, in 54 s of wall time on a loaded machine; clean checkout of commit 4022723 | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 339,404 ns of simulated time (about 195,000 cycles) in 531 s under Verilator; the model of the flat netlist took 7.0 minutes in Verilator and 15.4 minutes of C++ compile, and the whole `make gates` 34.4 minutes of wall time and 7.4 GB at peak in one process (2 passed, 0 failed), beside layouts and a CI run; clean checkout of commit 4022723 | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | missed on this release: `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone of commit 0572b4d with an empty HOME and nothing else running had not finished after 100.5 minutes, with 27 of 53 suites and 35 of 223 jobs done in 196.6 CPU minutes, and was stopped; by the CPU seconds of the remaining jobs in the all-core run it would have taken about 160 minutes; each finished job took about twice the CPU seconds that `dv/ci_seconds.txt` gives; the last passing two-core run, 80.4 minutes and 159.0 CPU minutes on commit 5f1d5fe with 207 tests, came before the unit port registers | `make ci` |
-| CI time, `.ci/run` on all cores | half an hour | missed: 36.7 minutes of wall time and 255.9 CPU minutes on all eight cores in a fresh clone of commit 0d026dd with an empty HOME, with `make pnr` on four flow threads sharing the machine for its first 16 minutes (220 tests passed, 0 failed, mutants 31 rows: 28 killed, 1 proved, 2 waived, 23 of 23 proof tasks passed, coverage 97.6% of lines and 95.8% of branches, 19 of 19 cover points); the best figure with nothing else running is 41.2 minutes on commit ffb2495 | `make ci` |
+| CI time, `.ci/run` on all cores | half an hour | missed: 50.4 minutes of wall time and 268.8 CPU minutes on all eight cores in a fresh clone of commit bd6e37c with an empty HOME, with `make pnr`, `make gates` and `make pnr-assembly` sharing the machine (233 tests passed, 0 failed, mutants 31 rows: 28 killed, 1 proved, 2 waived, 23 of 23 proof tasks passed, coverage 97.6% of lines and 95.8% of branches, 19 of 19 cover points); the best figure with nothing else running is 41.2 minutes on commit ffb2495 | `make ci` |
 
 ## Known issues
 
@@ -230,8 +230,8 @@ Missed targets, each after two attempts unless said otherwise:
   wall time on eight cores with nothing else running, against the half
   hour that the requirements aim at once every unit runs at the top level
   (`make ci`). The best figure on earlier RTL was 24.6 minutes on six
-  cores (commit 7e9dad7). The run of commit 0d026dd took 36.7 minutes
-  with a layout run sharing the machine for its first 16 minutes.
+  cores (commit 7e9dad7). The run of commit bd6e37c took 50.4 minutes
+  with layouts and the gate-level tests sharing the machine.
 
 - Clock margin: the whole default top met 575 MHz with 38 ps by the
   layout estimate (`make synth` on commit f6382d5) and the min top with
