@@ -205,7 +205,7 @@ count of the chunk notification log past 16 and 32 bits.
 | arrays over 4,096 bits on the platform's macros, layout build | every one, none left as flops | default build 80 arrays, min build 33 and max build 204, each on at most 16 macros | `make ram-arrays`, `make ram-arrays RAM_ARRAYS_BUILD=min` and `=max` |
 | top-level suites on the macro models, four states from unknown registers | pass | 18 passed, 0 failed: top_bringup 6, top_io 4, top_fail 3 (reduced layout build) and top_min 5 (min layout build), in a clean checkout of commit 4022723 in 11.4 minutes on two jobs; on commit 617c709 all four suites failed on an unknown pair id at a channel's op port, and a run of 34 more reduced-build suites on the models found an unknown copy source slot, both mended (`pnr/README.rst`) | `make test-macros` |
 | layout of every unit that `sm_top` instantiates: sm_admin, sm_regs, sm_chan, sm_admin_log, sm_recover, sm_chunk, sm_queue, sm_vector and sm_wbuf on the min build, sm_sched, sm_media_route, sm_enc_source, sm_bch_enc, sm_bch_dec and sm_dma on the reduced build, and the sm_bch shell (reduced build) around its decoders and encoder as hard macros from the abstracts of their layouts; WC and BC at 575 MHz, half the period on each side of a port between units | every net routed, no DRC violation, no negative slack, each routed netlist equal to its RTL | met by all 16: least setup margin +39.0 ps (sm_wbuf, WC), least hold margin +6.6 ps (sm_dma, BC), the shell +105.1 ps setup at WC and +18.1 ps hold at BC; every unit routed with 0 DRC violations and proved equal to its RTL; one plain `make pnr` after `make synth` in a clean checkout of commit f6382d5, 55.9 minutes on eight cores shared with a CI run and other jobs; the table is in `pnr/README.rst` | `make pnr`, `make pnr-table` |
-| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met on commit 6045d11 and not run again since: setup +64.6 ps at WC (from the `bch_dma_meta` output of sm_bch into sm_chunk) and +729.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (185 buffers) and no top-level clock tree or wires | `make pnr-assembly` |
+| paths between units, assembled top of the reduced build, WC and BC at 575 MHz | no negative slack | met: setup +146.3 ps at WC (from the top's `m_dram_rvalid` input into sm_wbuf; +195.2 ps between two units, sm_bch into sm_chunk) and +678.3 ps at BC, hold +76.9 ps at WC and +30.0 ps at BC, every unit as the timing model of its routed layout, with the top level's hold repair (427 buffers) and no top-level clock tree or wires; in the checkout of the layout row after it, commit f6382d5, 40.9 minutes | `make pnr-assembly` |
 | gate level, reset from X | every control output known | pass: every control output known during reset and for 100 cycles after it on the synthesized gate build (min build with 64 chunks a unit, 582,300 cells, 102,916 registers), from unknown registers in four states with the platform's cell models, in 54 s of wall time on a loaded machine; clean checkout of commit 4022723 | `make gates` (`make gates-reset`) |
 | gate level, a write, a read and a completion on every channel | passes | pass on the same gate build: four word lines written on each of the 2 channels, the first read back from the die and the last from the write buffer, every status, read and chunk entry checked against the model, 339,404 ns of simulated time (about 195,000 cycles) in 531 s under Verilator; the model of the flat netlist took 7.0 minutes in Verilator and 15.4 minutes of C++ compile, and the whole `make gates` 34.4 minutes of wall time and 7.4 GB at peak in one process (2 passed, 0 failed), beside layouts and a CI run; clean checkout of commit 4022723 | `make gates` (`make gates-traffic`) |
 | CI time, `.ci/run` on two cores | under 100 minutes of wall time and under 180 CPU minutes, pinned to two cores | missed on this release: `env -i HOME=$(mktemp -d) PATH=$PATH taskset -c 0,1 /usr/bin/time -v .ci/run` in a fresh clone of commit 0572b4d with an empty HOME and nothing else running had not finished after 100.5 minutes, with 27 of 53 suites and 35 of 223 jobs done in 196.6 CPU minutes, and was stopped; by the CPU seconds of the remaining jobs in the all-core run it would have taken about 160 minutes; each finished job took about twice the CPU seconds that `dv/ci_seconds.txt` gives; the last passing two-core run, 80.4 minutes and 159.0 CPU minutes on commit 5f1d5fe with 207 tests, came before the unit port registers | `make ci` |
@@ -251,7 +251,7 @@ Work not yet done:
 - Paths between units: `make pnr-assembly` times the assembled top with
   every unit as the timing model of its layout, but with no clock tree and
   no wires at the top level, one model of `sm_chan` for all channels, and
-  every unit on the reduced build. The margin it leaves (+64.6 ps at WC)
+  every unit on the reduced build. The margin it leaves (+146.3 ps at WC)
   must cover the top level's clock skew and wires, which no run shows.
 - The gate-level tests run on the gate build alone (the min build with
   64 chunks a unit), from one seed and outside CI. The traffic test runs in
